@@ -1,0 +1,890 @@
+.. ============================================================================
+.. interface.rst : Pagosa-AE interface specification
+.. ============================================================================
+
+=====================================
+Pagosa-AE Interface Specification
+=====================================
+
+1. Overview
+===========
+
+Pagosa-AE compresses the readout of a 256 x 256 hybrid-pixel detector module.
+Each frame arrives on a 128-bit AXI4-Stream as rows of 16-bit pixel
+containers. Pixels are companded to a 10-bit index, scanned into 8 x 8 blocks
+and every block is coded against the co-located block of an on-chip reference
+picture in one of four modes (SKIP, LATENT, RAW, INTRA). The reference is
+rebuilt by an on-chip copy of the decoder, so it always equals what a receiver
+rebuilds from the stream. The coded stream is built from B-Code words, cut into
+fixed 256-word packets and sent on a 32-bit AXI4-Stream. Configuration and
+status use a 32-bit APB4 slave, and one level interrupt signals the alarm.
+
+The block has one clock (``clk``, 64 MHz) and one asynchronous active-low
+reset (``rst_n``). Two build parameters select reduced builds.
+
+The build parameters of ``pag_top`` are listed in the following table.
+
+========== ======= ==========================================================
+Parameter  Default Meaning
+========== ======= ==========================================================
+LATENT     1       1: LATENT mode with encoder and decoder MAC arrays.
+                   0: no MAC arrays, LATENT is never chosen and E reads as 0.
+RAD_HARD   1       1: triplicated state with voting, SECDED on every SRAM.
+                   0: single copies with one parity bit, parity on SRAMs.
+========== ======= ==========================================================
+
+2. Ports
+========
+
+The ports of ``pag_top`` are listed in the following table. All signals are
+synchronous to the rising edge of ``clk`` except ``rst_n``.
+
+======================= ===== ====== ===========================================
+Signal                  Width Dir    Description
+======================= ===== ====== ===========================================
+clk                     1     in     clock, 64 MHz
+rst_n                   1     in     asynchronous reset, active low
+s_axis_tdata            128   in     pixel input data
+s_axis_tuser            2     in     beat kind (section 3)
+s_axis_tlast            1     in     set on the trailer beat, not checked
+s_axis_tvalid           1     in     input beat valid
+s_axis_tready           1     out    input beat accepted
+m_axis_tdata            32    out    coded output word
+m_axis_tlast            1     out    last word of a packet
+m_axis_tvalid           1     out    output word valid
+m_axis_tready           1     in     output word accepted
+psel                    1     in     APB4 select
+penable                 1     in     APB4 enable
+pwrite                  1     in     APB4 write
+paddr                   12    in     APB4 byte address
+pwdata                  32    in     APB4 write data
+pstrb                   4     in     APB4 write byte strobes
+pprot                   3     in     APB4 protection, ignored
+prdata                  32    out    APB4 read data
+pready                  1     out    APB4 ready
+pslverr                 1     out    APB4 error
+irq                     1     out    alarm, level, active high
+======================= ===== ====== ===========================================
+
+Both streams follow the AXI4-Stream handshake. A transfer takes place on a
+rising edge where valid and ready are both high. Once ``m_axis_tvalid`` is
+high, ``m_axis_tdata`` and ``m_axis_tlast`` are held until the word is
+accepted.
+
+3. Pixel Input
+==============
+
+3.1 Beat kinds
+--------------
+
+The kind of every input beat is given by ``s_axis_tuser`` as listed in the
+following table. ``s_axis_tlast`` is expected on the trailer but is ignored by
+the parser.
+
+======= =========== ==========================================================
+tuser   Kind        Contents of s_axis_tdata
+======= =========== ==========================================================
+2'b00   data        8 pixel containers, pixel 8j+i in bits 16i+15:16i
+2'b01   header      [31:0] frame number, [79:32] timestamp, rest ignored
+2'b10   row end     [7:0] row index, [63:32] CRC-32 of the row, rest ignored
+2'b11   trailer     [31:0] frame number, rest ignored
+======= =========== ==========================================================
+
+A frame is a header, ROI-height rows and a trailer. A row is ROI-width/8 data
+beats followed by one row-end beat. Data beat j of a row holds pixels 8j to
+8j+7 of that row. The row index counts from 0 at the top row of the ROI. The
+ROI is the top-left corner of the 256 x 256 picture, so ROI pixel (y, x) uses
+reference pixel (y, x).
+
+3.2 Row CRC
+-----------
+
+The row CRC is CRC-32 as used by IEEE 802.3 (reflected polynomial 0xEDB88320,
+initial value 0xFFFFFFFF, final inversion). It is computed over the bytes of
+the row's data beats, beat by beat, each beat least significant byte first
+(``tdata[7:0]`` first). The CRC of the ASCII string ``123456789`` is
+0xCBF43926, and a row's CRC equals ``zlib.crc32`` of its bytes in that order.
+
+3.3 Pixel containers
+--------------------
+
+A container holds a 12-bit pixel in bits 11:0. A container above 4,095 is
+saturated to 4,095 and counted (counter SATURATED_PIXELS).
+
+3.4 Frame parsing
+-----------------
+
+The parser is out of frame after reset and after a restart. A header opens a
+frame, and every other beat received out of frame is dropped and counted
+(DROPPED_BEATS). The frame descriptor (section 7.1) is captured from the
+active configuration when the header is accepted.
+
+Inside a frame, rows are counted by their position of arrival. Data beats are
+written to the current row until ROI-width/8 beats have arrived, and further
+data beats of the row are dropped. A row-end beat completes the row. The row is
+bad when any of the following holds, and a bad row is zero-filled in the line
+buffer, flagged in the slice's bad-row mask and forces its slice INTRA.
+
+* The number of data beats differs from ROI-width/8 (ROW_LENGTH_ERRORS).
+* The row index differs from the row's position (ROW_INDEX_ERRORS).
+* The CRC of the data beats received differs from the row-end CRC
+  (ROW_CRC_ERRORS).
+
+Only one of the three counters is incremented for a bad row, the first in the
+list that applies. Rows arriving after ROI-height rows have been received are
+dropped and their beats counted as dropped.
+
+The frame closes on one of the following events.
+
+============================== ===============================================
+Event                          Outcome
+============================== ===============================================
+trailer                        frame closed. A trailer whose frame number
+                               differs from the header's is counted
+                               (TRAILER_MISMATCHES) and logged.
+header while a frame is open   open frame closed as truncated, new frame
+                               opened by the same beat.
+input idle timeout             open frame closed as truncated after
+                               IDLE_TIMEOUT consecutive cycles in which
+                               ``s_axis_tvalid`` is low.
+============================== ===============================================
+
+When a frame closes, every slice (8 rows) of which at least one beat was
+received is a present slice. Its rows that were not completed by a row-end beat
+are missing, zero-filled and flagged as bad (MISSING_ROWS counts them). A slice
+of which no beat was received is a missing slice. It is sent as a header-only
+slice (section 5.5), takes no block slot, and both encoder and receiver keep
+their reference for it. A frame closed with fewer than ROI-height completed rows
+is truncated (TRUNCATED_FRAMES, logged). The trailer's case counts as truncated
+when rows are missing.
+
+The frame number of every header is compared with the previous header's frame
+number plus one. A difference is a frame-number gap: it is counted
+(FRAME_GAPS), logged and flagged in the frame header. The first frame after
+reset or restart is not checked.
+
+3.5 Flow control
+----------------
+
+``s_axis_tready`` is high in every cycle except the following.
+
+* The line-buffer half that the beat's row belongs to still holds the block
+  column of an earlier slice that the core has not yet read.
+* The slice queue between parser and sequencer is full (8 entries), or four
+  frames are already open or waiting in the block, and the beat is a header or
+  completes a slice.
+* A restart is in progress, or the block is in reset (section 10).
+
+A present slice costs the core ROI-width cycles whatever number of its rows
+arrived. The input needs at least as long to fill the other line-buffer half,
+so a partly received slice stalls the input by at most ROI-width cycles, and
+only when several consecutive slices are each partly received.
+
+4. Compander
+============
+
+Each 12-bit pixel p is mapped to a 10-bit index x in 0 to 767 with steps that
+double at each breakpoint. The mapping is listed in the following table, where
+the division truncates.
+
+=============== ====== ========================== ==============
+Pixel range     Step   Index                      Index range
+=============== ====== ========================== ==============
+0 to 255        1      p                          0 to 255
+256 to 511      2      256 + (p - 256) / 2        256 to 383
+512 to 1,023    4      384 + (p - 512) / 4        384 to 511
+1,024 to 2,047  8      512 + (p - 1,024) / 8      512 to 639
+2,048 to 4,095  16     640 + (p - 2,048) / 16     640 to 767
+=============== ====== ========================== ==============
+
+Every error bound in this document is stated on the index. A receiver that
+needs pixel values expands an index to the middle of its step.
+
+5. Coded Stream
+===============
+
+5.1 Words and bit order
+-----------------------
+
+The coded stream is a sequence of 32-bit words. Bits are packed most
+significant first, so the first bit of a word is bit 31. Frame headers, slice
+headers and end-of-frame words start on a word boundary. Inside a slice, block
+codes follow each other without gaps, and the slice is padded with zero bits
+to the next word boundary after its last block.
+
+5.2 B-Code words
+----------------
+
+Every variable-length code is a B-Code word of 2n bits made of n pairs. Each
+pair is a continuation bit followed by an information bit. The continuation bit
+is 1 in every pair but the last, where it is 0. An unsigned value k is coded
+with n = floor(log2(k + 2)) pairs, and its information bits, most significant
+first, are the n low bits of k + 2. Its length is therefore
+
+    ub_len(k) = 2 * (floor(log2(k + 2)))
+
+The unsigned words for k = 0 to 7 are listed in the following table.
+
+=== ========= ======
+k   Word      Length
+=== ========= ======
+0   00        2
+1   01        2
+2   1000      4
+3   1001      4
+4   1100      4
+5   1101      4
+6   101000    6
+7   101001    6
+=== ========= ======
+
+A signed value v is mapped to k = 2v for v >= 0 and k = -2v - 1 for v < 0 and
+coded as the unsigned word of k. This gives the grouping of the reference
+document's intra DC table (NHK, *Proposal for MPEG-2 Video Coding Algorithm*,
+section 9.5.1, Table 9.6): 0 and -1 take 2 bits, +1 to +2 and -2 to -3 take 4
+bits, +3 to +6 and -4 to -7 take 6 bits. The largest value in the stream,
++767, takes 20 bits.
+
+5.3 Frame
+---------
+
+A frame is coded as a frame header, one slice per block row of the ROI in
+order from the top, and an end-of-frame word. Every frame whose header reached
+the coder carries exactly ROI-height/8 slices, present or missing.
+
+The frame header is four words, laid out as in the following table.
+
+==== ======== ================================================================
+Word Bits     Field
+==== ======== ================================================================
+0    31:24    tag 8'hF5
+0    23:16    weight-set ID of the frame's weight bank
+0    15:14    E (0 in LATENT=0 builds)
+0    13:12    0
+0    11:8     frame causes: [8] first after reset, [9] first after restart,
+              [10] ROI change, [11] frame-number gap
+0    7:0      0
+1    31:0     frame number
+2    31:0     timestamp bits 47:16
+3    31:16    timestamp bits 15:0
+3    15:10    ROI width in blocks, 1 to 32
+3    9:4      ROI height in blocks, 1 to 32
+3    3:0      0
+==== ======== ================================================================
+
+The end-of-frame word is laid out as in the following table.
+
+======== ================================================================
+Bits     Field
+======== ================================================================
+31:24    tag 8'hE0
+23:18    0
+17       aborted by a restart
+16       truncated at the input
+15:0     frame number bits 15:0
+======== ================================================================
+
+5.4 Slice header
+----------------
+
+Every slice starts with one header word, laid out as in the following table.
+
+======== ================================================================
+Bits     Field
+======== ================================================================
+31:28    tag 4'hC
+27:24    frame number bits 3:0
+23:19    slice index (block row), 0 to 31
+18:16    rate-control level L, 0 to 7
+15       degraded, set when L is above 0
+14       missing slice, header only
+13       forced INTRA: the block row owes an INTRA refresh (section 8.3)
+12       forced INTRA: the slice has at least one bad row
+11:8     0
+7:0      bad-row mask, bit r for row r of the slice
+======== ================================================================
+
+A missing slice has L = 0, degraded 0, bad-row flag 0 and mask 0. Its owed
+flag shows the row's owed bit, which stays set.
+
+5.5 Block codes
+---------------
+
+The blocks of a present slice follow its header from the left column to the
+right. Each block or run of blocks starts with a mode word, an unsigned B-Code
+word with the values listed in the following table.
+
+===== ================ ========================================================
+Value Mode             Followed by
+===== ================ ========================================================
+0     INTRA            32 pair codes of the INTRA values
+1     RAW              32 pair codes of the quantized residuals
+2     SKIP run         one unsigned word, the run length minus 1
+3     LATENT           16 signed words, latents 0 to 15
+4     substituted      one unsigned word holding the 8-bit mask of zero-filled
+      INTRA            lines, then 32 pair codes of the INTRA values
+===== ================ ========================================================
+
+A SKIP run covers consecutive SKIP blocks of one slice and is always as long as
+possible, so it ends only at a block of another mode or at the end of the
+slice.
+
+Pixel (r, c) of a block is line r, column c, and its position in a block is
+i = 8r + c. Values are paired as (value 2j, value 2j + 1) for j = 0 to 31.
+
+5.6 Pair codes
+--------------
+
+A pair (a, b) whose values both lie in -3 to +3 is one unsigned B-Code word
+holding the pair's rank. Any other pair is the escape word (rank 21) followed by
+the signed words of a and b. The ranks follow the probability of pairs of
+residuals on Poisson background of 0.5 photons per pixel and are listed in the
+following table as rank: (a, b).
+
+==== ======== ==== ======== ==== ======== ==== ======== ==== ========
+Rank Pair     Rank Pair     Rank Pair     Rank Pair     Rank Pair
+==== ======== ==== ======== ==== ======== ==== ======== ==== ========
+0    (0,0)    10   (0,2)    20   (-1,2)   30   (1,-3)   40   (3,-2)
+1    (0,-1)   11   (2,0)    21   escape   31   (1,3)    41   (3,2)
+2    (0,1)    12   (-2,0)   22   (0,-3)   32   (3,-1)   42   (-3,-2)
+3    (1,0)    13   (1,-2)   23   (0,3)    33   (3,1)    43   (-3,2)
+4    (-1,0)   14   (1,2)    24   (3,0)    34   (-3,-1)  44   (-2,-3)
+5    (1,-1)   15   (2,-1)   25   (-3,0)   35   (-3,1)   45   (-2,3)
+6    (1,1)    16   (2,1)    26   (2,-2)   36   (-1,-3)  46   (3,-3)
+7    (-1,-1)  17   (-2,-1)  27   (2,2)    37   (-1,3)   47   (3,3)
+8    (-1,1)   18   (-2,1)   28   (-2,-2)  38   (2,-3)   48   (-3,-3)
+9    (0,-2)   19   (-1,-2)  29   (-2,2)   39   (2,3)    49   (-3,3)
+==== ======== ==== ======== ==== ======== ==== ======== ==== ========
+
+Ranks above 49 are not used. The cost of a pair is
+
+    pair_len(a, b) = ub_len(rank(a, b))                  if abs(a), abs(b) <= 3
+    pair_len(a, b) = 8 + sb_len(a) + sb_len(b)           otherwise
+
+where sb_len(v) is the length of the signed word of v.
+
+5.7 Mode bodies
+---------------
+
+The level L of the slice sets the quantization step 2^L of RAW and INTRA. For
+L = 0 no quantization takes place and both modes are exact. For L above 0,
+q(v) = (v + 2^(L-1)) >> L with an arithmetic shift (floor).
+
+========= ====================================================================
+Mode      Values and reconstruction
+========= ====================================================================
+SKIP      no values. Reconstruction rec = ref.
+RAW       value i is q(d_i) with d_i = x_i - ref_i, from -767 to +767.
+          rec_i = clamp(ref_i + (value_i << L), 0, 767).
+INTRA     with y_i = q(x_i), value 0 is y_0, value 8r for r > 0 is
+          y_8r - y_8(r-1), and every other value i is y_i - y_(i-1).
+          rec_i = min(y_i << L, 767).
+LATENT    16 latents l_k, section 6. rec_i = clamp(ref_i + e_i, 0, 767).
+========= ====================================================================
+
+Here x is the companded index of the current block and ref the reference
+index. The block bit counts used by the mode decision are exact:
+
+    bits(RAW)    = 2 + sum of pair_len over the 32 pairs of RAW values
+    bits(INTRA)  = 2 + sum of pair_len over the 32 pairs of INTRA values
+    bits(LATENT) = 4 + sum of sb_len(l_k) over k = 0 to 15
+
+6. LATENT Arithmetic
+====================
+
+Each weight bank holds 16 x 64 signed 8-bit weights w_k,i, a 4-bit shift s_k
+per latent and a 4-bit decoder shift t. With the residual d_i = x_i - ref_i
+(11-bit signed), the encoder computes for every latent k
+
+    a_k   = sum over i of d_i * w_k,i            (25-bit signed, exact)
+    l_k   = sat8((a_k + 2^(s_k - 1)) >> s_k)     if s_k > 0
+    l_k   = sat8(a_k)                            if s_k = 0
+
+where >> is an arithmetic shift and sat8 clamps to -128 to +127. The decoder
+computes for every pixel
+
+    b_i   = sum over k of l_k * w_k,i            (20-bit signed, exact)
+    e_i   = (b_i + 2^(t - 1)) >> t               if t > 0
+    e_i   = b_i                                  if t = 0
+
+and the reconstruction clamp(ref_i + e_i, 0, 767). LATENT is valid when
+abs(rec_i - x_i) is at most the slice bound at every pixel. The encoder and the
+on-chip decoder use the weight bank named in the frame descriptor.
+
+The default weights are the first 16 two-dimensional 8 x 8 DCT-II basis
+functions, taken in the luminance intra zigzag order of the reference document
+(section 9.5.1, Figure 9.1), where the entry in row v and column u of the
+figure gives the scan position of the basis function with vertical frequency v
+and horizontal frequency u. For orthonormal basis function f_k,
+
+    w_k,i = round(512 * f_k(r, c))
+
+rounded to the nearest integer with halves away from zero. The default shifts
+are s_k = 9 and t = 9.
+
+7. Coding Decisions
+===================
+
+7.1 Frame descriptor
+--------------------
+
+When a header is accepted, the following settings are captured from the active
+configuration into the frame's descriptor, and every block of the frame is
+coded with them: ROI width and height, E, the seven rate-control thresholds,
+the active weight bank and its set ID. The descriptor also holds the frame
+number, the timestamp and the frame causes.
+
+7.2 Mode decision
+-----------------
+
+The mode of a block is decided in the following order, and the first rule that
+applies gives the mode.
+
+1. A block issued to close an aborted frame (section 10.3) is SKIP and does
+   not write the reference.
+2. A block forced INTRA (section 8) is INTRA, or substituted INTRA when a line
+   of it was zero-filled after a line-buffer read error.
+3. SKIP when every abs(d_i) is at most the slice bound.
+4. Otherwise RAW is compared with INTRA as 134 x bits(RAW) against
+   128 x bits(INTRA). INTRA is taken when 128 x bits(INTRA) is less than or
+   equal to 134 x bits(RAW), and RAW otherwise.
+5. LATENT, when the build has it and it is valid, replaces the winner of step 4
+   only when bits(LATENT) is strictly less than the winner's bits.
+
+The slice bound is E at level 0 and max(E, 2^(L-1)) at level L above 0.
+
+7.3 Rate control
+----------------
+
+The level L of a slice is set when its first block is admitted, from the
+output-buffer occupancy in that cycle (words written by the coder and not yet
+read by the packetizer). L is the number of thresholds T1 to T7 of the frame
+descriptor that the occupancy is greater than or equal to. All blocks of the
+slice use that level. A slice coded with L above 0 is degraded, carries the
+flag in its header and is counted (DEGRADED_SLICES). The receiver takes L from
+the slice header, so only the encoder needs the occupancy.
+
+8. Forced INTRA
+===============
+
+8.1 Causes
+----------
+
+A block is forced INTRA when any of the causes in the following table holds.
+The causes of a whole block row are flagged in the slice header, and the causes
+of a whole frame in the frame header.
+
+================================= ============================================
+Cause                             Scope and marking
+================================= ============================================
+block row owes an INTRA refresh   slice, header bit 13
+slice has a bad or missing row    slice, header bit 12 and bad-row mask
+line-buffer read error            block, coded as substituted INTRA
+reference read uncorrectable      block, not marked
+poison bit of the block set       block, not marked
+================================= ============================================
+
+8.2 Refresh row
+---------------
+
+A refresh counter R is 0 after reset. When a frame's first record is issued by
+the sequencer, the frame's refresh row is R, or 0 when R is not below the ROI
+height in blocks, and R then becomes the refresh row plus one, or 0 at the
+ROI's last block row. Frames discarded by a restart (section 10.3) do not
+advance R.
+
+8.3 Owed rows
+-------------
+
+Each block row 0 to 31 has an owed bit and a fresh bit, triplicated in
+RAD_HARD builds. When a frame's first record is issued, the owed bit of its
+refresh row is set. In the first frame after reset, after a restart or after
+an ROI change every owed bit and every fresh bit is set. A present slice is
+forced INTRA when its owed bit is set, and when its last block is issued both
+bits of its row are cleared. A missing slice clears neither bit, so the row is
+refreshed in the next frame that delivers it.
+
+ECC results of the reference are ignored for the blocks of a row whose fresh
+bit is set, because its words may never have been written.
+
+8.4 Poison map
+--------------
+
+The poison map holds one bit per block of the 256 x 256 picture. A bit is set
+when a reference read of the block reports an uncorrectable word (and its row
+is not fresh) and cleared when the block's INTRA reconstruction is written. A
+block whose poison bit is set when it is admitted is forced INTRA.
+
+9. Packets
+==========
+
+9.1 Packet format
+-----------------
+
+The coded stream leaves in fixed packets of 256 words, laid out as in the
+following table.
+
+========= ==============================================================
+Word      Contents
+========= ==============================================================
+0         [31:16] sync 16'h1ACF, [15:0] sequence number
+1         [31:16] offset of the first header, [15:0] payload length
+2 to 254  253 payload words
+255       CRC-32 of words 0 to 254
+========= ==============================================================
+
+The sequence number is 0 in the first packet after reset and increments by one
+per packet modulo 2^16. It is kept across a restart. The payload length is the
+number of stream words in the packet (253 in a full packet, fewer in a packet
+closed by the flush timeout), and the words after them are zero. The offset is
+the payload index (0 to 252) of the first frame-header word 0 or slice-header
+word that starts in the packet, or 16'hFFFF when none does. The CRC is the
+CRC-32 of section 3.2 over the 255 words, each word taken least significant
+byte first. A packet whose output-buffer read found an uncorrectable word is
+sent with the CRC inverted, so a receiver drops it as lost.
+
+9.2 Idle words and flush
+------------------------
+
+When no packet is ready, the link sends the idle word 32'hD5D5_D5D5 with
+``m_axis_tlast`` low. A packet starts when the output buffer holds 253 words
+not yet sent. A partial packet starts with all words present when the output
+buffer holds between 1 and 252 unsent words and no word has been written for
+FLUSH_TIMEOUT cycles. Because every frame ends in a word-aligned end-of-frame
+word, a frame never waits for the next one to leave. ``m_axis_tlast`` is set on
+word 255 only. Once started, a packet is sent without idle words between its
+words.
+
+9.3 Compression ratio
+---------------------
+
+The compression ratio is readout bits (16 per ROI pixel) over packet bits
+(8,192 per packet, headers, CRC and padding included, idle words excluded). The
+12-bit figure uses 12 bits per ROI pixel.
+
+10. Reset and Restart
+=====================
+
+10.1 Reset
+----------
+
+``rst_n`` resets the whole block, including configuration, weights, counters,
+the error log and the output buffer state. Its release is synchronized by two
+flops (three independent synchronizers voted in RAD_HARD builds). Let edge 1
+be the first rising edge of ``clk`` at which ``rst_n`` is high. The internal
+reset is released at edge 2, and the ports open after edge 3, so the earliest
+input beat, APB transfer and output word complete at edge 4. The following
+table lists the port behaviour while the block is in reset or closed.
+
+======================= =======================================================
+Port                    In reset and until after edge 3
+======================= =======================================================
+s_axis_tready           low
+m_axis_tvalid           low, then idle words
+pready                  low, so no APB transfer completes
+pslverr, prdata         low
+irq                     low
+======================= =======================================================
+
+There is one clock domain, so this reset is the only one.
+
+10.2 After reset
+----------------
+
+The first frame after reset is coded all INTRA with frame cause bit 8. Its
+reference reads raise no ECC event (section 8.3). The sequence number starts at
+0, both weight banks hold the default table and bank 0 is active.
+
+10.3 Restart
+------------
+
+Writing 1 to COMMAND.RESTART starts a restart, which flushes the datapath and
+keeps configuration, weights, counters, the error log, the output buffer and
+the packet sequence. From the cycle after the write, ``s_axis_tready`` is low
+until the restart completes. The sequencer then does the following.
+
+1. A frame whose first record has been issued and whose end has not is
+   aborted. The blocks of its open slice that were not yet issued are issued
+   as SKIP blocks that do not write the reference, its remaining slices are
+   sent as missing slices, and its end-of-frame word has the aborted bit set.
+2. Every other frame whose header was accepted is discarded without any output.
+3. The line buffer and the parser are cleared, and the parser is out of frame.
+4. The next frame accepted is coded all INTRA with frame cause bit 9.
+
+The restart completes when the aborted frame's end has been issued, or at once
+when there is none. RESTARTS counts it, the log records it and IRQ_STATUS bit 5
+is set. The watchdog starts the same restart when CTRL.WDOG_RESTART_EN is set.
+A restart written while one is in progress has no further effect.
+
+11. Errors and Upsets
+=====================
+
+The outcome of every error case is listed in the following table.
+
+=================================== ==========================================
+Error                               Outcome
+=================================== ==========================================
+bad row CRC, length or index        row zero-filled, slice forced INTRA,
+                                    counted, logged, IRQ bit 0
+missing rows in a present slice     zero-filled, slice forced INTRA, counted
+missing slice                       header-only slice, counted
+truncated frame                     end-of-frame truncated bit, counted,
+                                    logged, IRQ bit 0
+frame-number gap                    frame header bit 11, counted, logged,
+                                    IRQ bit 0
+trailer frame-number mismatch       counted, logged, IRQ bit 0
+beat out of frame                   dropped, counted
+container above 4,095               saturated, counted
+line-buffer word, 1 bit             corrected, counted
+line-buffer word, 2 bits            line zero-filled, block substituted INTRA,
+                                    counted, logged, IRQ bit 1
+reference word, 1 bit               corrected and rewritten, counted
+reference word, 2 bits              poison bit set, block forced INTRA,
+                                    counted, logged, IRQ bit 1
+output-buffer word, 1 bit           corrected, counted
+output-buffer word, 2 bits          packet sent with inverted CRC, counted,
+                                    logged, IRQ bit 1
+triplicated bit upset               voted out and rewritten, counted
+                                    (TMR_CORRECTIONS), IRQ bit 6
+watchdog expiry                     counted, logged, IRQ bit 2, restart when
+                                    enabled
+=================================== ==========================================
+
+In RAD_HARD=0 builds every SRAM word carries one even-parity bit and every
+protected register one parity bit. A parity error is handled as the
+uncorrectable case of the same memory, and a register parity error is counted
+in TMR_CORRECTIONS and sets IRQ bit 1.
+
+The watchdog counts cycles in which ``s_axis_tvalid`` is high,
+``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.
+Any cycle without those conditions or with an admission clears the count. It
+expires when the count reaches WDOG_LIMIT (0 disables it).
+
+12. Registers
+=============
+
+12.1 Access
+-----------
+
+Every register is 32 bits wide and completes with zero wait states. Byte
+strobes are honoured on every writable register. The access types used are
+listed in the following table.
+
+====== =====================================================================
+Type   Meaning
+====== =====================================================================
+RW     read and write
+RO     read only, a write returns pslverr and has no effect
+W1S    write 1 to a bit to trigger its action, reads return the status given
+W1C    write 1 to a bit to clear it
+====== =====================================================================
+
+An access to an address not listed returns pslverr, reads 0 and has no effect.
+A shadow weight-bank write (address 0x100 to 0x10C, 0x400 to 0x7FC) while the
+shadow bank's frame count is not zero returns pslverr and has no effect.
+``paddr[1:0]`` is ignored.
+
+12.2 Map
+--------
+
+The registers are listed in the following table.
+
+======== ================== ==== ============= ===================================
+Address  Name               Type Reset         Fields
+======== ================== ==== ============= ===================================
+0x000    ID                 RO   0x5041_4145   block identifier
+0x004    VERSION            RO   0x0001_000x   [31:16] version 1, [1] RAD_HARD,
+                                               [0] LATENT
+0x008    CTRL               RW   0x0000_0000   [0] WDOG_RESTART_EN
+0x00C    COMMAND            W1S  0x0000_0000   [0] RESTART, reads 1 while a
+                                               restart is in progress.
+                                               [1] SWAP, reads 1 while a swap
+                                               request is pending
+0x010    STATUS             RO   0x0000_0000   [0] active bank, [1] frame open
+                                               at input, [2] restart in progress,
+                                               [3] swap pending, [27:16]
+                                               output-buffer occupancy
+0x014    BANK_COUNT         RO   0x0000_0000   [3:0] frames using bank 0,
+                                               [11:8] frames using bank 1
+0x018    IDLE_TIMEOUT       RW   0x0000_4000   [23:0] cycles, 0 disables
+0x01C    FLUSH_TIMEOUT      RW   0x0000_0800   [15:0] cycles, 0 disables
+0x020    WDOG_LIMIT         RW   0x0001_0000   [23:0] cycles, 0 disables
+0x040    SH_ROI             RW   0x0100_0100   [8:0] width, [24:16] height
+0x044    SH_CODING          RW   0x0000_0001   [1:0] E
+0x048    SH_RC_T12          RW   0x0500_0400   [11:0] T1, [27:16] T2
+0x04C    SH_RC_T34          RW   0x0680_05C0   [11:0] T3, [27:16] T4
+0x050    SH_RC_T56          RW   0x0780_0700   [11:0] T5, [27:16] T6
+0x054    SH_RC_T7           RW   0x0000_07D0   [11:0] T7
+0x060    ACT_ROI            RO   0x0100_0100   active copy of SH_ROI
+0x064    ACT_CODING         RO   0x0000_0001   active copy of SH_CODING
+0x068    ACT_RC_T12         RO   0x0500_0400   active copy of SH_RC_T12
+0x06C    ACT_RC_T34         RO   0x0680_05C0   active copy of SH_RC_T34
+0x070    ACT_RC_T56         RO   0x0780_0700   active copy of SH_RC_T56
+0x074    ACT_RC_T7          RO   0x0000_07D0   active copy of SH_RC_T7
+0x100    SH_W_SHIFT0        RW   0x9999_9999   shift s_k of latent k = 0 to 7 in
+                                               bits 4k+3:4k
+0x104    SH_W_SHIFT1        RW   0x9999_9999   shift s_k of latent k = 8 to 15 in
+                                               bits 4(k-8)+3:4(k-8)
+0x108    SH_W_DEC_SHIFT     RW   0x0000_0009   [3:0] decoder shift t
+0x10C    SH_W_SET_ID        RW   0x0000_0000   [7:0] weight-set ID
+0x110    SH_W_CRC           RO   see 12.5      CRC-32 of the shadow set
+0x120    ACT_W_SHIFT0       RO   0x9999_9999   active copy of SH_W_SHIFT0
+0x124    ACT_W_SHIFT1       RO   0x9999_9999   active copy of SH_W_SHIFT1
+0x128    ACT_W_DEC_SHIFT    RO   0x0000_0009   active copy of SH_W_DEC_SHIFT
+0x12C    ACT_W_SET_ID       RO   0x0000_0000   active copy of SH_W_SET_ID
+0x130    ACT_W_CRC          RO   see 12.5      CRC-32 of the active set
+0x180    IRQ_STATUS         W1C  0x0000_0000   alarm causes, section 12.4
+0x184    IRQ_MASK           RW   0x0000_0007   1 enables the cause onto irq
+0x200    COUNTER[0..27]     RO   0x0000_0000   event counters, section 12.3,
+                                               at 0x200 + 4n
+0x280    COUNTER_CLEAR      W1S  0x0000_0000   [0] clears every counter
+0x300    LOG[0..15]         RO   0x0000_0000   error log, two words per entry
+                                               at 0x300 + 8n, section 12.4
+0x380    LOG_STATUS         RO   0x0000_0000   [4:0] entries held, [8] overflow
+0x384    LOG_CLEAR          W1S  0x0000_0000   [0] empties the log
+0x400    SH_WEIGHT[0..255]  RW   default       shadow weights, section 12.5
+0x800    ACT_WEIGHT[0..255] RO   default       active weights, section 12.5
+======== ================== ==== ============= ===================================
+
+A write of SH_ROI with a width or height of 0, above 256 or not a multiple of 8
+returns pslverr and has no effect. In LATENT=0 builds SH_CODING and ACT_CODING
+read as 0 and writes to SH_CODING are accepted and ignored. The VERSION reset
+value is 0x0001_0003 in the default build.
+
+12.3 Counters
+-------------
+
+Each counter is 32 bits wide and stops at 0xFFFF_FFFF. A read in the cycle of
+an increment returns the value before it. A clear in the cycle of an increment
+leaves the counter at 0. The counters are listed in the following table.
+
+=== ======================== ====================================================
+n   Name                     Counts
+=== ======================== ====================================================
+0   ROW_CRC_ERRORS           rows with a CRC mismatch
+1   ROW_LENGTH_ERRORS        rows with a wrong number of data beats
+2   ROW_INDEX_ERRORS         rows with a wrong index
+3   MISSING_ROWS             rows zero-filled in a present slice, never received
+4   FRAME_GAPS               frame-number gaps
+5   TRUNCATED_FRAMES         frames closed with rows missing
+6   TRAILER_MISMATCHES       trailers with a wrong frame number
+7   DROPPED_BEATS            beats dropped out of frame or past the ROI
+8   SATURATED_PIXELS         containers above 4,095
+9   FRAMES_IN                headers accepted
+10  FRAMES_OUT               end-of-frame words written
+11  MISSING_SLICES           header-only slices written
+12  DEGRADED_SLICES          slices written with L above 0
+13  FORCED_INTRA_BLOCKS      blocks coded INTRA by a forcing cause
+14  SUBSTITUTED_BLOCKS       blocks coded substituted INTRA
+15  LB_CORRECTED             line-buffer words corrected
+16  LB_UNCORRECTABLE         line-buffer words uncorrectable
+17  REF_CORRECTED            reference words corrected
+18  REF_UNCORRECTABLE        reference words uncorrectable
+19  OB_CORRECTED             output-buffer words corrected
+20  OB_UNCORRECTABLE         output-buffer words uncorrectable
+21  TMR_CORRECTIONS          cycles with a voter mismatch or register parity error
+22  PACKETS                  packets sent
+23  IDLE_WORDS               idle words sent
+24  IN_STALL_CYCLES          cycles with s_axis_tvalid high and s_axis_tready low
+25  OUT_STALL_CYCLES         cycles with m_axis_tvalid high and m_axis_tready low
+26  RESTARTS                 restarts completed
+27  WATCHDOG_EXPIRIES        watchdog expiries
+=== ======================== ====================================================
+
+12.4 Alarm and error log
+------------------------
+
+The bits of IRQ_STATUS are listed in the following table. ``irq`` is the OR
+of the IRQ_STATUS bits enabled by IRQ_MASK, registered. A cause set in the cycle of a W1C write
+to its bit stays set.
+
+==== ======================= =================================================
+Bit  Name                    Set by
+==== ======================= =================================================
+0    INPUT_ERROR             bad row, truncated frame, gap, trailer mismatch
+1    MEM_UNCORRECTABLE       any uncorrectable SRAM word or register parity
+2    WATCHDOG                watchdog expiry
+3    DEGRADED                a slice written with L above 0
+4    LOG_OVERFLOW            an error not logged because the log was full
+5    RESTART_DONE            a restart completed
+6    SEU_CORRECTED           a corrected SRAM word or voter mismatch
+==== ======================= =================================================
+
+The error log holds the first 16 errors since reset or LOG_CLEAR. Entry n is
+two words. Word 0 holds the code in bits 31:24 and the detail in bits 23:0, and
+word 1 holds the frame number of the last header accepted. At most one entry is
+written per cycle. When several errors occur in one cycle, the lowest code is
+logged and the others are only counted. An error arriving while the log is
+full sets the overflow bit. The codes are listed in the following table.
+
+==== ===================== ================================================
+Code Error                 Detail
+==== ===================== ================================================
+0x01 row CRC               [7:0] row position
+0x02 row length            [7:0] row position, [23:8] data beats received
+0x03 row index             [7:0] row position, [15:8] index received
+0x04 truncated frame       [8:0] rows completed, [11:9] cause: 1 header,
+                           2 idle timeout, 3 trailer
+0x05 frame-number gap      [23:0] frame number received, bits 23:0
+0x06 trailer mismatch      [23:0] trailer frame number, bits 23:0
+0x07 line buffer, 2 bits   [4:0] block row, [9:5] block column,
+                           [17:10] line mask
+0x08 reference, 2 bits     [4:0] block row, [9:5] block column
+0x09 output buffer, 2 bits [10:0] buffer address
+0x0A watchdog expiry       0
+0x0B restart               [0] 1 when started by the watchdog
+0x0C register parity       0
+==== ===================== ================================================
+
+12.5 Weight banks
+-----------------
+
+Two weight banks are held, each a full weight set: 16 x 64 weights, 16 latent
+shifts, the decoder shift and the set ID. One bank is active and used by new
+frames, the other is the shadow bank, written by software. SH_WEIGHT word j
+(at 0x400 + 4j) holds the weights w_k,i of latent k = j / 16 for
+i = 4(j mod 16) to 4(j mod 16) + 3, weight i + m in byte m. Both banks reset to
+the default table with shifts 9, decoder shift 9 and set ID 0.
+
+Each bank has a frame count: the number of frames that use it, from the
+acceptance of the frame's header until the frame's end record has been coded or
+the frame is discarded by a restart. Writes to the shadow bank are refused
+while its count is not zero (section 12.1).
+
+Writing 1 to COMMAND.SWAP requests a swap. A pending request is taken by the
+first header accepted in a later cycle than the write: that header swaps the
+active and shadow banks, copies the shadow configuration (0x040 to 0x054) into
+the active configuration and captures the new settings into its descriptor.
+Earlier frames finish with their own settings. A shadow write in the cycle in
+which a header takes the swap lands in the bank before the swap takes place,
+so it becomes part of the new active set. A second request while one is
+pending has no further effect.
+
+The CRC registers hold CRC-32 (section 3.2) of the set's 260 register words in
+address order: the 256 weight words, SHIFT0, SHIFT1, DEC_SHIFT and SET_ID, each
+word taken least significant byte first. They are recomputed continuously and
+show the result of a pass that completed at most 600 cycles after the last
+write to the set.
+
+12.6 Meeting requests
+---------------------
+
+Where two requests meet on one resource in one cycle, the outcome is listed in
+the following table.
+
+====================================== ========================================
+Requests in one cycle                  Outcome
+====================================== ========================================
+APB write to COMMAND.SWAP and header   header uses the old set, a later header
+                                       takes the swap
+shadow weight write and swap taken     write lands first, section 12.5
+shadow weight write and bank lock      refused when the count before the cycle
+                                       is not zero
+counter read and increment             read returns the value before
+counter clear and increment            counter reads 0 afterwards
+IRQ W1C and the cause                  bit stays set
+log clear and an error                 log empty afterwards, error not logged
+restart write and an input beat        beat accepted in the write's cycle is
+                                       processed, later beats wait
+restart and frames in flight           section 10.3
+====================================== ========================================
