@@ -1,0 +1,147 @@
+# =============================================================================
+# flow.mk  Tool commands for elaboration and simulation
+# =============================================================================
+
+GATESYN ?= gatesyn
+POPPY   ?= poppy
+FLOWRUN := $(PYTHON) tools/flowrun.py
+
+TEST_DIR := $(BUILD_DIR)/tests
+VL_DIR   := $(BUILD_DIR)/sim/verilator
+
+# -----------------------------------------------------------------------------
+# Tool check
+# -----------------------------------------------------------------------------
+.PHONY: check-tools
+check-tools:
+	@$(FLOWRUN) check-tools $(GATESYN) $(POPPY) $(VERILATOR) $(SLANG) $(CC) $(CXX)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+# Clock gate and macro wrappers that must stay black boxes
+ELAB_BLACKBOXES ?=
+
+ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: $(ELAB_TARGETS)
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(FLOWRUN) elab --name $* --log $(BUILD_DIR)/elab/$*.log -- \
+	  $(GATESYN) --no-guess lint --top $(TOP) \
+	  --rules chip --no-latches --portable \
+	  $(addprefix -G ,$(call build_params,$*)) \
+	  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) \
+	  -f $(call build_files,$*)
+
+# -----------------------------------------------------------------------------
+# Test registry
+# -----------------------------------------------------------------------------
+SIMULATORS       := poppy verilator
+MUTANT_SIMULATOR := poppy
+POPPY_THREADS    ?= 1
+VERILATOR_JOBS   ?= 2
+BUILD_TIMEOUT    ?= 900
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+ifneq ($(words $(ALL_TESTS)),$(words $(sort $(ALL_TESTS))))
+  $(error a test name is registered twice: $(ALL_TESTS))
+endif
+$(foreach t,$(ALL_TESTS),$(if $(findstring .,$t),$(error test name $t holds a dot)))
+
+is_top       = $(filter $1,$(TOP_TESTS))
+test_files   = $(or $($1.files),$(if $(call is_top,$1),$(TB_TOP_FILES)))
+test_top     = $(or $($1.top),$(if $(call is_top,$1),$(TB_TOP)))
+test_c       = $(if $(call is_top,$1),$(TB_MODEL_C)) $($1.c)
+test_seed    = $(or $($1.seed),$(SEED))
+test_timeout = $(or $($1.timeout),$(TEST_TIMEOUT))
+test_args    = +test=$1 +seed=$(call test_seed,$1) $($1.plusargs)
+pass_names   = $1 $(if $(call is_top,$1),,$(call test_top,$1))
+test_options = $(addprefix -D,$($1.defines)) $($1.options)
+
+# Top-level tests share one compiled testbench unless they change its inputs.
+test_own_image = $(or $(if $(call is_top,$1),,1),$($1.files),$($1.top),$($1.c),$($1.params),$(call test_options,$1))
+test_image     = $(if $(call test_own_image,$1),$1,_top)
+image_files    = $(if $(filter _top,$1),$(TB_TOP_FILES),$(call test_files,$1))
+image_top      = $(if $(filter _top,$1),$(TB_TOP),$(call test_top,$1))
+image_c        = $(if $(filter _top,$1),$(TB_MODEL_C),$(call test_c,$1))
+image_params   = $(if $(filter _top,$1),,$($1.params))
+image_options  = $(if $(filter _top,$1),,$(call test_options,$1))
+image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdir $(c:.c=.o))))
+
+TEST_RUN_NAMES := $(foreach t,$(ALL_TESTS),$(addprefix $t.,$(SIMULATORS)))
+TEST_RUNS      := $(addprefix run-,$(TEST_RUN_NAMES))
+POPPY_RUNS     := $(addprefix run-,$(addsuffix .poppy,$(ALL_TESTS)))
+VERILATOR_RUNS := $(addprefix run-,$(addsuffix .verilator,$(ALL_TESTS)))
+VL_IMAGES      := $(addprefix vl-image-,$(sort $(foreach t,$(ALL_TESTS),$(call test_image,$t))))
+TEST_ONE       := $(addprefix test-,$(ALL_TESTS))
+MUTANT_TESTS   := $(addprefix mutant-test-,$(ALL_TESTS))
+
+.PHONY: $(TEST_RUNS) $(VL_IMAGES) $(TEST_ONE) $(MUTANT_TESTS)
+
+test_summary = $(FLOWRUN) summary --dir $(TEST_DIR) \
+  --known '$(KNOWN_FAILING)' --tests '$(ALL_TESTS)' --sims '$(SIMULATORS)' $1
+
+# -----------------------------------------------------------------------------
+# Team simulator
+# -----------------------------------------------------------------------------
+# Top-level runs start the design from a random two-state state drawn from
+# the test seed, so reset must clear every control register.
+$(POPPY_RUNS): run-%.poppy:
+	@mkdir -p $(TEST_DIR)
+	@$(FLOWRUN) run --name $* --sim poppy --dir $(TEST_DIR) \
+	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
+	  --top '$(call test_top,$*)' --pass-names '$(call pass_names,$*)' \
+	  --needs '$(call test_files,$*) $(call test_c,$*)' \
+	  --sim-state $(TEST_DIR)/$*.poppy.state -- \
+	  $(POPPY) sim $(call test_options,$*) \
+	  $(addprefix -f ,$(call test_files,$*)) $(call test_c,$*) \
+	  --top $(call test_top,$*) --seed $(call test_seed,$*) \
+	  --threads $(POPPY_THREADS) \
+	  $(addprefix -G ,$($*.params)) \
+	  $(if $(call is_top,$*),--two-state=random:$(call test_seed,$*) --two-state-module $(TOP)) \
+	  --status $(TEST_DIR)/$*.poppy.state --status-ended \
+	  $(call test_args,$*)
+
+# -----------------------------------------------------------------------------
+# Verilator
+# -----------------------------------------------------------------------------
+VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
+DPI_CFLAGS         = -O2 -fPIC -std=gnu11 -I$(VERILATOR_ROOT_DIR)/include/vltstd
+
+$(VL_IMAGES): vl-image-%:
+	@mkdir -p $(VL_DIR)/$*/c
+	@$(FLOWRUN) build --name $* --dir $(VL_DIR)/$* --timeout $(BUILD_TIMEOUT) \
+	  --top '$(call image_top,$*)' --needs '$(call image_files,$*) $(call image_c,$*)' \
+	  $(foreach c,$(call image_c,$*),--compile '$(CC) $(DPI_CFLAGS) -c $c -o $(VL_DIR)/$*/c/$(notdir $(c:.c=.o))') \
+	  -- \
+	  $(VERILATOR) --binary --assert --timing \
+	  --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
+	  --top-module $(call image_top,$*) \
+	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
+	  -Mdir $(VL_DIR)/$*/obj -o sim \
+	  $(addprefix -f ,$(call image_files,$*)) $(call image_objects,$*)
+
+.SECONDEXPANSION:
+
+$(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
+	@mkdir -p $(TEST_DIR)
+	@$(FLOWRUN) run --name $* --sim verilator --dir $(TEST_DIR) \
+	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
+	  --pass-names '$(call pass_names,$*)' \
+	  --build-dir $(VL_DIR)/$(call test_image,$*) -- \
+	  $(VL_DIR)/$(call test_image,$*)/obj/sim $(call test_args,$*) \
+	  +verilator+seed+$(call test_seed,$*) \
+	  $(if $(call is_top,$*),+verilator+rand+reset+2)
+
+# -----------------------------------------------------------------------------
+# Single tests
+# -----------------------------------------------------------------------------
+$(TEST_ONE): test-%: $$(addprefix run-$$*.,$$(SIMULATORS))
+	@$(call test_summary,$(addprefix $*.,$(SIMULATORS)))
+
+# The mutant runner reads one status word from a fixed place.
+$(MUTANT_TESTS): mutant-test-%: run-$$*.$$(MUTANT_SIMULATOR)
+	@cp $(TEST_DIR)/$*.$(MUTANT_SIMULATOR).status $(BUILD_DIR)/mutant-test.status
