@@ -1,0 +1,73 @@
+# =============================================================================
+# Makefile  Lint, elaboration, test and mutant targets
+# =============================================================================
+
+BUILD_DIR ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+TOP := pag_top
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+# A build is named <variant>_<hardening>. The variant picks the file list
+# rtl/pag_<variant>.f and LATENT, the hardening picks RAD_HARD.
+BUILDS ?= lite_rh lite_nr
+
+latent.lite   := 0
+latent.full   := 1
+rad_hard.rh   := 1
+rad_hard.nr   := 0
+
+build_variant   = $(word 1,$(subst _, ,$1))
+build_hardening = $(word 2,$(subst _, ,$1))
+build_files     = rtl/pag_$(call build_variant,$1).f
+build_params    = LATENT=$(latent.$(call build_variant,$1)) RAD_HARD=$(rad_hard.$(call build_hardening,$1))
+
+# -----------------------------------------------------------------------------
+# Testbench
+# -----------------------------------------------------------------------------
+# File lists name every path from the repository root and nest with -f, and
+# every tool runs from the root. The mutant runner relies on this to run a
+# test against a copied rtl/ tree.
+TB_TOP       := tb_top
+TB_TOP_FILES := dv/tb/tb_top.f
+TB_MODEL_C   := $(sort $(wildcard dv/model/*.c))
+SEED         ?= 1
+TEST_TIMEOUT ?= 600
+
+.PHONY: all lint elab test mutants
+all: lint elab test
+
+include dv/tests.mk
+include tools/flow.mk
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+
+.PHONY: $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	@echo "lint $*"
+	$(VERILATOR) --lint-only -Wall --quiet --top-module $(TOP) \
+	  $(addprefix -G,$(call build_params,$*)) \
+	  rtl/lint_waivers.vlt -f $(call build_files,$*)
+	$(SLANG) --quiet --top $(TOP) -Werror \
+	  $(addprefix -G ,$(call build_params,$*)) \
+	  -f $(call build_files,$*)
+
+# -----------------------------------------------------------------------------
+# Elaboration, tests and mutants
+# -----------------------------------------------------------------------------
+elab: $(ELAB_TARGETS)
+
+test: $(TEST_RUNS)
+	@$(call test_summary,$(TEST_RUN_NAMES)) --write $(TEST_DIR)/summary.txt
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)
