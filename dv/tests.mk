@@ -33,6 +33,35 @@
 # -----------------------------------------------------------------------------
 UNIT_TESTS :=
 
+SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+UNIT_TESTS                += common_secded
+common_secded.files       := dv/unit/common/tb_secded.f
+common_secded.top         := tb_secded
+
+UNIT_TESTS                += common_tmr
+common_tmr.files          := dv/unit/common/tb_tmr.f
+common_tmr.top            := tb_tmr
+
+UNIT_TESTS                += common_rst_sync
+common_rst_sync.files     := dv/unit/common/tb_rst_sync.f
+common_rst_sync.top       := tb_rst_sync
+
+UNIT_TESTS                += common_crc32
+common_crc32.files        := dv/unit/common/tb_crc32.f
+common_crc32.top          := tb_crc32
+
+UNIT_TESTS                += common_ram
+common_ram.files          := dv/unit/common/tb_ram.f
+common_ram.top            := tb_ram
+
+# the same test on the PDK's SRAM macro models behind the wrapper
+UNIT_TESTS                += common_ram_macros
+common_ram_macros.files   := dv/unit/common/tb_ram.f
+common_ram_macros.top     := tb_ram
+common_ram_macros.defines := PAG_SRAM_MACROS FUNCTIONAL
+common_ram_macros.options := -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v -v $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v -y $(SRAM_MODELS) +libext+.v
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------

@@ -1,0 +1,94 @@
+// ============================================================================
+// pag_tmr_reg.sv : Self-correcting triplicated register
+// ============================================================================
+
+module pag_tmr_reg #(
+    parameter int               WIDTH       = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0,
+    parameter bit               RAD_HARD    = 1'b1
+) (
+    input  logic             clk,
+    input  logic [      2:0] rst_n_i,
+    input  logic             en_i,
+    input  logic [WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0] q_o,
+    output logic             err_o
+);
+
+  if (RAD_HARD) begin : g_tmr
+
+    logic [WIDTH-1:0] next_value;
+    logic [WIDTH-1:0] voted;
+
+    // The copies carry keep so that synthesis never merges them, and each
+    // has its own reset so that one reset upset clears a single copy.
+    (* keep = "true" *)logic [WIDTH-1:0] copy0_q;
+    (* keep = "true" *)logic [WIDTH-1:0] copy1_q;
+    (* keep = "true" *)logic [WIDTH-1:0] copy2_q;
+
+    // Vote
+    pag_tmr_vote #(
+        .WIDTH(WIDTH)
+    ) u_vote (
+        .a_i       (copy0_q),
+        .b_i       (copy1_q),
+        .c_i       (copy2_q),
+        .y_o       (voted),
+        .mismatch_o(err_o)
+    );
+
+    assign next_value = en_i ? d_i : voted;
+
+    // Copies, rewritten every cycle
+    always_ff @(posedge clk or negedge rst_n_i[0]) begin
+      if (!rst_n_i[0]) begin
+        copy0_q <= RESET_VALUE;
+      end else begin
+        copy0_q <= next_value;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n_i[1]) begin
+      if (!rst_n_i[1]) begin
+        copy1_q <= RESET_VALUE;
+      end else begin
+        copy1_q <= next_value;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n_i[2]) begin
+      if (!rst_n_i[2]) begin
+        copy2_q <= RESET_VALUE;
+      end else begin
+        copy2_q <= next_value;
+      end
+    end
+
+    assign q_o = voted;
+
+  end else begin : g_parity
+
+    logic [WIDTH-1:0] copy0_q;
+    logic             parity_q;
+
+    // Single copy with even parity
+    always_ff @(posedge clk or negedge rst_n_i[0]) begin
+      if (!rst_n_i[0]) begin
+        copy0_q  <= RESET_VALUE;
+        parity_q <= ^RESET_VALUE;
+      end else if (en_i) begin
+        copy0_q  <= d_i;
+        parity_q <= ^d_i;
+      end
+    end
+
+    assign q_o   = copy0_q;
+    assign err_o = ^{copy0_q, parity_q};
+
+    // Copy resets 1 and 2 have no flops to reach in this build
+    logic unused_reset;
+    assign unused_reset = ^rst_n_i[2:1];
+
+  end
+
+endmodule
