@@ -66,8 +66,18 @@ $(LINT_TARGETS): lint-%:
 # -----------------------------------------------------------------------------
 elab: $(ELAB_TARGETS)
 
-test: $(TEST_RUNS)
+test: model-test $(TEST_RUNS)
 	@$(call test_summary,$(TEST_RUN_NAMES)) --write $(TEST_DIR)/summary.txt
+
+# The reference model's own self-test, built without the simulator interface
+CC         ?= cc
+MODEL_TEST := $(BUILD_DIR)/model/test_model
+
+.PHONY: model-test
+model-test:
+	@mkdir -p $(dir $(MODEL_TEST))
+	$(CC) -O2 -std=c11 -Wall -Wextra -Werror -DPAG_MODEL_SELFTEST -o $(MODEL_TEST) $(TB_MODEL_C)
+	$(MODEL_TEST)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)

@@ -121,7 +121,8 @@ active configuration when the header is accepted.
 
 Inside a frame, rows are counted by their position of arrival. Data beats are
 written to the current row until ROI-width/8 beats have arrived, and further
-data beats of the row are dropped. A row-end beat completes the row. The row is
+data beats of the row are dropped. Every dropped beat is counted in
+DROPPED_BEATS. A row-end beat completes the row. The row is
 bad when any of the following holds, and a bad row is zero-filled in the line
 buffer, flagged in the slice's bad-row mask and forces its slice INTRA.
 
@@ -142,10 +143,10 @@ Event                          Outcome
 trailer                        frame closed. A trailer whose frame number
                                differs from the header's is counted
                                (TRAILER_MISMATCHES) and logged.
-header while a frame is open   open frame closed as truncated, new frame
-                               opened by the same beat.
-input idle timeout             open frame closed as truncated after
-                               IDLE_TIMEOUT consecutive cycles in which
+header while a frame is open   open frame closed, new frame opened by the
+                               same beat.
+input idle timeout             open frame closed after IDLE_TIMEOUT
+                               consecutive cycles in which
                                ``s_axis_tvalid`` is low.
 ============================== ===============================================
 
@@ -155,8 +156,7 @@ are missing, zero-filled and flagged as bad (MISSING_ROWS counts them). A slice
 of which no beat was received is a missing slice. It is sent as a header-only
 slice (section 5.5), takes no block slot, and both encoder and receiver keep
 their reference for it. A frame closed with fewer than ROI-height completed rows
-is truncated (TRUNCATED_FRAMES, logged). The trailer's case counts as truncated
-when rows are missing.
+is truncated (TRUNCATED_FRAMES, logged), whichever event closed it.
 
 The frame number of every header is compared with the previous header's frame
 number plus one. A difference is a frame-number gap: it is counted

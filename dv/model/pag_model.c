@@ -1,0 +1,124 @@
+// ============================================================================
+// pag_model.c : model state, results and DPI entry points
+// ============================================================================
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "pag_model_int.h"
+
+pmi_state pmi;
+
+// ----------------------------------------------------------------------------
+// Errors
+// ----------------------------------------------------------------------------
+int pmi_error(int code, const char* fmt, ...) {
+  if (pmi.errors < PMI_MAX_ERRORS) {
+    char    text[400];
+    va_list args;
+    va_start(args, fmt);
+    vsnprintf(text, sizeof text, fmt, args);
+    va_end(args);
+    pmi.error_text[pmi.errors] = (char*)malloc(strlen(text) + 1);
+    strcpy(pmi.error_text[pmi.errors], text);
+  }
+  pmi.errors++;
+  if (!pmi.first_error) pmi.first_error = code;
+  return code;
+}
+
+int pm_errors(void) {
+  return pmi.errors;
+}
+
+const char* pm_error_text(int n) {
+  if (n < 0 || n >= pmi.errors || n >= PMI_MAX_ERRORS) return "";
+  return pmi.error_text[n];
+}
+
+// ----------------------------------------------------------------------------
+// Lifecycle
+// ----------------------------------------------------------------------------
+void pm_init(int latent_build, int rad_hard) {
+  for (int k = 0; k < PMI_MAX_ERRORS; k++) free(pmi.error_text[k]);
+  pmi_in_reset();
+  free(pmi.lb_notes);
+  memset(&pmi, 0, sizeof pmi);
+
+  pmi.latent_build = latent_build != 0;
+  pmi.rad_hard     = rad_hard != 0;
+  pmi_weights_default(&pmi.wset[0]);
+  pmi.wset_known[0] = 1;
+  pmi_rx_reset();
+}
+
+// ----------------------------------------------------------------------------
+// Weight sets
+// ----------------------------------------------------------------------------
+const pmi_weights* pmi_weight_set(int set_id) {
+  set_id &= 0xFF;
+  return pmi.wset_known[set_id] ? &pmi.wset[set_id] : &pmi.wset[0];
+}
+
+void pm_weight_word(int set_id, int index, unsigned int word) {
+  pmi_weights* w;
+
+  if (set_id < 0 || set_id > 255 || index < 0 || index > 258) return;
+  w = &pmi.wset[set_id];
+  if (!pmi.wset_known[set_id]) {
+    pmi_weights_default(w);
+    pmi.wset_known[set_id] = 1;
+  }
+  if (index < 256) {
+    int k = index / 16;
+    for (int m = 0; m < 4; m++) w->w[k][4 * (index % 16) + m] = (int8_t)((word >> (8 * m)) & 0xFFu);
+  } else if (index < 258) {
+    for (int j = 0; j < 8; j++) w->s[8 * (index - 256) + j] = (uint8_t)((word >> (4 * j)) & 0xFu);
+  } else {
+    w->t = (uint8_t)(word & 0xFu);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Output side
+// ----------------------------------------------------------------------------
+int pm_out_word(unsigned int word) {
+  pmi.first_error = 0;
+  pmi_rx_word(word);
+  return pmi.first_error;
+}
+
+void pm_out_dropped_packet(void) {
+  pmi.first_error = 0;
+  pmi_rx_dropped();
+}
+
+void pm_chip_ref_word(int frame_number, int y, int xblk, const svBitVecVal* w80) {
+  uint16_t pix[8];
+  for (int c = 0; c < 8; c++) {
+    int      bit = 10 * c;
+    uint32_t v   = w80[bit / 32] >> (bit % 32);
+    if (bit % 32 > 22) v |= w80[bit / 32 + 1] << (32 - bit % 32);
+    pix[c] = (uint16_t)(v & 0x3FFu);
+  }
+  pmi_rx_snapshot((uint32_t)frame_number, y, xblk, pix);
+}
+
+int pm_ref_pixel(int y, int x) {
+  return pmi_rx_pixel(y, x);
+}
+
+// ----------------------------------------------------------------------------
+// Results
+// ----------------------------------------------------------------------------
+int pm_frames_decoded(void) {
+  return (int)pmi.stat[PM_STAT_FRAMES];
+}
+
+int pm_stat(int which, long long* value) {
+  if (which < 0 || which >= PM_STAT_COUNT) return -1;
+  *value = pmi.stat[which];
+  return 0;
+}

@@ -1,0 +1,133 @@
+// ============================================================================
+// pag_model.h : Pagosa-AE reference model, DPI-C interface
+// ============================================================================
+
+#ifndef PAG_MODEL_H
+#define PAG_MODEL_H
+
+#include <stdint.h>
+
+#ifdef PAG_MODEL_DPI
+#include "svdpi.h"
+#else
+typedef uint32_t svBitVecVal;
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// ----------------------------------------------------------------------------
+// Beat kinds, modes and error codes
+// ----------------------------------------------------------------------------
+#define PM_BEAT_DATA       0
+#define PM_BEAT_HEADER     1
+#define PM_BEAT_ROW_END    2
+#define PM_BEAT_TRAILER    3
+
+#define PM_MODE_INTRA      0
+#define PM_MODE_RAW        1
+#define PM_MODE_SKIP       2
+#define PM_MODE_LATENT     3
+#define PM_MODE_SUBST      4
+
+// Return values of pm_out_word, the first error found while handling the word.
+#define PM_OK              0
+#define PM_ERR_LINK       -1   // idle fill, sync, length, offset or padding
+#define PM_ERR_SEQUENCE   -2   // sequence gap not announced by the testbench
+#define PM_ERR_CRC        -3   // packet CRC failure not caused by the testbench
+#define PM_ERR_SYNTAX     -4   // stream that cannot be parsed
+#define PM_ERR_HEADER     -5   // frame, slice or end word field differs
+#define PM_ERR_CODE       -6   // slice differs from the re-encoded slice
+#define PM_ERR_BOUND      -7   // error bound or exactness broken
+#define PM_ERR_REFERENCE  -8   // on-chip reference differs from the decoder
+#define PM_ERR_ORDER      -9   // stream and input events cannot be matched
+
+// ----------------------------------------------------------------------------
+// Statistics for pm_stat
+// ----------------------------------------------------------------------------
+#define PM_STAT_PACKETS          0   // packets received
+#define PM_STAT_PACKET_WORDS     1   // words in received packets
+#define PM_STAT_IDLE_WORDS       2   // idle words
+#define PM_STAT_FRAMES           3   // frames decoded
+#define PM_STAT_ROI_PIXELS       4   // sum of width x height over decoded frames
+#define PM_STAT_DEGRADED         5   // slices with L above 0
+#define PM_STAT_MISSING          6   // missing slices
+#define PM_STAT_CRC_FAILED       7   // packets with a CRC failure
+#define PM_STAT_SEQ_GAPS         8   // sequence gaps, announced or not
+#define PM_STAT_BLK_INTRA        9   // blocks per received mode
+#define PM_STAT_BLK_RAW         10
+#define PM_STAT_BLK_SKIP        11
+#define PM_STAT_BLK_LATENT      12
+#define PM_STAT_BLK_SUBST       13
+#define PM_STAT_SLICES          14   // slice headers decoded
+#define PM_STAT_SLICES_EXACT    15   // slices compared bit for bit with the re-encode
+#define PM_STAT_BLOCKS_CHECKED  16   // blocks compared with the re-encode
+#define PM_STAT_REF_PIXELS      17   // on-chip reference pixels compared
+#define PM_STAT_ABORTED         18   // end words with the aborted bit
+#define PM_STAT_TRUNCATED       19   // end words with the truncated bit
+#define PM_STAT_FRAMES_IN       20   // input headers accepted
+#define PM_STAT_FRAMES_SKIPPED  21   // input frames never decoded (discarded or lost)
+#define PM_STAT_FORCED_SLICES   22   // present slices with header bit 12 or 13
+#define PM_STAT_PARTIAL_PACKETS 23   // packets with fewer than 253 payload words
+#define PM_STAT_INVERTED_CRC    24   // packets with an inverted CRC, announced
+#define PM_STAT_UNKNOWN_PIXELS  25   // decoder reference pixels of the last ROI not known
+#define PM_STAT_NOT_COMPARABLE  26   // frames touched by a lost packet
+#define PM_STAT_PAYLOAD_WORDS   27   // stream words decoded
+#define PM_STAT_DROPPED_BEATS   28   // input beats dropped by the parser (decoded frames)
+#define PM_STAT_BAD_ROWS        29   // bad or missing rows in present slices (decoded)
+#define PM_STAT_SNAPSHOTS_DROPPED 30 // reference snapshots of frames never decoded
+#define PM_STAT_COUNT           31
+
+// ----------------------------------------------------------------------------
+// Lifecycle and input side
+// ----------------------------------------------------------------------------
+void pm_init(int latent_build, int rad_hard);
+void pm_in_beat(int kind, const svBitVecVal* data);
+void pm_in_timeout(void);
+void pm_in_restart(void);
+void pm_note_ref_ded(int brow, int bcol);
+void pm_note_lb_ded(int frame_number, int slice, int row, int half_col);
+
+// Uncorrectable output-buffer word planted: one packet may carry an inverted
+// CRC.
+void pm_note_ob_ded(void);
+
+// Weight set loaded into the shadow bank. index 0 to 255 are the SH_WEIGHT
+// words, 256 SH_W_SHIFT0, 257 SH_W_SHIFT1, 258 SH_W_DEC_SHIFT. Set ID 0 holds
+// the default table after pm_init.
+void pm_weight_word(int set_id, int index, unsigned int word);
+
+// ----------------------------------------------------------------------------
+// Output side and reference comparison
+// ----------------------------------------------------------------------------
+int  pm_out_word(unsigned int word);
+void pm_out_dropped_packet(void);
+void pm_chip_ref_word(int frame_number, int y, int xblk, const svBitVecVal* w80);
+
+// Decoder reference pixel, or -1 while unknown.
+int  pm_ref_pixel(int y, int x);
+
+// ----------------------------------------------------------------------------
+// Results
+// ----------------------------------------------------------------------------
+int         pm_errors(void);
+const char* pm_error_text(int n);
+int         pm_frames_decoded(void);
+int         pm_stat(int which, long long* value);
+
+// ----------------------------------------------------------------------------
+// Workload generator and helpers
+// ----------------------------------------------------------------------------
+// kind 0 beamline, 1 uniform noise, 2 flat, 3 gradient. The picture is always
+// generated at 256 x 256, so an ROI sees the same scene at any size.
+void         pm_wl_frame(int kind, int seed, int index, int width, int height);
+int          pm_wl_container(int y, int x);
+unsigned int pm_crc32(unsigned int crc, unsigned int byte);
+int          pm_compand(int container);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,243 @@
+// ============================================================================
+// pag_model_input.c : input beat record and row parser
+// ============================================================================
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "pag_model_int.h"
+
+#define MAX_PENDING_FRAMES 64
+
+// ----------------------------------------------------------------------------
+// Frame list
+// ----------------------------------------------------------------------------
+void pmi_in_free(pmi_inframe* f) {
+  if (!f) return;
+  free(f->beats);
+  free(f->x);
+  free(f);
+}
+
+void pmi_in_reset(void) {
+  for (int k = 0; k < pmi.nin; k++) pmi_in_free(pmi.in[k]);
+  free(pmi.in);
+  pmi.in            = NULL;
+  pmi.nin           = 0;
+  pmi.cap_in        = 0;
+  pmi.open          = NULL;
+  pmi.epoch         = 0;
+  pmi.epoch_headers = 0;
+  pmi.last_header_fn = 0;
+  pmi.ordinal       = 0;
+  pmi.headers_total = 0;
+}
+
+static void close_frame(pmi_inframe* f, int cause) {
+  f->close = cause;
+  if (pmi.open == f) pmi.open = NULL;
+}
+
+// Frames that never reach the stream are dropped once too many wait. The
+// oldest one may be in decode, so it is kept.
+static void append_frame(pmi_inframe* f) {
+  if (pmi.nin == MAX_PENDING_FRAMES) {
+    pmi_in_free(pmi.in[1]);
+    memmove(&pmi.in[1], &pmi.in[2], (size_t)(pmi.nin - 2) * sizeof *pmi.in);
+    pmi.nin--;
+    pmi.stat[PM_STAT_FRAMES_SKIPPED]++;
+  }
+  if (pmi.nin == pmi.cap_in) {
+    pmi.cap_in = pmi.cap_in ? 2 * pmi.cap_in : 16;
+    pmi.in     = (pmi_inframe**)realloc(pmi.in, (size_t)pmi.cap_in * sizeof *pmi.in);
+  }
+  pmi.in[pmi.nin++] = f;
+}
+
+static void append_beat(pmi_inframe* f, int kind, const svBitVecVal* data) {
+  if (f->nbeats == f->cap) {
+    f->cap   = f->cap ? 2 * f->cap : 9000;
+    f->beats = (pmi_beat*)realloc(f->beats, (size_t)f->cap * sizeof *f->beats);
+  }
+  for (int k = 0; k < 4; k++) f->beats[f->nbeats].d[k] = data[k];
+  f->beats[f->nbeats].kind = (uint8_t)kind;
+  f->nbeats++;
+}
+
+// ----------------------------------------------------------------------------
+// Input events
+// ----------------------------------------------------------------------------
+void pm_in_beat(int kind, const svBitVecVal* data) {
+  kind &= 3;
+
+  if (kind == PM_BEAT_HEADER) {
+    pmi_inframe* f = (pmi_inframe*)calloc(1, sizeof *f);
+    uint32_t     fn = data[0];
+
+    if (pmi.open) close_frame(pmi.open, PMI_CLOSE_HEADER);
+    f->frame_number = fn;
+    f->timestamp    = (uint64_t)data[1] | ((uint64_t)(data[2] & 0xFFFFu) << 32);
+    f->ordinal      = pmi.ordinal++;
+    f->epoch        = pmi.epoch;
+    if (pmi.headers_total == 0) f->causes |= PMI_CAUSE_RESET;
+    if (pmi.epoch > 0 && pmi.epoch_headers == 0) f->causes |= PMI_CAUSE_RESTART;
+    if (pmi.epoch_headers > 0 && fn != pmi.last_header_fn + 1u) f->causes |= PMI_CAUSE_GAP;
+    pmi.epoch_headers++;
+    pmi.headers_total++;
+    pmi.last_header_fn = fn;
+    pmi.stat[PM_STAT_FRAMES_IN]++;
+    append_frame(f);
+    pmi.open = f;
+    return;
+  }
+
+  if (!pmi.open) {
+    pmi.stat[PM_STAT_DROPPED_BEATS]++;
+    return;
+  }
+  append_beat(pmi.open, kind, data);
+  if (kind == PM_BEAT_TRAILER) {
+    pmi.open->trailer_mismatch = data[0] != pmi.open->frame_number;
+    close_frame(pmi.open, PMI_CLOSE_TRAILER);
+  }
+}
+
+void pm_in_timeout(void) {
+  if (pmi.open) close_frame(pmi.open, PMI_CLOSE_TIMEOUT);
+}
+
+void pm_in_restart(void) {
+  if (pmi.open) close_frame(pmi.open, PMI_CLOSE_RESTART);
+  pmi.epoch++;
+  pmi.epoch_headers = 0;
+}
+
+void pm_note_ref_ded(int brow, int bcol) {
+  if (brow < 0 || brow >= PMI_BLOCKS || bcol < 0 || bcol >= PMI_BLOCKS) return;
+  pmi.ref_ded[brow][bcol] = 2;
+}
+
+void pm_note_lb_ded(int frame_number, int slice, int row, int half_col) {
+  pmi_lb_note* note = NULL;
+
+  if (slice < 0 || slice >= PMI_BLOCKS || row < 0 || row > 7 || half_col < 0 ||
+      half_col >= PMI_BLOCKS) {
+    return;
+  }
+  for (int k = 0; k < pmi.nlb; k++) {
+    if (!pmi.lb_notes[k].used && pmi.lb_notes[k].frame_number == frame_number) {
+      note = &pmi.lb_notes[k];
+    }
+  }
+  if (!note) {
+    if (pmi.nlb == pmi.cap_lb) {
+      pmi.cap_lb   = pmi.cap_lb ? 2 * pmi.cap_lb : 8;
+      pmi.lb_notes = (pmi_lb_note*)realloc(pmi.lb_notes, (size_t)pmi.cap_lb * sizeof *pmi.lb_notes);
+    }
+    note = &pmi.lb_notes[pmi.nlb++];
+    memset(note, 0, sizeof *note);
+    note->frame_number = frame_number;
+  }
+  note->mask[slice][half_col] |= (uint8_t)(1u << row);
+}
+
+void pm_note_ob_ded(void) {
+  pmi.ob_ded++;
+}
+
+// ----------------------------------------------------------------------------
+// Row parser, run once the frame's ROI is known from the stream
+// ----------------------------------------------------------------------------
+void pmi_in_set_roi(pmi_inframe* f, int width, int height) {
+  if (f->x) return;
+  f->width   = width;
+  f->height  = height;
+  f->row_crc = 0xFFFFFFFFu;
+  f->x       = (uint16_t*)calloc(PMI_PIXELS, sizeof *f->x);
+}
+
+static void zero_row(pmi_inframe* f, int row) {
+  memset(&f->x[row * PMI_PIC], 0, PMI_PIC * sizeof *f->x);
+}
+
+static void advance(pmi_inframe* f) {
+  int beats_per_row = f->width / 8;
+
+  while (f->parsed < f->nbeats) {
+    const pmi_beat* b   = &f->beats[f->parsed++];
+    int             row = f->rows_done;
+
+    if (b->kind == PM_BEAT_TRAILER) continue;
+    if (row >= f->height) {
+      f->dropped++;
+      continue;
+    }
+    f->touched[row / 8] = 1;
+
+    if (b->kind == PM_BEAT_DATA) {
+      if (f->row_beats < beats_per_row) {
+        for (int i = 0; i < 8; i++) {
+          unsigned c = (b->d[i / 2] >> (16 * (i & 1))) & 0xFFFFu;
+          f->x[row * PMI_PIC + 8 * f->row_beats + i] = (uint16_t)pmi_compand(c);
+        }
+      } else {
+        f->dropped++;
+      }
+      for (int k = 0; k < 4; k++) f->row_crc = pmi_crc_word(f->row_crc, b->d[k]);
+      f->row_beats++;
+      continue;
+    }
+
+    // row end
+    if (f->row_beats != beats_per_row || (int)(b->d[0] & 0xFFu) != row ||
+        (uint32_t)~f->row_crc != b->d[1]) {
+      f->row_bad[row] = 1;
+      zero_row(f, row);
+    }
+    f->row_done[row] = 1;
+    f->rows_done++;
+    f->row_beats = 0;
+    f->row_crc   = 0xFFFFFFFFu;
+  }
+}
+
+// A slice is final once its eight rows are complete or the frame is closed.
+// After a restart only complete slices were queued, the rest never appear.
+int pmi_in_slice(pmi_inframe* f, int slice, int* present, int* bad_mask) {
+  int mask = 0;
+
+  advance(f);
+  if (f->rows_done >= 8 * slice + 8) {
+    for (int r = 0; r < 8; r++) mask |= f->row_bad[8 * slice + r] << r;
+    *present  = 1;
+    *bad_mask = mask;
+    return 0;
+  }
+  if (f->close == PMI_CLOSE_OPEN) return -1;
+  if (f->close == PMI_CLOSE_RESTART || !f->touched[slice]) {
+    *present  = 0;
+    *bad_mask = 0;
+    return 0;
+  }
+  for (int r = 0; r < 8; r++) {
+    int row = 8 * slice + r;
+    if (!f->row_done[row] || f->row_bad[row]) {
+      mask |= 1 << r;
+      zero_row(f, row);
+    }
+  }
+  *present  = 1;
+  *bad_mask = mask;
+  return 0;
+}
+
+// Truncated bit of the end word: 1, 0, or -1 when it cannot be predicted.
+int pmi_in_truncated(pmi_inframe* f) {
+  advance(f);
+  switch (f->close) {
+    case PMI_CLOSE_TRAILER:
+    case PMI_CLOSE_HEADER:
+    case PMI_CLOSE_TIMEOUT: return f->rows_done < f->height;
+    default:                return -1;
+  }
+}

@@ -1,0 +1,929 @@
+// ============================================================================
+// test_model.c : reference model self-test
+// ============================================================================
+
+#ifdef PAG_MODEL_SELFTEST
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "pag_model_int.h"
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char* fmt, ...) {
+  va_list args;
+  if (ok) {
+    passed++;
+    return;
+  }
+  failed++;
+  printf("FAILED: ");
+  va_start(args, fmt);
+  vprintf(fmt, args);
+  va_end(args);
+  printf("\n");
+}
+
+static void show_errors(int limit) {
+  int n = pm_errors();
+  for (int k = 0; k < n && k < limit; k++) printf("  model: %s\n", pm_error_text(k));
+}
+
+// ----------------------------------------------------------------------------
+// Hand vectors
+// ----------------------------------------------------------------------------
+static void bits_to_text(const pmi_bw* bw, char* text) {
+  int n = 0;
+  for (int k = 0; k < bw->n; k++) {
+    for (int b = 31; b >= 0; b--) text[n++] = (char)('0' + ((bw->words[k] >> b) & 1));
+  }
+  for (int b = bw->fill - 1; b >= 0; b--) text[n++] = (char)('0' + ((bw->acc >> b) & 1));
+  text[n] = 0;
+}
+
+static void test_bcode(void) {
+  static const char* words[8] = {"00", "01", "1000", "1001", "1100", "1101", "101000", "101001"};
+  for (unsigned k = 0; k < 8; k++) {
+    pmi_bw   bw;
+    char     text[64];
+    pmi_br   br;
+    unsigned back = 99;
+    pmi_bw_init(&bw);
+    pmi_bw_ub(&bw, k);
+    bits_to_text(&bw, text);
+    check(strcmp(text, words[k]) == 0, "B-Code word of %u is %s, table %s", k, text, words[k]);
+    check(pmi_ub_len(k) == (int)strlen(words[k]), "ub_len(%u) = %d", k, pmi_ub_len(k));
+    pmi_bw_align(&bw);
+    br.w     = bw.words;
+    br.nbits = 32;
+    br.pos   = 0;
+    check(pmi_br_ub(&br, &back) == 0 && back == k, "B-Code word of %u reads back as %u", k, back);
+    pmi_bw_free(&bw);
+  }
+
+  // longest word and the reader's need for more bits
+  {
+    pmi_bw bw;
+    pmi_br br;
+    int    v = 0;
+    pmi_bw_init(&bw);
+    pmi_bw_sb(&bw, 767);
+    check(bw.fill == 20 && pmi_sb_len(767) == 20, "+767 takes 20 bits");
+    pmi_bw_align(&bw);
+    br.w     = bw.words;
+    br.nbits = 18;
+    br.pos   = 0;
+    check(pmi_br_sb(&br, &v) == PMI_MORE, "reader asks for more bits inside a word");
+    br.nbits = 32;
+    br.pos   = 0;
+    check(pmi_br_sb(&br, &v) == 0 && v == 767, "+767 reads back");
+    pmi_bw_free(&bw);
+  }
+}
+
+static void test_signed(void) {
+  static const int      values[] = {0, -1, 1, -2, 2, -3, 3, -4};
+  static const unsigned index[]  = {0, 1, 2, 3, 4, 5, 6, 7};
+  for (int k = 0; k < 8; k++) {
+    check(pmi_sindex(values[k]) == index[k], "signed %d maps to %u", values[k], pmi_sindex(values[k]));
+  }
+
+  // grouping of the reference document's intra DC table
+  for (int v = -1278; v <= 1278; v++) {
+    int mag    = v >= 0 ? v : -v - 1;
+    int expect = 2;
+    while (mag >= (1 << (expect / 2)) - 1) expect += 2;
+    if (pmi_sb_len(v) != expect) {
+      check(0, "sb_len(%d) = %d, table %d", v, pmi_sb_len(v), expect);
+      return;
+    }
+  }
+  check(pmi_sb_len(0) == 2 && pmi_sb_len(-1) == 2 && pmi_sb_len(2) == 4 && pmi_sb_len(-3) == 4 &&
+            pmi_sb_len(3) == 6 && pmi_sb_len(-7) == 6 && pmi_sb_len(7) == 8,
+        "signed word lengths by group");
+}
+
+static void test_pairs(void) {
+  int seen[PMI_RANKS] = {0};
+  int distinct        = 1;
+  for (int a = -3; a <= 3; a++) {
+    for (int b = -3; b <= 3; b++) {
+      int r = pmi_pair_rank(a, b);
+      int a2, b2;
+      if (r == PMI_ESCAPE || r < 0 || r >= PMI_RANKS || seen[r]) distinct = 0;
+      else seen[r] = 1;
+      if (pmi_rank_pair(r, &a2, &b2) || a2 != a || b2 != b) distinct = 0;
+    }
+  }
+  check(distinct, "49 pairs take distinct ranks 0 to 49 around the escape");
+  check(pmi_pair_rank(0, 0) == 0 && pmi_pair_rank(0, -1) == 1 && pmi_pair_rank(1, 0) == 3 &&
+            pmi_pair_rank(-1, 2) == 20 && pmi_pair_rank(0, -3) == 22 && pmi_pair_rank(3, 3) == 47 &&
+            pmi_pair_rank(-3, 3) == 49,
+        "pair ranks from the table");
+  check(pmi_pair_rank(4, 0) == PMI_ESCAPE && pmi_pair_rank(0, -4) == PMI_ESCAPE, "pairs outside -3..3 escape");
+  check(pmi_pair_len(0, 0) == 2 && pmi_pair_len(1, 1) == 6 && pmi_pair_len(-3, 3) == 10,
+        "pair lengths 2, 6 and 10");
+  // escape 8 bits, sb(4) 6 bits, sb(0) 2 bits
+  check(pmi_pair_len(4, 0) == 16, "escaped pair (4, 0) takes 16 bits, got %d", pmi_pair_len(4, 0));
+}
+
+static void test_crc(void) {
+  const char* text = "123456789";
+  uint32_t    a    = 0xFFFFFFFFu;
+  uint32_t    b    = 0xFFFFFFFFu;
+  for (const char* p = text; *p; p++) {
+    a = pm_crc32(a, (unsigned char)*p);
+    b = pmi_crc_byte(b, (unsigned char)*p);
+  }
+  check(~a == 0xCBF43926u, "CRC-32(\"123456789\") = 0x%08x", ~a);
+  check(~b == 0xCBF43926u, "table CRC-32(\"123456789\") = 0x%08x", ~b);
+}
+
+static void test_compander(void) {
+  static const int p[]   = {0, 255, 256, 257, 258, 511, 512, 515, 516, 1023, 1024, 1031, 1032,
+                            2047, 2048, 2063, 2064, 4095, 4096, 65535};
+  static const int idx[] = {0, 255, 256, 256, 257, 383, 384, 384, 385, 511, 512, 512, 513,
+                            639, 640, 640, 641, 767, 767, 767};
+  for (size_t k = 0; k < sizeof p / sizeof p[0]; k++) {
+    check(pm_compand(p[k]) == idx[k], "compand(%d) = %d, expected %d", p[k], pm_compand(p[k]), idx[k]);
+  }
+}
+
+static void test_quantizer(void) {
+  check(pmi_quant(3, 1) == 2 && pmi_quant(-3, 1) == -1 && pmi_quant(-1, 1) == 0 &&
+            pmi_quant(-2, 1) == -1 && pmi_quant(5, 2) == 1 && pmi_quant(6, 2) == 2 &&
+            pmi_quant(-6, 2) == -1 && pmi_quant(-7, 2) == -2,
+        "rounded quantizer with floor shift");
+  check(pmi_slice_bound(1, 0) == 1 && pmi_slice_bound(1, 1) == 1 && pmi_slice_bound(1, 2) == 2 &&
+            pmi_slice_bound(3, 3) == 4 && pmi_slice_bound(3, 2) == 3 && pmi_slice_bound(0, 0) == 0,
+        "slice bound");
+}
+
+static void test_weights(void) {
+  pmi_weights w;
+  int         sums = 1;
+  int         dc   = 1;
+  pmi_weights_default(&w);
+
+  for (int i = 0; i < 64; i++) dc &= w.w[0][i] == 64;
+  check(dc, "latent 0 weights are all 64");
+  for (int k = 1; k < 16; k++) {
+    int s = 0;
+    for (int i = 0; i < 64; i++) s += w.w[k][i];
+    sums &= s == 0;
+  }
+  check(sums, "latents 1 to 15 have zero-sum weights");
+
+  // scan position 1 is vertical frequency 1: 512 x 0.5 x sqrt(1/8) x cos(pi/16) = 88.8
+  check(w.w[1][0] == 89 && w.w[1][7] == 89 && w.w[1][56] == -89, "w(1) rows, got %d %d %d",
+        w.w[1][0], w.w[1][7], w.w[1][56]);
+  // scan position 2 is horizontal frequency 1
+  check(w.w[2][0] == 89 && w.w[2][7] == -89 && w.w[2][56] == 89, "w(2) columns, got %d %d %d",
+        w.w[2][0], w.w[2][7], w.w[2][56]);
+  // scan position 5 is (1, 1): 512 x 0.25 x cos(pi/16)^2 = 123.1
+  check(w.w[5][0] == 123 && w.w[5][63] == 123 && w.w[5][7] == -123, "w(5) corners, got %d %d %d",
+        w.w[5][0], w.w[5][63], w.w[5][7]);
+  // scan position 3 is vertical frequency 2: 512 x 0.5 x sqrt(1/8) x cos(pi/8) = 83.6
+  check(w.w[3][0] == 84 && w.w[3][8] == 35, "w(3), got %d %d", w.w[3][0], w.w[3][8]);
+  check(w.s[0] == 9 && w.s[15] == 9 && w.t == 9, "default shifts");
+}
+
+static void test_blocks(void) {
+  pmi_weights w;
+  uint16_t    x[64];
+  uint16_t    ref[64];
+  pmi_block   b;
+  pmi_weights_default(&w);
+
+  // Hand count of one INTRA block, x = 100 + c on every line, L = 0:
+  //   line 0 values 100 1 1 1 1 1 1 1: (100, 1) escape 8 + 14 + 4 = 26, three (1, 1) at 6 = 18
+  //   lines 1 to 7 values 0 1 1 1 1 1 1 1: (0, 1) rank 2 at 4, three (1, 1) at 6 = 22, 7 lines 154
+  //   mode word 2, total 2 + 44 + 154 = 200 bits
+  for (int i = 0; i < 64; i++) x[i] = (uint16_t)(100 + (i & 7));
+  for (int i = 0; i < 64; i++) ref[i] = (uint16_t)(x[i] - 1);
+  pmi_block_decide(x, ref, 0, 0, 1, 0, 0, &w, &b);
+  check(b.mode == PM_MODE_INTRA && b.bits == 200, "forced INTRA block: %d bits, hand count 200", b.bits);
+  {
+    pmi_bw bw;
+    pmi_bw_init(&bw);
+    pmi_put_blocks(&bw, &b, 1);
+    check(32 * bw.n + bw.fill == 200, "INTRA block writes 200 bits, wrote %d", 32 * bw.n + bw.fill);
+    pmi_bw_free(&bw);
+  }
+
+  // RAW 194 bits (every residual 1, (1, 1) at 6 bits), INTRA wins by the bias:
+  // 128 x 200 = 25,600 <= 134 x 194 = 25,996
+  pmi_block_decide(x, ref, 0, 0, 0, 0, 0, &w, &b);
+  check(b.bits_raw == 194 && b.bits_intra == 200 && b.mode == PM_MODE_INTRA,
+        "biased RAW/INTRA choice: RAW %d INTRA %d mode %d", b.bits_raw, b.bits_intra, b.mode);
+
+  // SKIP at E = 1
+  pmi_block_decide(x, ref, 1, 0, 0, 0, 0, &w, &b);
+  check(b.mode == PM_MODE_SKIP, "residual 1 is SKIP at E = 1");
+
+  // RAW wins: one residual of 1 on a busy block costs 2 + 31 x 2 + 4 = 68 bits
+  for (int i = 0; i < 64; i++) x[i] = (uint16_t)(100 + 37 * ((i * 7) % 11));
+  memcpy(ref, x, sizeof ref);
+  ref[10] = (uint16_t)(x[10] - 1);
+  pmi_block_decide(x, ref, 0, 0, 0, 0, 0, &w, &b);
+  check(b.mode == PM_MODE_RAW && b.bits == 68, "single residual RAW block: mode %d bits %d", b.mode, b.bits);
+
+  // LATENT of a flat residual of 2:
+  //   a0 = 2 x 64 x 64 = 8,192, l0 = (8,192 + 256) >> 9 = 16, other latents 0
+  //   b = 16 x 64 = 1,024, e = (1,024 + 256) >> 9 = 2, exact
+  //   bits 4 + sb(16) 10 + 15 x 2 = 44 against RAW 2 + 32 x 8 = 258
+  for (int i = 0; i < 64; i++) {
+    x[i]   = (uint16_t)(300 + 5 * (i % 13));
+    ref[i] = (uint16_t)(x[i] - 2);
+  }
+  pmi_block_decide(x, ref, 0, 0, 0, 0, 1, &w, &b);
+  check(b.mode == PM_MODE_LATENT && b.bits == 44 && b.val[0] == 16 && b.bits_raw == 258,
+        "flat residual LATENT: mode %d bits %d l0 %d raw %d", b.mode, b.bits, b.val[0], b.bits_raw);
+  for (int i = 0; i < 64; i++) ref[i] = (uint16_t)(x[i] + 2);
+  pmi_block_decide(x, ref, 0, 0, 0, 0, 1, &w, &b);
+  check(b.mode == PM_MODE_LATENT && b.val[0] == -16 && b.rec[0] == x[0],
+        "negative flat residual: l0 %d (floor of -15.5), rec exact", b.val[0]);
+
+  // saturation of latents
+  {
+    int d[64];
+    int l[16];
+    for (int i = 0; i < 64; i++) d[i] = 767;
+    pmi_latents(d, &w, l);
+    check(l[0] == 127, "latent saturates at +127, got %d", l[0]);
+    for (int i = 0; i < 64; i++) d[i] = -767;
+    pmi_latents(d, &w, l);
+    check(l[0] == -128, "latent saturates at -128, got %d", l[0]);
+  }
+
+  // INTRA at L = 2: y = (x + 2) >> 2, rec = y << 2, error at most 2
+  {
+    int worst = 0;
+    for (int i = 0; i < 64; i++) x[i] = (uint16_t)(i * 12);
+    pmi_block_decide(x, ref, pmi_slice_bound(0, 2), 2, 1, 0, 0, &w, &b);
+    for (int i = 0; i < 64; i++) {
+      int e = abs((int)b.rec[i] - (int)x[i]);
+      if (e > worst) worst = e;
+    }
+    check(worst <= 2 && b.rec[63] == 756, "INTRA at L = 2 within 2, rec[63] %d", b.rec[63]);
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Round-trip harness
+// ----------------------------------------------------------------------------
+#define FAULT_NONE   0
+#define FAULT_CRC    1
+#define FAULT_SHORT  2
+#define FAULT_LONG   3
+#define FAULT_INDEX  4
+
+typedef struct {
+  uint32_t fn;
+  uint64_t ts;
+  int      width;
+  int      height;
+  uint8_t  fault[256];
+  int      rows_sent;
+  int      partial_beats;
+  int      close;               // PMI_CLOSE_TRAILER, _HEADER, _TIMEOUT or _RESTART
+  int      trailer_delta;
+  int      extra_rows;
+  int      stray_beats;         // beats before the header, out of frame
+} feed_spec;
+
+static pmi_enc  enc;
+static uint16_t current[PMI_PIXELS];
+static uint64_t test_rng = 1;
+static int      kinds_returned[16];
+
+static uint32_t rnd(void) {
+  test_rng ^= test_rng << 13;
+  test_rng ^= test_rng >> 7;
+  test_rng ^= test_rng << 17;
+  return (uint32_t)(test_rng >> 16);
+}
+
+static void beat(int kind, uint32_t d0, uint32_t d1, uint32_t d2, uint32_t d3) {
+  svBitVecVal v[4];
+  v[0] = d0;
+  v[1] = d1;
+  v[2] = d2;
+  v[3] = d3;
+  pm_in_beat(kind, v);
+}
+
+static void feed_row(const feed_spec* fs, int row, int beats, int fault) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int j = 0; j < beats; j++) {
+    uint32_t d[4];
+    for (int k = 0; k < 4; k++) {
+      int x = 8 * j + 2 * k;
+      int a = x < fs->width ? pm_wl_container(row, x) : 0x1234;
+      int b = x + 1 < fs->width ? pm_wl_container(row, x + 1) : 0x4321;
+      d[k]  = (uint32_t)a | ((uint32_t)b << 16);
+      crc   = pmi_crc_word(crc, d[k]);
+    }
+    beat(PM_BEAT_DATA, d[0], d[1], d[2], d[3]);
+  }
+  if (fault == FAULT_CRC) crc ^= 0x00010000u;
+  beat(PM_BEAT_ROW_END, (uint32_t)(fault == FAULT_INDEX ? row + 1 : row) & 0xFFu, ~crc,
+       0xDEADBEEFu, 0);
+}
+
+// Sends one frame's beats and fills what the encoder must be told.
+static void feed_frame(const feed_spec* fs, pmi_enc_frame* ef) {
+  int wbeats = fs->width / 8;
+
+  for (int k = 0; k < fs->stray_beats; k++) beat(k & 1 ? PM_BEAT_ROW_END : PM_BEAT_DATA, 1, 2, 3, 4);
+  beat(PM_BEAT_HEADER, fs->fn, (uint32_t)fs->ts, (uint32_t)(fs->ts >> 32) & 0xFFFFu, 0x77777777u);
+
+  memset(current, 0, sizeof current);
+  memset(ef->present, 0, sizeof ef->present);
+  memset(ef->bad_mask, 0, sizeof ef->bad_mask);
+  for (int row = 0; row < fs->rows_sent; row++) {
+    int fault = fs->fault[row];
+    int beats = fault == FAULT_SHORT ? wbeats - 1 : fault == FAULT_LONG ? wbeats + 1 : wbeats;
+    feed_row(fs, row, beats, fault);
+    ef->present[row / 8] = 1;
+    if (fault) {
+      ef->bad_mask[row / 8] |= (uint8_t)(1u << (row % 8));
+    } else {
+      for (int x = 0; x < fs->width; x++) current[row * PMI_PIC + x] = (uint16_t)pm_compand(pm_wl_container(row, x));
+    }
+  }
+  if (fs->rows_sent < fs->height && fs->partial_beats > 0) {
+    int row = fs->rows_sent;
+    for (int j = 0; j < fs->partial_beats; j++) beat(PM_BEAT_DATA, 5, 6, 7, 8);
+    ef->present[row / 8] = 1;
+  }
+  for (int s = 0; s < fs->height / 8; s++) {
+    if (!ef->present[s]) continue;
+    for (int r = 0; r < 8; r++) {
+      if (8 * s + r >= fs->rows_sent) ef->bad_mask[s] |= (uint8_t)(1u << r);
+    }
+  }
+  for (int k = 0; k < fs->extra_rows; k++) feed_row(fs, fs->height + k, wbeats, FAULT_NONE);
+
+  switch (fs->close) {
+    case PMI_CLOSE_TRAILER: beat(PM_BEAT_TRAILER, fs->fn + (uint32_t)fs->trailer_delta, 0, 0, 0); break;
+    case PMI_CLOSE_TIMEOUT: pm_in_timeout(); break;
+    case PMI_CLOSE_RESTART: pm_in_restart(); break;
+    default: break;
+  }
+
+  ef->frame_number = fs->fn;
+  ef->timestamp    = fs->ts;
+  ef->width        = fs->width;
+  ef->height       = fs->height;
+  ef->x            = current;
+  ef->truncated    = fs->close == PMI_CLOSE_RESTART ? 0 : fs->rows_sent < fs->height;
+}
+
+static void note_return(int code) {
+  if (code < 0 && code > -16) kinds_returned[-code] = 1;
+}
+
+static void send_word(uint32_t w) {
+  note_return(pm_out_word(w));
+}
+
+// Packets with idle words between them. Optional faults on packet `target`
+// counted from the start of the call.
+#define PKT_DROP     1
+#define PKT_BADCRC   2
+#define PKT_INVCRC   3
+#define PKT_FLIP     4
+#define PKT_SILENT   5
+#define PKT_DROP_HDR 6   // first packet holding a frame header after word 0
+
+static int holds_frame_header(void) {
+  int n = enc.nwords < PMI_PAYLOAD ? enc.nwords : PMI_PAYLOAD;
+  for (int k = 1; k < n; k++) {
+    if (enc.header_start[k] && (enc.words[k] >> 24) == PMI_TAG_FRAME) return 1;
+  }
+  return 0;
+}
+
+static int drain(int flush, int target, int fault) {
+  uint32_t pkt[PMI_PACKET];
+  int      count = 0;
+  for (;;) {
+    int idle     = rnd() % 4 == 0 ? (int)(rnd() % 40) : 0;
+    int has_hdr  = holds_frame_header();
+    if (!pmi_enc_packet(&enc, flush, pkt)) break;
+    if (fault == PKT_DROP_HDR && has_hdr) {
+      pm_out_dropped_packet();
+      fault = 0;
+      count++;
+      continue;
+    }
+    for (int k = 0; k < idle; k++) send_word(PMI_IDLE);
+    if (count == target) {
+      if (fault == PKT_DROP) {
+        pm_out_dropped_packet();
+        count++;
+        continue;
+      }
+      if (fault == PKT_SILENT) {
+        count++;
+        continue;
+      }
+      if (fault == PKT_BADCRC) pkt[PMI_PACKET - 1] ^= 0x100u;
+      if (fault == PKT_INVCRC) pkt[PMI_PACKET - 1] = ~pkt[PMI_PACKET - 1];
+      if (fault == PKT_FLIP) {
+        uint32_t crc = 0xFFFFFFFFu;
+        int      len = (int)(pkt[1] & 0xFFFFu);
+        pkt[2 + len / 2] ^= 0x00400000u;
+        for (int k = 0; k < PMI_PACKET - 1; k++) crc = pmi_crc_word(crc, pkt[k]);
+        pkt[PMI_PACKET - 1] = ~crc;
+      }
+    }
+    for (int k = 0; k < PMI_PACKET; k++) send_word(pkt[k]);
+    count++;
+  }
+  return count;
+}
+
+static void snapshot(uint32_t fn, int width, int height, int corrupt) {
+  for (int y = 0; y < height; y++) {
+    for (int xb = 0; xb < width / 8; xb++) {
+      svBitVecVal w[3] = {0, 0, 0};
+      for (int c = 0; c < 8; c++) {
+        uint32_t v   = enc.ref[y * PMI_PIC + 8 * xb + c];
+        int      bit = 10 * c;
+        if (corrupt && y == 3 && xb == 1 && c == 2) v ^= 1;
+        w[bit / 32] |= v << (bit % 32);
+        if (bit % 32 > 22) w[bit / 32 + 1] |= v >> (32 - bit % 32);
+      }
+      pm_chip_ref_word((int)fn, y, xb, w);
+    }
+  }
+}
+
+typedef struct {
+  int      kind;
+  int      seed;
+  int      width;
+  int      height;
+  int      e;
+  int      latent;
+  int      set_id;
+  int      random_levels;
+  int      first_causes;
+} run_config;
+
+static void frame_defaults(pmi_enc_frame* ef, const run_config* rc) {
+  memset(ef, 0, sizeof *ef);
+  ef->e           = rc->e;
+  ef->latent      = rc->latent;
+  ef->set_id      = rc->set_id;
+  ef->w           = pmi_weight_set(rc->set_id);
+  ef->abort_slice = -1;
+}
+
+static void spec_defaults(feed_spec* fs, uint32_t fn, const run_config* rc) {
+  memset(fs, 0, sizeof *fs);
+  fs->fn        = fn;
+  fs->ts        = 0x123400000000ull + 1000ull * fn;
+  fs->width     = rc->width;
+  fs->height    = rc->height;
+  fs->rows_sent = rc->height;
+  fs->close     = PMI_CLOSE_TRAILER;
+}
+
+// Clean run of `frames` frames, all packets delivered. Without input the
+// model only decodes, and snapshots go in before or after the frame's decode.
+static void clean_run(const char* name, const run_config* rc, int frames, int with_input) {
+  pmi_enc_frame ef;
+  feed_spec     fs;
+  long long     v;
+
+  pm_init(rc->latent, 1);
+  pmi_enc_init(&enc);
+  memset(kinds_returned, 0, sizeof kinds_returned);
+  for (int i = 0; i < frames; i++) {
+    uint32_t fn = 1000u + (uint32_t)i;
+    pm_wl_frame(rc->kind, rc->seed, i, rc->width, rc->height);
+    spec_defaults(&fs, fn, rc);
+    frame_defaults(&ef, rc);
+    if (with_input) {
+      feed_frame(&fs, &ef);
+    } else {
+      for (int y = 0; y < rc->height; y++) {
+        for (int x = 0; x < rc->width; x++) current[y * PMI_PIC + x] = (uint16_t)pm_compand(pm_wl_container(y, x));
+      }
+      for (int s = 0; s < rc->height / 8; s++) ef.present[s] = 1;
+      ef.frame_number = fn;
+      ef.width        = rc->width;
+      ef.height       = rc->height;
+      ef.x            = current;
+    }
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
+    for (int s = 0; s < rc->height / 8; s++) ef.level[s] = rc->random_levels ? (uint8_t)(rnd() % 4) : 0;
+    pmi_enc_code_frame(&enc, &ef);
+    if (with_input || i % 2) {
+      snapshot(fn, rc->width, rc->height, 0);
+      drain(rnd() % 3 == 0, -1, 0);
+    } else {
+      drain(1, -1, 0);
+      snapshot(fn, rc->width, rc->height, 0);
+    }
+  }
+  drain(1, -1, 0);
+  check(pm_errors() == 0, "%s: %d model errors", name, pm_errors());
+  if (pm_errors()) show_errors(5);
+  check(pm_frames_decoded() == frames, "%s: %d of %d frames decoded", name, pm_frames_decoded(), frames);
+  pm_stat(PM_STAT_SLICES_EXACT, &v);
+  check(with_input ? v > 0 : v == 0, "%s: %lld slices compared bit for bit", name, v);
+  pm_stat(PM_STAT_REF_PIXELS, &v);
+  check(v == (long long)frames * rc->width * rc->height, "%s: %lld reference pixels compared", name, v);
+  pm_stat(PM_STAT_UNKNOWN_PIXELS, &v);
+  check(v == 0, "%s: %lld reference pixels unknown at the end", name, v);
+  pmi_enc_free(&enc);
+}
+
+// ----------------------------------------------------------------------------
+// Error scenarios, every one expected to pass the checker
+// ----------------------------------------------------------------------------
+static void error_run(void) {
+  run_config    rc = {0, 7, 64, 64, 1, 1, 0, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+  uint32_t      fn = 50;
+  long long     v;
+  int           frame = 0;
+
+  pm_init(1, 1);
+  pmi_enc_init(&enc);
+  memset(kinds_returned, 0, sizeof kinds_returned);
+
+#define NEXT_FRAME()                                      \
+  do {                                                    \
+    pm_wl_frame(rc.kind, rc.seed, frame, rc.width, rc.height); \
+    spec_defaults(&fs, fn, &rc);                          \
+    frame_defaults(&ef, &rc);                             \
+  } while (0)
+
+  // 1 clean first frame after reset, stray beats before it
+  NEXT_FRAME();
+  fs.stray_beats = 3;
+  feed_frame(&fs, &ef);
+  ef.causes = PMI_CAUSE_RESET;
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(1, -1, 0);
+  fn++, frame++;
+
+  // 2 bad rows of every kind, extra rows past the ROI, random levels
+  NEXT_FRAME();
+  fs.fault[3]  = FAULT_CRC;
+  fs.fault[12] = FAULT_SHORT;
+  fs.fault[13] = FAULT_LONG;
+  fs.fault[40] = FAULT_INDEX;
+  fs.extra_rows = 2;
+  feed_frame(&fs, &ef);
+  for (int s = 0; s < 8; s++) ef.level[s] = (uint8_t)(s % 4);
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(0, -1, 0);
+  fn++, frame++;
+
+  // 3 truncated by the idle timeout inside slice 3, trailer mismatch later
+  NEXT_FRAME();
+  fs.rows_sent     = 27;
+  fs.partial_beats = 3;
+  fs.close         = PMI_CLOSE_TIMEOUT;
+  feed_frame(&fs, &ef);
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(0, -1, 0);
+  fn++, frame++;
+
+  // 4 trailer with the wrong frame number, rows missing at the end
+  NEXT_FRAME();
+  fs.rows_sent     = 60;
+  fs.trailer_delta = 5;
+  feed_frame(&fs, &ef);
+  pmi_enc_code_frame(&enc, &ef);
+  drain(0, -1, 0);
+  fn++, frame++;
+
+  // 5 frame-number gap, closed by the next header (output held until then)
+  fn += 3;
+  NEXT_FRAME();
+  fs.rows_sent = 33;
+  fs.close     = PMI_CLOSE_HEADER;
+  feed_frame(&fs, &ef);
+  ef.causes = PMI_CAUSE_GAP;
+  pmi_enc_code_frame(&enc, &ef);
+  fn++, frame++;
+
+  // 6 line-buffer and reference double errors; ROI change
+  rc.width  = 48;
+  rc.height = 40;
+  NEXT_FRAME();
+  feed_frame(&fs, &ef);
+  drain(0, -1, 0);
+  ef.causes = PMI_CAUSE_ROI;
+  pm_note_lb_ded((int)fn, 2, 5, 3);
+  pm_note_lb_ded((int)fn, 2, 6, 3);
+  pm_note_lb_ded((int)fn, 4, 0, 0);
+  ef.subst[2][3] = 0x60;
+  ef.subst[4][0] = 0x01;
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(1, -1, 0);
+  fn++, frame++;
+
+  NEXT_FRAME();
+  feed_frame(&fs, &ef);
+  pm_note_ref_ded(1, 2);
+  ef.ref_ded[1][2] = 1;
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(1, -1, 0);
+  fn++, frame++;
+
+  // 7 custom weight set and E = 2
+  for (int j = 0; j < 256; j++) pm_weight_word(9, j, 0x01020304u * (uint32_t)((j % 5) + 1));
+  pm_weight_word(9, 256, 0x88888888u);
+  pm_weight_word(9, 257, 0x99999999u);
+  pm_weight_word(9, 258, 8);
+  rc.set_id = 9;
+  rc.e      = 2;
+  for (int k = 0; k < 3; k++) {
+    NEXT_FRAME();
+    feed_frame(&fs, &ef);
+    pmi_enc_code_frame(&enc, &ef);
+    snapshot(fn, rc.width, rc.height, 0);
+    drain(0, -1, 0);
+    fn++, frame++;
+  }
+  drain(1, -1, 0);
+
+  // 8 restart: frame A in flight and aborted in slice 2 block 3, frame B
+  // open at the input and discarded, frame C first after restart
+  NEXT_FRAME();
+  feed_frame(&fs, &ef);
+  ef.abort_slice = 2;
+  ef.abort_block = 3;
+  {
+    static uint16_t held[PMI_PIXELS];
+    pmi_enc_frame   hold = ef;
+    memcpy(held, current, sizeof held);
+    hold.x = held;
+    fn++, frame++;
+    NEXT_FRAME();
+    fs.rows_sent = 12;
+    fs.close     = PMI_CLOSE_RESTART;
+    feed_frame(&fs, &ef);
+    pmi_enc_code_frame(&enc, &hold);
+  }
+  drain(1, -1, 0);
+  fn++, frame++;
+
+  NEXT_FRAME();
+  feed_frame(&fs, &ef);
+  ef.causes = PMI_CAUSE_RESTART;
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(1, -1, 0);
+  fn++, frame++;
+
+  // 9 restart with the open frame aborted between slices
+  NEXT_FRAME();
+  fs.rows_sent = 20;
+  fs.close     = PMI_CLOSE_RESTART;
+  feed_frame(&fs, &ef);
+  ef.abort_slice = 1;
+  ef.abort_block = 0;
+  pmi_enc_code_frame(&enc, &ef);
+  drain(1, -1, 0);
+  fn++, frame++;
+  NEXT_FRAME();
+  feed_frame(&fs, &ef);
+  ef.causes = PMI_CAUSE_RESTART;
+  pmi_enc_code_frame(&enc, &ef);
+  drain(1, -1, 0);
+  fn++, frame++;
+
+  // 10 lost packets: a dropped one and an inverted CRC, across larger frames
+  rc.width  = 128;
+  rc.height = 128;
+  rc.kind   = 1;
+  {
+    int announced = 0;
+    for (int k = 0; k < 6; k++) {
+      NEXT_FRAME();
+      feed_frame(&fs, &ef);
+      ef.causes = k == 0 ? PMI_CAUSE_ROI : 0;
+      pmi_enc_code_frame(&enc, &ef);
+      snapshot(fn, rc.width, rc.height, 0);
+      if (k == 1) {
+        drain(0, 2, PKT_DROP);
+      } else if (k == 3) {
+        pm_note_ob_ded();
+        announced = 1;
+        drain(0, 1, PKT_INVCRC);
+      } else {
+        drain(0, -1, 0);
+      }
+      fn++, frame++;
+    }
+    drain(1, -1, 0);
+    (void)announced;
+  }
+  // a frame header lost with its packet: provisional decode, then relearned
+  // refresh row and owed rows
+  for (int k = 0; k < 4; k++) {
+    NEXT_FRAME();
+    feed_frame(&fs, &ef);
+    pmi_enc_code_frame(&enc, &ef);
+    snapshot(fn, rc.width, rc.height, 0);
+    drain(0, -1, k == 1 ? PKT_DROP_HDR : 0);
+    fn++, frame++;
+  }
+
+  // the refresh period brings every row back
+  rc.kind = 0;
+  for (int k = 0; k < 18; k++) {
+    NEXT_FRAME();
+    feed_frame(&fs, &ef);
+    pmi_enc_code_frame(&enc, &ef);
+    snapshot(fn, rc.width, rc.height, 0);
+    drain(k % 4 == 0, -1, 0);
+    fn++, frame++;
+  }
+  drain(1, -1, 0);
+
+  check(pm_errors() == 0, "error scenarios: %d model errors", pm_errors());
+  if (pm_errors()) show_errors(10);
+  pm_stat(PM_STAT_ABORTED, &v);
+  check(v == 2, "error scenarios: %lld aborted frames, 2 sent", v);
+  pm_stat(PM_STAT_TRUNCATED, &v);
+  check(v == 3, "error scenarios: %lld truncated frames, 3 sent", v);
+  pm_stat(PM_STAT_BLK_SUBST, &v);
+  check(v == 2, "error scenarios: %lld substituted blocks, 2 planted", v);
+  pm_stat(PM_STAT_SEQ_GAPS, &v);
+  check(v == 2, "error scenarios: %lld sequence gaps, 2 dropped", v);
+  pm_stat(PM_STAT_INVERTED_CRC, &v);
+  check(v == 1, "error scenarios: %lld inverted CRCs, 1 planted", v);
+  pm_stat(PM_STAT_FRAMES_SKIPPED, &v);
+  check(v >= 1, "error scenarios: %lld input frames never decoded", v);
+  pm_stat(PM_STAT_MISSING, &v);
+  check(v > 0, "error scenarios: %lld missing slices", v);
+  pm_stat(PM_STAT_UNKNOWN_PIXELS, &v);
+  check(v == 0, "error scenarios: %lld pixels unknown after the refresh period", v);
+  pm_stat(PM_STAT_NOT_COMPARABLE, &v);
+  check(v >= 2, "error scenarios: %lld frames touched by lost packets", v);
+  pmi_enc_free(&enc);
+#undef NEXT_FRAME
+}
+
+// ----------------------------------------------------------------------------
+// Faults the checker must find
+// ----------------------------------------------------------------------------
+typedef enum {
+  BREAK_FLIP,
+  BREAK_CRC,
+  BREAK_SEQUENCE,
+  BREAK_GARBAGE,
+  BREAK_REFERENCE,
+  BREAK_MASK,
+  BREAK_PIXEL,
+  BREAK_LATENT,
+  BREAK_OWED,
+  BREAK_CAUSE,
+  BREAK_TRUNCATED,
+} break_kind;
+
+static void broken_run(break_kind what, const char* name, int expect_code) {
+  run_config    rc = {0, 3, 64, 64, 1, 1, 0, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+
+  pm_init(1, 1);
+  pmi_enc_init(&enc);
+  memset(kinds_returned, 0, sizeof kinds_returned);
+  for (int i = 0; i < 4; i++) {
+    uint32_t fn = 10u + (uint32_t)i;
+    pm_wl_frame(rc.kind, rc.seed, i, rc.width, rc.height);
+    spec_defaults(&fs, fn, &rc);
+    frame_defaults(&ef, &rc);
+    if (i == 2 && what == BREAK_MASK) fs.fault[9] = FAULT_CRC;
+    if (i == 2 && what == BREAK_TRUNCATED) fs.rows_sent = 40;
+    feed_frame(&fs, &ef);
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
+    if (i == 2 && what == BREAK_MASK) ef.bad_mask[1] = 0;
+    if (i == 2 && what == BREAK_PIXEL) current[20 * PMI_PIC + 17] ^= 0x40;
+    if (i == 2 && what == BREAK_LATENT) ef.latent = 0;
+    if (i == 2 && what == BREAK_OWED) enc.owed[5] = 1;
+    if (i == 2 && what == BREAK_CAUSE) ef.causes = PMI_CAUSE_GAP;
+    if (i == 2 && what == BREAK_TRUNCATED) ef.truncated = 0;
+    pmi_enc_code_frame(&enc, &ef);
+    snapshot(fn, rc.width, rc.height, i == 2 && what == BREAK_REFERENCE);
+    if (i == 2 && what == BREAK_GARBAGE) send_word(0x12345678u);
+    if (i == 2 && what == BREAK_FLIP) drain(1, 0, PKT_FLIP);
+    else if (i == 2 && what == BREAK_CRC) drain(1, 0, PKT_BADCRC);
+    else if (i == 2 && what == BREAK_SEQUENCE) drain(1, 0, PKT_SILENT);
+    else drain(1, -1, 0);
+  }
+  check(pm_errors() > 0, "%s: found (%d errors)", name, pm_errors());
+  if (expect_code) {
+    int found = 0;
+    for (int k = 0; k < 16; k++) found |= kinds_returned[k] && -k == expect_code;
+    check(found, "%s: pm_out_word returned code %d", name, expect_code);
+  }
+  pmi_enc_free(&enc);
+}
+
+// ----------------------------------------------------------------------------
+// Compression ratio of the beamline workload
+// ----------------------------------------------------------------------------
+static void ratio_run(int latent, int e, double* ratio, long long* peak_words) {
+  pmi_enc_frame ef;
+  run_config    rc = {0, 1, 256, 256, e, latent, 0, 0, 0};
+  uint32_t      pkt[PMI_PACKET];
+  long long     packets = 0;
+
+  pmi_enc_init(&enc);
+  *peak_words = 0;
+  for (int i = 0; i < 200; i++) {
+    int before = enc.nwords;
+    pm_wl_frame(0, 1, i, 256, 256);
+    frame_defaults(&ef, &rc);
+    ef.width  = 256;
+    ef.height = 256;
+    ef.frame_number = (uint32_t)i;
+    for (int y = 0; y < 256; y++) {
+      for (int x = 0; x < 256; x++) current[y * PMI_PIC + x] = (uint16_t)pm_compand(pm_wl_container(y, x));
+    }
+    for (int s = 0; s < 32; s++) ef.present[s] = 1;
+    ef.x      = current;
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
+    pmi_enc_code_frame(&enc, &ef);
+    if (enc.nwords - before > *peak_words) *peak_words = enc.nwords - before;
+    while (pmi_enc_packet(&enc, 0, pkt)) packets++;
+  }
+  while (pmi_enc_packet(&enc, 1, pkt)) packets++;
+  *ratio = 16.0 * 200.0 * 65536.0 / ((double)packets * PMI_PACKET * 32.0);
+  pmi_enc_free(&enc);
+}
+
+int main(void) {
+  double    ratio;
+  long long peak;
+
+  test_bcode();
+  test_signed();
+  test_pairs();
+  test_crc();
+  test_compander();
+  test_quantizer();
+  test_weights();
+  test_blocks();
+
+  {
+    run_config a = {0, 11, 64, 64, 1, 1, 0, 0, 0};
+    run_config b = {1, 12, 256, 256, 0, 0, 0, 1, 0};
+    run_config c = {0, 13, 256, 256, 1, 1, 0, 0, 0};
+    run_config d = {3, 14, 136, 72, 3, 1, 0, 1, 0};
+    run_config f = {2, 15, 8, 8, 1, 1, 0, 0, 0};
+    clean_run("beamline 64x64, LATENT, E=1", &a, 12, 1);
+    clean_run("noise 256x256, LATENT=0, random L", &b, 3, 1);
+    clean_run("beamline 256x256, LATENT, E=1", &c, 6, 1);
+    clean_run("gradient 136x72, E=3, random L", &d, 10, 1);
+    clean_run("flat 8x8", &f, 40, 1);
+    clean_run("decode only, beamline 64x64", &a, 8, 0);
+  }
+  error_run();
+
+  broken_run(BREAK_FLIP, "payload bit flipped under a good CRC", 0);
+  broken_run(BREAK_CRC, "corrupt CRC", PM_ERR_CRC);
+  broken_run(BREAK_SEQUENCE, "silent packet loss", PM_ERR_SEQUENCE);
+  broken_run(BREAK_GARBAGE, "garbage between packets", PM_ERR_LINK);
+  broken_run(BREAK_REFERENCE, "on-chip reference bit flipped", PM_ERR_REFERENCE);
+  broken_run(BREAK_MASK, "bad row not flagged", PM_ERR_HEADER);
+  broken_run(BREAK_PIXEL, "encoder saw a wrong pixel", 0);
+  broken_run(BREAK_LATENT, "encoder without LATENT", PM_ERR_CODE);
+  broken_run(BREAK_OWED, "row forced INTRA without a cause", PM_ERR_HEADER);
+  broken_run(BREAK_CAUSE, "gap cause without a gap", PM_ERR_HEADER);
+  broken_run(BREAK_TRUNCATED, "truncated bit missing", PM_ERR_HEADER);
+
+  ratio_run(0, 1, &ratio, &peak);
+  printf("beamline 200 frames 256x256, E=1, LATENT off, L=0: ratio %.3f (16-bit), %.3f (12-bit), "
+         "largest frame %lld words\n", ratio, ratio * 12.0 / 16.0, peak);
+  ratio_run(1, 1, &ratio, &peak);
+  printf("beamline 200 frames 256x256, E=1, LATENT on,  L=0: ratio %.3f (16-bit), %.3f (12-bit), "
+         "largest frame %lld words\n", ratio, ratio * 12.0 / 16.0, peak);
+
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
+#endif
