@@ -62,6 +62,34 @@ common_ram_macros.top     := tb_ram
 common_ram_macros.defines := PAG_SRAM_MACROS FUNCTIONAL
 common_ram_macros.options := -v $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v -v $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v -y $(SRAM_MODELS) +libext+.v
 
+UNIT_TESTS                += mon
+mon.files                 := dv/unit/mon/tb_mon.f
+mon.top                   := tb_mon
+
+# the same test on the RAD_HARD=0 build, with parity in place of voting
+UNIT_TESTS                += mon_nr
+mon_nr.files              := dv/unit/mon/tb_mon.f
+mon_nr.top                := tb_mon
+mon_nr.params             := RAD_HARD=0
+
+UNIT_TESTS                += refstore
+refstore.files            := dv/unit/refstore/tb_refstore.f
+refstore.top              := tb_refstore
+
+UNIT_TESTS                += refstore_rh0
+refstore_rh0.files        := dv/unit/refstore/tb_refstore.f
+refstore_rh0.top          := tb_refstore
+refstore_rh0.params       := RAD_HARD=0
+
+UNIT_TESTS                += seq
+seq.files                 := dv/unit/seq/tb_seq.f
+seq.top                   := tb_seq
+
+UNIT_TESTS                += seq_rh0
+seq_rh0.files             := dv/unit/seq/tb_seq.f
+seq_rh0.top               := tb_seq
+seq_rh0.params            := RAD_HARD=0
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------

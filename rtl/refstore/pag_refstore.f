@@ -1,0 +1,1 @@
+rtl/refstore/pag_refstore.sv

@@ -1,0 +1,378 @@
+// ============================================================================
+// pag_refstore.sv : reference picture store and poison map
+// ============================================================================
+
+module pag_refstore
+  import pag_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic          [2:0] rst_tmr_n,
+    // block-slot pipeline
+    input  rec_t                seq_core_rec,
+    input  wb_t                 mode_refstore_wb,
+    output logic                refstore_mode_line_valid,
+    output line_t               refstore_mode_line,
+    output logic                refstore_mode_ded,
+    output logic                refstore_mode_poison,
+    // monitor
+    output refstore_evt_t       refstore_mon_evt,
+    output log_req_t            refstore_mon_log
+);
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+  localparam int CheckWidth = ecc_check_w(LINE_W, RAD_HARD);
+  localparam int WordWidth = LINE_W + CheckWidth;
+  localparam int BankDepth = 4096;
+  localparam int BankAddrWidth = $clog2(BankDepth);
+  localparam int NumBanks = 2;
+  localparam int NumBlocks = MAX_BLOCKS * MAX_BLOCKS;
+  localparam int BlockIndexWidth = 2 * BCOORD_W;
+  localparam logic [LINE_IDX_W-1:0] LastLine = LINE_IDX_W'(BLK_DIM - 1);
+
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
+  typedef logic [WordWidth-1:0] bank_word_t;
+
+  // Picture row y = 8 * brow + line sits in bank y[0] at word (y >> 1) * 32 + bcol
+  function automatic bank_addr_t bank_address(input logic [BCOORD_W-1:0] brow,
+                                              input logic [LINE_IDX_W-2:0] line_pair,
+                                              input logic [BCOORD_W-1:0] bcol);
+    return {brow, line_pair, bcol};
+  endfunction
+
+  function automatic logic [BlockIndexWidth-1:0] block_index(input logic [BCOORD_W-1:0] brow,
+                                                             input logic [BCOORD_W-1:0] bcol);
+    return {brow, bcol};
+  endfunction
+
+  // ==========================================================================
+  // Poison map
+  // ==========================================================================
+  logic [      NumBlocks-1:0] poison_q;
+  logic [      NumBlocks-1:0] poison_d;
+  logic [      NumBlocks-1:0] poison_set_mask;
+  logic [      NumBlocks-1:0] poison_clear_mask;
+  logic                       poison_en;
+  logic                       poison_err;
+  logic                       poison_clear;
+  logic                       poison_set_q;
+  logic [BlockIndexWidth-1:0] poison_set_index_q;
+
+  // Only line 0 of an INTRA write-back clears the bit. The next block at these
+  // coordinates reads each line right after it is rewritten, so an error it
+  // finds while lines 1 to 7 are still arriving must stay set.
+  assign poison_clear = mode_refstore_wb.valid && mode_refstore_wb.intra
+      && (mode_refstore_wb.line == '0);
+
+  always_comb begin
+    poison_set_mask = '0;
+    poison_clear_mask = '0;
+    poison_set_mask[poison_set_index_q] = poison_set_q;
+    poison_clear_mask[block_index(mode_refstore_wb.brow, mode_refstore_wb.bcol)] = poison_clear;
+  end
+
+  // set wins over clear
+  assign poison_d  = (poison_q & ~poison_clear_mask) | poison_set_mask;
+  assign poison_en = poison_set_q || poison_clear;
+
+  pag_tmr_reg #(
+      .WIDTH      (NumBlocks),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_poison (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (poison_en),
+      .d_i    (poison_d),
+      .q_o    (poison_q),
+      .err_o  (poison_err)
+  );
+
+  // ==========================================================================
+  // Read, cycles A+1 to A+8
+  // ==========================================================================
+  logic                        read_start;
+  logic                        read_active_q;
+  logic       [LINE_IDX_W-1:0] read_line_q;
+  logic       [  BCOORD_W-1:0] read_brow_q;
+  logic       [  BCOORD_W-1:0] read_bcol_q;
+  logic                        read_ignore_q;
+  logic                        read_poison_q;
+  bank_addr_t                  read_addr;
+
+  assign read_start = seq_core_rec.valid && (seq_core_rec.kind == REC_BLOCK);
+
+  // record fields for the other units
+  logic unused_rec_fields;
+  assign unused_rec_fields = ^{
+    seq_core_rec.tag,
+    seq_core_rec.half,
+    seq_core_rec.first,
+    seq_core_rec.last,
+    seq_core_rec.owed,
+    seq_core_rec.bad_rows,
+    seq_core_rec.abort_skip,
+    seq_core_rec.truncated,
+    seq_core_rec.aborted
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active_q <= 1'b0;
+      read_line_q   <= '0;
+    end else if (read_start) begin
+      read_active_q <= 1'b1;
+      read_line_q   <= '0;
+    end else if (read_active_q) begin
+      read_active_q <= (read_line_q != LastLine);
+      read_line_q   <= read_line_q + 1'b1;
+    end
+  end
+
+  // poison bit as it stands at admission
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_brow_q   <= '0;
+      read_bcol_q   <= '0;
+      read_ignore_q <= 1'b0;
+      read_poison_q <= 1'b0;
+    end else if (read_start) begin
+      read_brow_q   <= seq_core_rec.brow;
+      read_bcol_q   <= seq_core_rec.bcol;
+      read_ignore_q <= seq_core_rec.ecc_ignore;
+      read_poison_q <= poison_q[block_index(seq_core_rec.brow, seq_core_rec.bcol)];
+    end
+  end
+
+  assign read_addr = bank_address(read_brow_q, read_line_q[LINE_IDX_W-1:1], read_bcol_q);
+
+  // ==========================================================================
+  // Write-back, request in A+31+r, SRAM write in A+32+r
+  // ==========================================================================
+  logic                        write_valid_q;
+  logic       [  BCOORD_W-1:0] write_brow_q;
+  logic       [  BCOORD_W-1:0] write_bcol_q;
+  logic       [LINE_IDX_W-1:0] write_line_q;
+  line_t                       write_pix_q;
+  logic       [CheckWidth-1:0] write_check;
+  bank_addr_t                  write_addr;
+  bank_word_t                  write_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= mode_refstore_wb.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_brow_q <= '0;
+      write_bcol_q <= '0;
+      write_line_q <= '0;
+      write_pix_q  <= '0;
+    end else if (mode_refstore_wb.valid) begin
+      write_brow_q <= mode_refstore_wb.brow;
+      write_bcol_q <= mode_refstore_wb.bcol;
+      write_line_q <= mode_refstore_wb.line;
+      write_pix_q  <= mode_refstore_wb.pix;
+    end
+  end
+
+  pag_ecc_enc #(
+      .DATA_W  (LINE_W),
+      .RAD_HARD(RAD_HARD)
+  ) u_ecc_enc (
+      .data_i (LINE_W'(write_pix_q)),
+      .check_o(write_check)
+  );
+
+  assign write_addr = bank_address(write_brow_q, write_line_q[LINE_IDX_W-1:1], write_bcol_q);
+  assign write_word = {write_check, write_pix_q};
+
+  // ==========================================================================
+  // Banks by picture-row parity
+  // ==========================================================================
+  // Read and write of one cycle are 31 cycles apart in the slot schedule, so
+  // they always address opposite banks. Should they ever meet, the write is
+  // kept and the checker flags the cycle.
+  logic       [NumBanks-1:0] bank_read_en;
+  logic       [NumBanks-1:0] bank_write_en;
+  logic       [NumBanks-1:0] bank_en;
+  bank_addr_t [NumBanks-1:0] bank_addr;
+  bank_word_t [NumBanks-1:0] bank_rdata;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_read_en[bank]  = read_active_q && (read_line_q[0] == bank[0]);
+      bank_write_en[bank] = write_valid_q && (write_line_q[0] == bank[0]);
+      bank_en[bank]       = bank_read_en[bank] || bank_write_en[bank];
+      bank_addr[bank]     = bank_write_en[bank] ? write_addr : read_addr;
+    end
+  end
+
+  // even picture rows
+  pag_ram_sp #(
+      .DEPTH(BankDepth),
+      .WIDTH(WordWidth)
+  ) u_bank0 (
+      .clk    (clk),
+      .en_i   (bank_en[0]),
+      .we_i   (bank_write_en[0]),
+      .addr_i (bank_addr[0]),
+      .wdata_i(write_word),
+      .rdata_o(bank_rdata[0])
+  );
+
+  // odd picture rows
+  pag_ram_sp #(
+      .DEPTH(BankDepth),
+      .WIDTH(WordWidth)
+  ) u_bank1 (
+      .clk    (clk),
+      .en_i   (bank_en[1]),
+      .we_i   (bank_write_en[1]),
+      .addr_i (bank_addr[1]),
+      .wdata_i(write_word),
+      .rdata_o(bank_rdata[1])
+  );
+
+  // ==========================================================================
+  // Check, cycles A+2 to A+9
+  // ==========================================================================
+  logic                      check_valid_q;
+  logic                      check_bank_q;
+  logic                      check_first_q;
+  logic       [BCOORD_W-1:0] check_brow_q;
+  logic       [BCOORD_W-1:0] check_bcol_q;
+  logic                      check_ignore_q;
+  logic                      check_poison_q;
+  bank_word_t                check_word;
+  logic       [  LINE_W-1:0] check_data;
+  line_t                     check_line;
+  logic                      check_sec;
+  logic                      check_ded;
+  logic                      check_corrected;
+  logic                      check_uncorrectable;
+  logic                      check_logged_q;
+  logic                      check_log;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= read_active_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_bank_q   <= 1'b0;
+      check_first_q  <= 1'b0;
+      check_brow_q   <= '0;
+      check_bcol_q   <= '0;
+      check_ignore_q <= 1'b0;
+      check_poison_q <= 1'b0;
+    end else if (read_active_q) begin
+      check_bank_q   <= read_line_q[0];
+      check_first_q  <= (read_line_q == '0);
+      check_brow_q   <= read_brow_q;
+      check_bcol_q   <= read_bcol_q;
+      check_ignore_q <= read_ignore_q;
+      check_poison_q <= read_poison_q;
+    end
+  end
+
+  assign check_word = bank_rdata[check_bank_q];
+
+  pag_ecc_dec #(
+      .DATA_W  (LINE_W),
+      .RAD_HARD(RAD_HARD)
+  ) u_ecc_dec (
+      .data_i (check_word[LINE_W-1:0]),
+      .check_i(check_word[WordWidth-1:LINE_W]),
+      .data_o (check_data),
+      .sec_o  (check_sec),
+      .ded_o  (check_ded)
+  );
+
+  assign check_line          = line_t'(check_data);
+
+  // ECC results of fresh rows and abort blocks are dropped
+  assign check_corrected     = check_valid_q && check_sec && !check_ignore_q;
+  assign check_uncorrectable = check_valid_q && check_ded && !check_ignore_q;
+
+  // one log entry per block
+  assign check_log           = check_uncorrectable && (check_first_q || !check_logged_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_logged_q <= 1'b0;
+    end else if (check_valid_q) begin
+      check_logged_q <= check_uncorrectable || (check_logged_q && !check_first_q);
+    end
+  end
+
+  // ==========================================================================
+  // Outputs, cycles A+3 to A+10
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refstore_mode_line_valid <= 1'b0;
+      refstore_mode_ded        <= 1'b0;
+      refstore_mode_poison     <= 1'b0;
+    end else begin
+      refstore_mode_line_valid <= check_valid_q;
+      refstore_mode_ded        <= check_uncorrectable;
+      refstore_mode_poison     <= check_valid_q && check_poison_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refstore_mode_line <= '0;
+    end else if (check_valid_q) begin
+      refstore_mode_line <= check_line;
+    end
+  end
+
+  // poison set one cycle after the read error is seen
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_set_q <= 1'b0;
+    end else begin
+      poison_set_q <= check_uncorrectable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_set_index_q <= '0;
+    end else if (check_uncorrectable) begin
+      poison_set_index_q <= block_index(check_brow_q, check_bcol_q);
+    end
+  end
+
+  // ==========================================================================
+  // Monitor
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refstore_mon_evt <= '0;
+      refstore_mon_log <= '0;
+    end else begin
+      refstore_mon_evt.ref_corrected     <= check_corrected;
+      refstore_mon_evt.ref_uncorrectable <= check_uncorrectable;
+      refstore_mon_evt.tmr_error         <= poison_err;
+      refstore_mon_log.valid             <= check_log;
+      refstore_mon_log.code              <= LOG_REF_UNCORR;
+      refstore_mon_log.detail            <= 24'({check_bcol_q, check_brow_q});
+    end
+  end
+
+endmodule

@@ -1,0 +1,395 @@
+// ============================================================================
+// pag_seq.sv : frame and slice sequencer with restart policy
+// ============================================================================
+
+module pag_seq
+  import pag_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic        [         2:0]                   rst_tmr_n,
+    // frame descriptors and slice queue
+    input  logic                                         ingest_seq_desc_valid,
+    input  logic        [   TAG_W-1:0]                   ingest_seq_desc_tag,
+    input  frame_desc_t                                  ingest_seq_desc,
+    input  logic                                         ingest_seq_evt_valid,
+    input  slice_evt_t                                   ingest_seq_evt,
+    output logic                                         seq_ingest_evt_ready,
+    output logic        [NUM_TAGS-1:0]                   seq_ingest_tag_busy,
+    output logic                                         seq_ingest_hold,
+    output logic                                         seq_ingest_flush,
+    // block-slot pipeline
+    output rec_t                                         seq_core_rec,
+    output frame_desc_t [NUM_TAGS-1:0]                   seq_core_desc,
+    input  logic                                         bcode_seq_credit,
+    input  logic                                         bcode_seq_frame_done,
+    input  logic        [   TAG_W-1:0]                   bcode_seq_frame_done_tag,
+    // restart and weight banks
+    input  logic                                         wstore_seq_restart,
+    input  logic                                         mon_seq_wdog_restart,
+    output logic                                         seq_wstore_restart_busy,
+    output logic        [         1:0][BANK_COUNT_W-1:0] seq_wstore_bank_count,
+    // monitor
+    output logic                                         seq_mon_admit,
+    output seq_evt_t                                     seq_mon_evt,
+    output log_req_t                                     seq_mon_log
+);
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    ST_RUN   = 2'd0,
+    ST_ABORT = 2'd1,  // closing the open frame
+    ST_DRAIN = 2'd2,  // dropping queue events
+    ST_FLUSH = 2'd3   // one cycle, datapath flush
+  } seq_fsm_e;
+
+  typedef struct packed {
+    logic                valid;
+    logic [BCOORD_W-1:0] brow;
+    logic [BCOORD_W-1:0] bcol;
+  } history_t;
+
+  typedef struct packed {
+    seq_fsm_e                    fsm;
+    logic                        by_watchdog;
+    logic                        frame_open;    // frame start issued, end not
+    logic [TAG_W-1:0]            frame_tag;
+    logic [BCOUNT_W-1:0]         next_slice;    // slice after the last one begun
+    logic                        in_slice;      // present slice partly issued
+    logic [BCOORD_W-1:0]         slice;
+    logic                        half;
+    logic [BLK_DIM-1:0]          bad_rows;
+    logic [BCOORD_W-1:0]         bcol;          // next column of the slice
+    logic [BCOORD_W-1:0]         refresh_next;  // R
+    logic [MAX_BLOCKS-1:0]       owed;
+    logic [MAX_BLOCKS-1:0]       fresh;
+    history_t [HAZARD_SLOTS-1:0] history;       // [0] is the previous slot
+  } seq_state_t;
+
+  localparam logic [LINE_IDX_W-1:0] LastPhase = LINE_IDX_W'(SLOT_CYCLES - 1);
+
+  seq_state_t                  state_q;
+  seq_state_t                  state_d;
+  logic                        state_error;
+  logic       [LINE_IDX_W-1:0] phase_q;
+  logic                        phase_error;
+  logic                        slot_edge;
+
+  // ==========================================================================
+  // Slot phase
+  // ==========================================================================
+  pag_tmr_reg #(
+      .WIDTH      (LINE_IDX_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_phase (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (phase_q + 1'b1),
+      .q_o    (phase_q),
+      .err_o  (phase_error)
+  );
+
+  // records are loaded at the last phase and valid at phase 0
+  assign slot_edge = (phase_q == LastPhase);
+
+  // ==========================================================================
+  // Descriptors and tags
+  // ==========================================================================
+  logic                start_valid;
+  logic [   TAG_W-1:0] start_tag;
+  logic                discard;
+  // read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TAGS-1:0] tag_started;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                desc_error;
+
+  pag_seq_desc #(
+      .RAD_HARD(RAD_HARD)
+  ) u_desc (
+      .clk                     (clk),
+      .rst_tmr_n               (rst_tmr_n),
+      .ingest_seq_desc_valid   (ingest_seq_desc_valid),
+      .ingest_seq_desc_tag     (ingest_seq_desc_tag),
+      .ingest_seq_desc         (ingest_seq_desc),
+      .start_valid             (start_valid),
+      .start_tag               (start_tag),
+      .bcode_seq_frame_done    (bcode_seq_frame_done),
+      .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .discard                 (discard),
+      .seq_core_desc           (seq_core_desc),
+      .tag_busy                (seq_ingest_tag_busy),
+      .tag_started             (tag_started),
+      .seq_wstore_bank_count   (seq_wstore_bank_count),
+      .tmr_error               (desc_error)
+  );
+
+  // ==========================================================================
+  // Candidate record
+  // ==========================================================================
+  logic [BCOUNT_W-1:0] event_width;
+  logic [BCOUNT_W-1:0] event_height;
+  logic [BCOUNT_W-1:0] open_width;
+  logic [BCOUNT_W-1:0] open_height;
+  logic                restart_active;
+  rec_t                candidate;
+  logic                candidate_valid;
+  logic                candidate_from_event;
+  logic                candidate_hazard;
+  logic                issue;
+
+  assign event_width    = seq_core_desc[ingest_seq_evt.tag].hdr.cfg.roi_w_blocks;
+  assign event_height   = seq_core_desc[ingest_seq_evt.tag].hdr.cfg.roi_h_blocks;
+  assign open_width     = seq_core_desc[state_q.frame_tag].hdr.cfg.roi_w_blocks;
+  assign open_height    = seq_core_desc[state_q.frame_tag].hdr.cfg.roi_h_blocks;
+  assign restart_active = (state_q.fsm != ST_RUN);
+
+  always_comb begin
+    candidate            = '0;
+    candidate_valid      = 1'b0;
+    candidate_from_event = 1'b0;
+
+    if (state_q.in_slice && (state_q.fsm == ST_RUN || state_q.fsm == ST_ABORT)) begin
+      // next block of the open slice, SKIP without write-back once a restart began
+      candidate_valid      = 1'b1;
+      candidate.kind       = REC_BLOCK;
+      candidate.tag        = state_q.frame_tag;
+      candidate.brow       = state_q.slice;
+      candidate.bcol       = state_q.bcol;
+      candidate.half       = state_q.half;
+      candidate.last       = ({1'b0, state_q.bcol} == open_width - 1'b1);
+      candidate.owed       = state_q.owed[state_q.slice];
+      candidate.bad_rows   = state_q.bad_rows;
+      candidate.ecc_ignore = state_q.fresh[state_q.slice] || restart_active;
+      candidate.abort_skip = restart_active;
+    end else if (state_q.fsm == ST_RUN && ingest_seq_evt_valid) begin
+      candidate_valid      = 1'b1;
+      candidate_from_event = 1'b1;
+      candidate.tag        = ingest_seq_evt.tag;
+      candidate.brow       = ingest_seq_evt.slice;
+      case (ingest_seq_evt.kind)
+        EVT_FRAME_START: begin
+          candidate.kind = REC_FRAME_START;
+          candidate.brow = '0;
+        end
+        EVT_SLICE: begin
+          if (ingest_seq_evt.present) begin
+            candidate.kind       = REC_BLOCK;
+            candidate.half       = ingest_seq_evt.half;
+            candidate.first      = 1'b1;
+            candidate.last       = (event_width == BCOUNT_W'(1'b1));
+            candidate.bad_rows   = ingest_seq_evt.bad_rows;
+            candidate.ecc_ignore = state_q.fresh[ingest_seq_evt.slice];
+          end else begin
+            candidate.kind = REC_MISSING;
+          end
+          candidate.owed = state_q.owed[ingest_seq_evt.slice];
+        end
+        EVT_FRAME_END: begin
+          candidate.kind      = REC_FRAME_END;
+          candidate.brow      = '0;
+          candidate.truncated = ingest_seq_evt.truncated;
+        end
+        default: begin
+          candidate_valid = 1'b0;
+        end
+      endcase
+    end else if (state_q.fsm == ST_ABORT && state_q.frame_open) begin
+      // remaining slices of the aborted frame, then its end
+      candidate_valid = 1'b1;
+      candidate.tag   = state_q.frame_tag;
+      if (state_q.next_slice < open_height) begin
+        candidate.kind = REC_MISSING;
+        candidate.brow = state_q.next_slice[BCOORD_W-1:0];
+        candidate.owed = state_q.owed[state_q.next_slice[BCOORD_W-1:0]];
+      end else begin
+        candidate.kind    = REC_FRAME_END;
+        candidate.aborted = 1'b1;
+      end
+    end
+
+    candidate.valid = candidate_valid;
+  end
+
+  // a block waits while the same block is in one of the three previous slots
+  always_comb begin
+    candidate_hazard = 1'b0;
+    for (int slot = 0; slot < HAZARD_SLOTS; slot++) begin
+      if (state_q.history[slot].valid && state_q.history[slot].brow == candidate.brow
+          && state_q.history[slot].bcol == candidate.bcol) begin
+        candidate_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign issue = slot_edge && candidate_valid && bcode_seq_credit
+      && !((candidate.kind == REC_BLOCK) && candidate_hazard);
+
+  // queue events are dropped from the start of a restart to its end
+  assign seq_ingest_evt_ready = restart_active || (issue && candidate_from_event);
+
+  assign start_valid = issue && (candidate.kind == REC_FRAME_START);
+  assign start_tag = candidate.tag;
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  logic                restart_request;
+  logic                refresh_all;
+  logic [BCOORD_W-1:0] refresh_row;
+  logic                clear_row;
+  logic [BCOORD_W-1:0] block_row;
+
+  assign restart_request = wstore_seq_restart || mon_seq_wdog_restart;
+  assign refresh_all     = seq_core_desc[ingest_seq_evt.tag].causes.reset
+      || seq_core_desc[ingest_seq_evt.tag].causes.restart
+      || seq_core_desc[ingest_seq_evt.tag].causes.roi_change;
+  assign refresh_row = ({1'b0, state_q.refresh_next} >= event_height) ? '0 : state_q.refresh_next;
+
+  // a slice finished by its own last block no longer owes its refresh
+  assign block_row = candidate.brow;
+  assign clear_row = issue && (candidate.kind == REC_BLOCK) && candidate.last
+      && !candidate.abort_skip;
+
+  always_comb begin
+    state_d = state_q;
+
+    // slot history moves at every slot edge, bubbles included
+    if (slot_edge) begin
+      state_d.history[0] = '{
+          valid: issue && (candidate.kind == REC_BLOCK),
+          brow: candidate.brow,
+          bcol: candidate.bcol
+      };
+      for (int slot = 1; slot < HAZARD_SLOTS; slot++) begin
+        state_d.history[slot] = state_q.history[slot-1];
+      end
+    end
+
+    if (issue) begin
+      unique case (candidate.kind)
+        REC_FRAME_START: begin
+          state_d.frame_open = 1'b1;
+          state_d.frame_tag  = candidate.tag;
+          state_d.next_slice = '0;
+          state_d.in_slice   = 1'b0;
+          if (refresh_all) begin
+            state_d.owed  = '1;
+            state_d.fresh = '1;
+          end
+          state_d.owed[refresh_row] = 1'b1;
+          state_d.refresh_next = ({1'b0, refresh_row} == event_height - 1'b1) ? '0
+              : refresh_row + 1'b1;
+        end
+        REC_BLOCK: begin
+          state_d.in_slice = !candidate.last;
+          state_d.bcol     = candidate.bcol + 1'b1;
+          if (candidate.first) begin
+            state_d.slice      = candidate.brow;
+            state_d.half       = candidate.half;
+            state_d.bad_rows   = candidate.bad_rows;
+            state_d.next_slice = {1'b0, candidate.brow} + 1'b1;
+          end
+          if (clear_row) begin
+            state_d.owed[block_row]  = 1'b0;
+            state_d.fresh[block_row] = 1'b0;
+          end
+        end
+        REC_MISSING: begin
+          state_d.next_slice = {1'b0, candidate.brow} + 1'b1;
+        end
+        REC_FRAME_END: begin
+          state_d.frame_open = 1'b0;
+          state_d.in_slice   = 1'b0;
+        end
+      endcase
+    end
+
+    // restart sequence
+    unique case (state_q.fsm)
+      ST_RUN: begin
+        if (restart_request) begin
+          state_d.fsm         = ST_ABORT;
+          state_d.by_watchdog = mon_seq_wdog_restart && !wstore_seq_restart;
+        end
+      end
+      ST_ABORT: begin
+        if (!state_q.frame_open || (issue && candidate.kind == REC_FRAME_END)) begin
+          state_d.fsm = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (slot_edge) state_d.fsm = ST_FLUSH;
+      end
+      ST_FLUSH: begin
+        state_d.fsm = ST_RUN;
+      end
+    endcase
+  end
+
+  pag_tmr_reg #(
+      .WIDTH      ($bits(seq_state_t)),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_state (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (state_d),
+      .q_o    (state_q),
+      .err_o  (state_error)
+  );
+
+  assign discard = (state_q.fsm == ST_FLUSH);
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_core_rec  <= '0;
+      seq_mon_admit <= 1'b0;
+    end else begin
+      seq_core_rec.valid <= issue;
+      seq_mon_admit      <= issue;
+      if (issue) begin
+        seq_core_rec <= candidate;
+      end
+    end
+  end
+
+  assign seq_ingest_hold         = restart_active;
+  assign seq_wstore_restart_busy = restart_active;
+  assign seq_ingest_flush        = discard;
+
+  logic tmr_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_error_q <= 1'b0;
+    end else begin
+      tmr_error_q <= state_error || phase_error || desc_error;
+    end
+  end
+
+  // restart completes in the flush cycle
+  always_comb begin
+    seq_mon_evt              = '0;
+    seq_mon_evt.restart_done = discard;
+    seq_mon_evt.tmr_error    = tmr_error_q;
+  end
+
+  always_comb begin
+    seq_mon_log        = '0;
+    seq_mon_log.valid  = discard;
+    seq_mon_log.code   = LOG_RESTART;
+    seq_mon_log.detail = 24'(state_q.by_watchdog);
+  end
+
+endmodule
