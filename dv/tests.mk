@@ -90,6 +90,15 @@ seq_rh0.files             := dv/unit/seq/tb_seq.f
 seq_rh0.top               := tb_seq
 seq_rh0.params            := RAD_HARD=0
 
+UNIT_TESTS                += bcode
+bcode.files               := dv/unit/bcode/tb_bcode.f
+bcode.top                 := tb_bcode
+
+UNIT_TESTS                += bcode_rh0
+bcode_rh0.files           := dv/unit/bcode/tb_bcode.f
+bcode_rh0.top             := tb_bcode
+bcode_rh0.params          := RAD_HARD=0
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------

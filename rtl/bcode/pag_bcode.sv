@@ -1,0 +1,184 @@
+// ============================================================================
+// pag_bcode.sv : B-Code coder and bit packer
+// ============================================================================
+
+module pag_bcode
+  import pag_pkg::*;
+  import pag_bcode_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic        [         2:0] rst_tmr_n,
+    // sequencer
+    input  rec_t                       seq_core_rec,
+    input  frame_desc_t [NUM_TAGS-1:0] seq_core_desc,
+    output logic                       bcode_seq_credit,
+    output logic                       bcode_seq_frame_done,
+    output logic        [   TAG_W-1:0] bcode_seq_frame_done_tag,
+    // symbols from the mode decision
+    input  logic                       mode_bcode_hdr_valid,
+    input  sym_hdr_t                   mode_bcode_hdr,
+    input  logic                       mode_bcode_line_valid,
+    input  value_line_t                mode_bcode_line,
+    // output buffer
+    output ob_wr_t                     bcode_link_wr,
+    input  logic        [   OCC_W-1:0] link_bcode_space,
+    // monitor
+    output bcode_evt_t                 bcode_mon_evt
+);
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+  logic                             advance;
+  logic                             pack_accept;
+  logic                             fifo_walk_empty;
+  sym_hdr_t                         fifo_walk_hdr;
+  logic                             walk_fifo_pop;
+  logic                             walk_fifo_read;
+  logic        [    LINE_IDX_W-1:0] walk_fifo_line;
+  value_line_t                      fifo_words_line;
+  logic                             fifo_line_corrected;
+  logic                             fifo_line_uncorrectable;
+  logic        [         PTR_W-1:0] fifo_used;
+  logic        [       COUNT_W-1:0] fifo_outstanding;
+  logic                             fifo_tmr_error;
+  beat_t                            walk_words_beat;
+  logic        [         RUN_W-1:0] walk_run;
+  logic                             walk_tmr_error;
+  pairs_t                           words_concat_pairs;
+  seg_t                             concat_pack_seg;
+  logic                             pack_missing_slice;
+  logic                             pack_degraded_slice;
+  logic                             pack_tmr_error;
+  logic        [        FILL_W-1:0] pack_fill;
+  logic        [   OUT_COUNT_W-1:0] pack_words_out;
+  logic        [        FILL_W-1:0] pack_pad_before;
+  logic        [        FILL_W-1:0] pack_pad_after;
+  logic        [ACC_WORD_IDX_W-1:0] pack_end_ahead;
+  logic                             pack_end_pending;
+
+  // The whole coder pipeline holds while the packer refuses a segment
+  assign advance = pack_accept || !concat_pack_seg.valid;
+
+  // ==========================================================================
+  // Input FIFO
+  // ==========================================================================
+  pag_bcode_fifo #(
+      .RAD_HARD(RAD_HARD)
+  ) u_fifo (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rst_tmr_n              (rst_tmr_n),
+      .seq_admit              (seq_core_rec.valid),
+      .bcode_seq_credit       (bcode_seq_credit),
+      .mode_bcode_hdr_valid   (mode_bcode_hdr_valid),
+      .mode_bcode_hdr         (mode_bcode_hdr),
+      .mode_bcode_line_valid  (mode_bcode_line_valid),
+      .mode_bcode_line        (mode_bcode_line),
+      .fifo_walk_empty        (fifo_walk_empty),
+      .fifo_walk_hdr          (fifo_walk_hdr),
+      .walk_fifo_pop          (walk_fifo_pop),
+      .walk_fifo_read         (walk_fifo_read),
+      .walk_fifo_line         (walk_fifo_line),
+      .fifo_words_line        (fifo_words_line),
+      .fifo_line_corrected    (fifo_line_corrected),
+      .fifo_line_uncorrectable(fifo_line_uncorrectable),
+      .fifo_used              (fifo_used),
+      .fifo_outstanding       (fifo_outstanding),
+      .fifo_tmr_error         (fifo_tmr_error)
+  );
+
+  // ==========================================================================
+  // Coder pipeline
+  // ==========================================================================
+  pag_bcode_walk #(
+      .RAD_HARD(RAD_HARD)
+  ) u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rst_tmr_n      (rst_tmr_n),
+      .advance        (advance),
+      .fifo_walk_empty(fifo_walk_empty),
+      .fifo_walk_hdr  (fifo_walk_hdr),
+      .walk_fifo_pop  (walk_fifo_pop),
+      .walk_fifo_read (walk_fifo_read),
+      .walk_fifo_line (walk_fifo_line),
+      .walk_words_beat(walk_words_beat),
+      .walk_run       (walk_run),
+      .walk_tmr_error (walk_tmr_error)
+  );
+
+  pag_bcode_words u_words (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .advance           (advance),
+      .walk_words_beat   (walk_words_beat),
+      .fifo_words_line   (fifo_words_line),
+      .seq_core_desc     (seq_core_desc),
+      .words_concat_pairs(words_concat_pairs)
+  );
+
+  pag_bcode_concat u_concat (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .advance           (advance),
+      .words_concat_pairs(words_concat_pairs),
+      .concat_pack_seg   (concat_pack_seg)
+  );
+
+  pag_bcode_pack #(
+      .RAD_HARD(RAD_HARD)
+  ) u_pack (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .rst_tmr_n               (rst_tmr_n),
+      .concat_pack_seg         (concat_pack_seg),
+      .pack_accept             (pack_accept),
+      .bcode_link_wr           (bcode_link_wr),
+      .link_bcode_space        (link_bcode_space),
+      .bcode_seq_frame_done    (bcode_seq_frame_done),
+      .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .pack_missing_slice      (pack_missing_slice),
+      .pack_degraded_slice     (pack_degraded_slice),
+      .pack_tmr_error          (pack_tmr_error),
+      .pack_fill               (pack_fill),
+      .pack_words_out          (pack_words_out),
+      .pack_pad_before         (pack_pad_before),
+      .pack_pad_after          (pack_pad_after),
+      .pack_end_ahead          (pack_end_ahead),
+      .pack_end_pending        (pack_end_pending)
+  );
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  logic tmr_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_error_q <= 1'b0;
+    end else begin
+      tmr_error_q <= fifo_tmr_error || walk_tmr_error || pack_tmr_error;
+    end
+  end
+
+  assign bcode_mon_evt.frame_out      = bcode_seq_frame_done;
+  assign bcode_mon_evt.missing_slice  = pack_missing_slice;
+  assign bcode_mon_evt.degraded_slice = pack_degraded_slice;
+  assign bcode_mon_evt.tmr_error      = tmr_error_q;
+
+  // ==========================================================================
+  // Unused
+  // ==========================================================================
+  // Only the admission strobe of a record is needed here. The FIFO's ECC
+  // flags have no event field in bcode_evt_t and are seen by the checker only.
+  logic unused_rec;
+  assign unused_rec = ^{seq_core_rec[$bits(
+      rec_t
+  )-2:0], fifo_line_corrected, fifo_line_uncorrectable, fifo_used, fifo_outstanding, walk_run,
+      pack_fill, pack_words_out, pack_pad_before, pack_pad_after, pack_end_ahead, pack_end_pending};
+
+endmodule

@@ -1,0 +1,231 @@
+// ============================================================================
+// pag_bcode_pack.sv : bit accumulator and output-buffer writes
+// ============================================================================
+
+module pag_bcode_pack
+  import pag_pkg::*;
+  import pag_bcode_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic   [               2:0] rst_tmr_n,
+    // segment in
+    input  seg_t                        concat_pack_seg,
+    output logic                        pack_accept,
+    // output buffer
+    output ob_wr_t                      bcode_link_wr,
+    input  logic   [         OCC_W-1:0] link_bcode_space,
+    // frame retirement and events
+    output logic                        bcode_seq_frame_done,
+    output logic   [         TAG_W-1:0] bcode_seq_frame_done_tag,
+    output logic                        pack_missing_slice,
+    output logic                        pack_degraded_slice,
+    output logic                        pack_tmr_error,
+    // state for the checker
+    output logic   [        FILL_W-1:0] pack_fill,
+    output logic   [   OUT_COUNT_W-1:0] pack_words_out,
+    output logic   [        FILL_W-1:0] pack_pad_before,
+    output logic   [        FILL_W-1:0] pack_pad_after,
+    output logic   [ACC_WORD_IDX_W-1:0] pack_end_ahead,
+    output logic                        pack_end_pending
+);
+
+  localparam int WordBits = $clog2(WORD_W);
+
+  function automatic logic [PLACE_W-1:0] round_up(input logic [PLACE_W-1:0] bits);
+    logic [PLACE_W-1:0] rounded;
+    rounded = bits + PLACE_W'(WORD_W - 1);
+    rounded[WordBits-1:0] = '0;
+    return rounded;
+  endfunction
+
+  seg_t seg;
+  assign seg = concat_pack_seg;
+
+  // ==========================================================================
+  // Words out this cycle
+  // ==========================================================================
+  // The link's space register drops by a write two cycles after the write
+  // is decided here, so the words of the last two decisions are held back.
+  logic [        FILL_W-1:0] fill_q;
+  logic [   OUT_COUNT_W-1:0] last_count_q;
+  logic [         OCC_W-1:0] unseen;
+  logic [         OCC_W-1:0] allowed;
+  logic [ACC_WORD_IDX_W-1:0] held_words;
+  logic [   OUT_COUNT_W-1:0] out_count;
+
+  assign unseen     = OCC_W'(bcode_link_wr.count) + OCC_W'(last_count_q);
+  assign held_words = ACC_WORD_IDX_W'(fill_q >> WordBits);
+
+  always_comb begin
+    allowed   = (link_bcode_space > unseen) ? link_bcode_space - unseen : '0;
+    out_count = OUT_COUNT_W'(OB_WR_PORTS);
+    if (allowed < OCC_W'(out_count)) begin
+      out_count = OUT_COUNT_W'(allowed);
+    end
+    if (held_words < ACC_WORD_IDX_W'(out_count)) begin
+      out_count = OUT_COUNT_W'(held_words);
+    end
+  end
+
+  // ==========================================================================
+  // Segment placement
+  // ==========================================================================
+  logic [         ACC_W-1:0] acc_q;
+  logic [         ACC_W-1:0] acc_d;
+  logic [     ACC_WORDS-1:0] hdr_flags_q;
+  logic [     ACC_WORDS-1:0] hdr_flags_d;
+  logic [        FILL_W-1:0] fill_d;
+  logic [        FILL_W-1:0] fill_mid;
+  logic [       PLACE_W-1:0] fill_start;
+  logic [       PLACE_W-1:0] fill_end;
+  logic [       PLACE_W-1:0] fill_padded;
+  logic                      end_pending_q;
+  logic                      fits;
+  logic [ACC_WORD_IDX_W-1:0] start_word;
+
+  // Headers already arrive on a word boundary. Aligning them again here lets
+  // the stream recover at the next header after an upset in the fill count.
+  assign fill_mid    = fill_q - (FILL_W'(out_count) << WordBits);
+  assign fill_start  = seg.ctl.align ? round_up(PLACE_W'(fill_mid)) : PLACE_W'(fill_mid);
+  assign fill_end    = fill_start + PLACE_W'(seg.len);
+  assign fill_padded = seg.ctl.pad ? round_up(fill_end) : fill_end;
+  assign start_word  = ACC_WORD_IDX_W'(fill_start >> WordBits);
+
+  // one end-of-frame word is tracked at a time
+  assign fits        = (fill_end <= PLACE_W'(ACC_W)) && !(seg.ctl.frame_end && end_pending_q);
+  assign pack_accept = seg.valid && fits;
+
+  always_comb begin
+    acc_d       = acc_q << (FILL_W'(out_count) << WordBits);
+    hdr_flags_d = hdr_flags_q >> out_count;
+    fill_d      = fill_mid;
+    if (pack_accept) begin
+      acc_d  = acc_d | (ACC_W'(seg.bits) << (PLACE_W'(ACC_W) - fill_end));
+      fill_d = FILL_W'(fill_padded);
+      if (seg.ctl.hdr_start) begin
+        hdr_flags_d[start_word] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q       <= '0;
+      fill_q      <= '0;
+      hdr_flags_q <= '0;
+    end else begin
+      acc_q       <= acc_d;
+      fill_q      <= fill_d;
+      hdr_flags_q <= hdr_flags_d;
+    end
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  ob_wr_t wr_d;
+  ob_wr_t wr_q;
+
+  always_comb begin
+    wr_d       = '0;
+    wr_d.count = out_count;
+    for (int port = 0; port < OB_WR_PORTS; port++) begin
+      wr_d.word[port]      = acc_q[ACC_W-1-port*WORD_W-:WORD_W];
+      wr_d.hdr_start[port] = hdr_flags_q[port] && (OUT_COUNT_W'(port) < out_count);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q         <= '0;
+      last_count_q <= '0;
+    end else begin
+      wr_q         <= wr_d;
+      last_count_q <= wr_q.count;
+    end
+  end
+
+  assign bcode_link_wr = wr_q;
+
+  // ==========================================================================
+  // End-of-frame word tracking
+  // ==========================================================================
+  // Words up to and including the end-of-frame word, counted from the top
+  // of the accumulator. The frame retires in the cycle after the write.
+  logic [ACC_WORD_IDX_W-1:0] end_ahead_q;
+  logic [ACC_WORD_IDX_W-1:0] end_ahead_d;
+  logic [         TAG_W-1:0] end_tag_q;
+  logic [         TAG_W-1:0] end_tag_d;
+  logic                      end_pending_d;
+  logic                      end_out;
+  logic                      end_written_q;
+  logic [         TAG_W-1:0] end_written_tag_q;
+  logic                      done_q;
+  logic [         TAG_W-1:0] done_tag_q;
+
+  assign end_out = end_pending_q && (ACC_WORD_IDX_W'(out_count) >= end_ahead_q);
+
+  always_comb begin
+    end_pending_d = end_pending_q;
+    end_ahead_d   = end_ahead_q;
+    end_tag_d     = end_tag_q;
+    if (pack_accept && seg.ctl.frame_end) begin
+      end_pending_d = 1'b1;
+      end_ahead_d   = start_word + ACC_WORD_IDX_W'(1);
+      end_tag_d     = seg.ctl.tag;
+    end else if (end_out) begin
+      end_pending_d = 1'b0;
+      end_ahead_d   = '0;
+    end else if (end_pending_q) begin
+      end_ahead_d = end_ahead_q - ACC_WORD_IDX_W'(out_count);
+    end
+  end
+
+  pag_tmr_reg #(
+      .WIDTH      (1 + ACC_WORD_IDX_W + TAG_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_end_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (end_pending_q || pack_accept),
+      .d_i    ({end_pending_d, end_ahead_d, end_tag_d}),
+      .q_o    ({end_pending_q, end_ahead_q, end_tag_q}),
+      .err_o  (pack_tmr_error)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_written_q       <= 1'b0;
+      end_written_tag_q   <= '0;
+      done_q              <= 1'b0;
+      done_tag_q          <= '0;
+      pack_missing_slice  <= 1'b0;
+      pack_degraded_slice <= 1'b0;
+    end else begin
+      end_written_q       <= end_out;
+      end_written_tag_q   <= end_tag_q;
+      done_q              <= end_written_q;
+      done_tag_q          <= end_written_tag_q;
+      pack_missing_slice  <= pack_accept && seg.ctl.missing;
+      pack_degraded_slice <= pack_accept && seg.ctl.degraded;
+    end
+  end
+
+  assign bcode_seq_frame_done     = done_q;
+  assign bcode_seq_frame_done_tag = done_tag_q;
+
+  // ==========================================================================
+  // Checker view
+  // ==========================================================================
+  assign pack_fill                = fill_q;
+  assign pack_words_out           = out_count;
+  assign pack_pad_before          = pack_accept ? FILL_W'(fill_start - PLACE_W'(fill_mid)) : '0;
+  assign pack_pad_after           = pack_accept ? FILL_W'(fill_padded - fill_end) : '0;
+  assign pack_end_ahead           = end_ahead_q;
+  assign pack_end_pending         = end_pending_q;
+
+endmodule
