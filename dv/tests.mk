@@ -99,6 +99,15 @@ bcode_rh0.files           := dv/unit/bcode/tb_bcode.f
 bcode_rh0.top             := tb_bcode
 bcode_rh0.params          := RAD_HARD=0
 
+UNIT_TESTS                += mode
+mode.files                := dv/unit/mode/tb_mode.f
+mode.top                  := tb_mode
+
+UNIT_TESTS                += mode_rh0
+mode_rh0.files            := dv/unit/mode/tb_mode.f
+mode_rh0.top              := tb_mode
+mode_rh0.params           := RAD_HARD=0
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------

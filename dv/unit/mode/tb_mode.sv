@@ -1,0 +1,1109 @@
+// ============================================================================
+// tb_mode.sv : pag_mode unit test against a block model
+// ============================================================================
+
+module tb_mode;
+
+  import pag_pkg::*;
+  import pag_mode_pkg::RING_PTR_W;
+
+  parameter bit RAD_HARD = 1'b1;
+
+  localparam string Name = "tb_mode";
+  localparam realtime ClockPeriod = 15.625ns;
+  localparam int WatchdogCycles = 200_000;
+  localparam int Pixels = BLOCK_PIX;
+  localparam int MaxIndex = IDX_MAX;
+
+  // ==========================================================================
+  // Model types
+  // ==========================================================================
+  typedef struct {
+    int x[Pixels];
+    int refv[Pixels];
+    bit zeroed[BLK_DIM];
+    bit ded[BLK_DIM];
+    bit poison;
+  } block_in_t;
+
+  typedef struct {
+    mode_e mode;
+    int    values[Pixels];
+    int    rec[Pixels];
+    int    raw_bits;
+    int    intra_bits;
+    bit    skip_ok;
+    bit    forced;
+    logic [BLK_DIM-1:0] subst;
+  } block_out_t;
+
+  typedef struct packed {
+    logic  bs_valid;
+    line_t cur;
+    logic  zeroed;
+    logic  rs_valid;
+    line_t ref_pix;
+    logic  ded;
+    logic  poison;
+  } line_drive_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    frame_cfg_t       cfg;
+  } desc_drive_t;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic                       clk;
+  logic                       rst_n;
+  logic        [         2:0] rst_tmr_n;
+  rec_t                       seq_core_rec;
+  frame_desc_t [NUM_TAGS-1:0] seq_core_desc;
+  logic                       blockscan_mode_line_valid;
+  line_t                      blockscan_mode_line;
+  logic                       blockscan_mode_line_zeroed;
+  logic                       refstore_mode_line_valid;
+  line_t                      refstore_mode_line;
+  logic                       refstore_mode_ded;
+  logic                       refstore_mode_poison;
+  logic        [   OCC_W-1:0] link_mode_occupancy;
+  wb_t                        mode_refstore_wb;
+  logic                       mode_bcode_hdr_valid;
+  sym_hdr_t                   mode_bcode_hdr;
+  logic                       mode_bcode_line_valid;
+  value_line_t                mode_bcode_line;
+  mode_evt_t                  mode_mon_evt;
+
+  pag_mode #(
+      .LATENT  (1'b0),
+      .RAD_HARD(RAD_HARD)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .rst_tmr_n                 (rst_tmr_n),
+      .seq_core_rec              (seq_core_rec),
+      .seq_core_desc             (seq_core_desc),
+      .blockscan_mode_line_valid (blockscan_mode_line_valid),
+      .blockscan_mode_line       (blockscan_mode_line),
+      .blockscan_mode_line_zeroed(blockscan_mode_line_zeroed),
+      .refstore_mode_line_valid  (refstore_mode_line_valid),
+      .refstore_mode_line        (refstore_mode_line),
+      .refstore_mode_ded         (refstore_mode_ded),
+      .refstore_mode_poison      (refstore_mode_poison),
+      .link_mode_occupancy       (link_mode_occupancy),
+      .mode_refstore_wb          (mode_refstore_wb),
+      .mode_bcode_hdr_valid      (mode_bcode_hdr_valid),
+      .mode_bcode_hdr            (mode_bcode_hdr),
+      .mode_bcode_line_valid     (mode_bcode_line_valid),
+      .mode_bcode_line           (mode_bcode_line),
+      .mode_mon_evt              (mode_mon_evt)
+  );
+
+  bind pag_mode pag_mode_assert u_assert (.*);
+
+  initial clk = 1'b0;
+  always #(ClockPeriod / 2) clk = !clk;
+
+  // ==========================================================================
+  // Stream model
+  // ==========================================================================
+  // pair table of the specification, rank r holds (PairA[r], PairB[r])
+  localparam int PairA[50] = '{
+      0,
+      0,
+      0,
+      1,
+      -1,
+      1,
+      1,
+      -1,
+      -1,
+      0,
+      0,
+      2,
+      -2,
+      1,
+      1,
+      2,
+      2,
+      -2,
+      -2,
+      -1,
+      -1,
+      99,
+      0,
+      0,
+      3,
+      -3,
+      2,
+      2,
+      -2,
+      -2,
+      1,
+      1,
+      3,
+      3,
+      -3,
+      -3,
+      -1,
+      -1,
+      2,
+      2,
+      3,
+      3,
+      -3,
+      -3,
+      -2,
+      -2,
+      3,
+      3,
+      -3,
+      -3
+  };
+  localparam int PairB[50] = '{
+      0,
+      -1,
+      1,
+      0,
+      0,
+      -1,
+      1,
+      -1,
+      1,
+      -2,
+      2,
+      0,
+      0,
+      -2,
+      2,
+      -1,
+      1,
+      -1,
+      1,
+      -2,
+      2,
+      99,
+      -3,
+      3,
+      0,
+      0,
+      -2,
+      2,
+      -2,
+      2,
+      -3,
+      3,
+      -1,
+      1,
+      -1,
+      1,
+      -3,
+      3,
+      -3,
+      3,
+      -2,
+      2,
+      -2,
+      2,
+      -3,
+      3,
+      -3,
+      3,
+      -3,
+      3
+  };
+
+  function automatic int model_ub_len(input int k);
+    int n;
+    int v;
+    n = 0;
+    v = k + 2;
+    while (v > 1) begin
+      v = v / 2;
+      n++;
+    end
+    return 2 * n;
+  endfunction
+
+  function automatic int model_sb_len(input int v);
+    return model_ub_len((v >= 0) ? 2 * v : -2 * v - 1);
+  endfunction
+
+  function automatic int model_pair_len(input int a, input int b);
+    /* verilator no_inline_task */
+    for (int r = 0; r < 50; r++) begin
+      if (r != PAIR_ESCAPE && PairA[r] == a && PairB[r] == b) return model_ub_len(r);
+    end
+    return model_ub_len(PAIR_ESCAPE) + model_sb_len(a) + model_sb_len(b);
+  endfunction
+
+  function automatic int model_quant(input int v, input int level);
+    if (level == 0) return v;
+    return (v + (1 << (level - 1))) >>> level;
+  endfunction
+
+  function automatic int model_bound(input int level, input int e);
+    int step;
+    if (level == 0) return e;
+    step = 1 << (level - 1);
+    return (e > step) ? e : step;
+  endfunction
+
+  function automatic int model_level(input int occupancy, input frame_cfg_t cfg);
+    int level;
+    level = 0;
+    for (int k = 0; k < NUM_THRESH; k++) begin
+      if (occupancy >= int'(cfg.rc_thresh[k])) level++;
+    end
+    return level;
+  endfunction
+
+  function automatic block_out_t model_block(input block_in_t blk, input int level, input int e,
+                                             input bit abort_skip, input bit owed,
+                                             input logic [BLK_DIM-1:0] bad_rows);
+    /* verilator no_inline_task */
+    block_out_t out;
+    int         x          [Pixels];
+    int         d          [Pixels];
+    int         raw        [Pixels];
+    int         y          [Pixels];
+    int         intra      [Pixels];
+    int         bound;
+    bit         any_zeroed;
+    bit         any_ded;
+
+    bound       = model_bound(level, e);
+    out.skip_ok = 1'b1;
+    any_zeroed  = 1'b0;
+    any_ded     = 1'b0;
+    out.subst   = '0;
+    for (int r = 0; r < BLK_DIM; r++) begin
+      any_zeroed   = any_zeroed | blk.zeroed[r];
+      any_ded      = any_ded | blk.ded[r];
+      out.subst[r] = blk.zeroed[r];
+    end
+
+    for (int i = 0; i < Pixels; i++) begin
+      x[i]   = blk.zeroed[i/8] ? 0 : blk.x[i];
+      d[i]   = x[i] - blk.refv[i];
+      raw[i] = model_quant(d[i], level);
+      y[i]   = model_quant(x[i], level);
+      if (d[i] > bound || d[i] < -bound) out.skip_ok = 1'b0;
+    end
+    for (int i = 0; i < Pixels; i++) begin
+      if (i == 0) intra[i] = y[0];
+      else if (i % 8 == 0) intra[i] = y[i] - y[i-8];
+      else intra[i] = y[i] - y[i-1];
+    end
+
+    out.raw_bits   = 2;
+    out.intra_bits = 2;
+    for (int j = 0; j < Pixels / 2; j++) begin
+      out.raw_bits += model_pair_len(raw[2*j], raw[2*j+1]);
+      out.intra_bits += model_pair_len(intra[2*j], intra[2*j+1]);
+    end
+
+    out.forced = owed || (bad_rows != '0) || any_zeroed || any_ded || blk.poison;
+    if (abort_skip) out.mode = MODE_SKIP;
+    else if (out.forced) out.mode = any_zeroed ? MODE_SUBST : MODE_INTRA;
+    else if (out.skip_ok) out.mode = MODE_SKIP;
+    else if (128 * out.intra_bits <= 134 * out.raw_bits) out.mode = MODE_INTRA;
+    else out.mode = MODE_RAW;
+    if (abort_skip) out.forced = 1'b0;
+    if (out.mode != MODE_SUBST) out.subst = '0;
+
+    for (int i = 0; i < Pixels; i++) begin
+      int sum;
+      case (out.mode)
+        MODE_RAW: begin
+          out.values[i] = raw[i];
+          sum = blk.refv[i] + raw[i] * (1 << level);
+          out.rec[i] = (sum < 0) ? 0 : (sum > MaxIndex) ? MaxIndex : sum;
+        end
+        MODE_INTRA, MODE_SUBST: begin
+          out.values[i] = intra[i];
+          sum = y[i] * (1 << level);
+          out.rec[i] = (sum > MaxIndex) ? MaxIndex : sum;
+        end
+        default: begin
+          out.values[i] = 0;
+          out.rec[i]    = blk.refv[i];
+        end
+      endcase
+    end
+    return out;
+  endfunction
+
+  // ==========================================================================
+  // Schedules and expectations, keyed by cycle
+  // ==========================================================================
+  rec_t                    rec_sched        [int];
+  desc_drive_t             desc_sched       [int];
+  logic        [OCC_W-1:0] occ_sched        [int];
+  line_drive_t             line_sched       [int];
+  sym_hdr_t                exp_hdr          [int];
+  value_line_t             exp_line         [int];
+  wb_t                     exp_wb           [int];
+  mode_evt_t               exp_evt          [int];
+
+  int                      next_cycle;
+  int                      slice_level;
+  int                      errors;
+  int                      checked_hdrs;
+  int                      checked_lines;
+  int                      checked_wbs;
+  int                      mode_count       [5];
+  int                      tie_count;
+  int                      intra_step_count;
+  int                      raw_step_count;
+
+  function automatic int urand_range(input int low, input int high);
+    return low + int'($urandom % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic frame_cfg_t default_cfg(input int e);
+    frame_cfg_t cfg;
+    cfg.roi_w_blocks = BCOUNT_W'(32);
+    cfg.roi_h_blocks = BCOUNT_W'(32);
+    cfg.e            = E_W'(e);
+    for (int k = 0; k < NUM_THRESH; k++) begin
+      cfg.rc_thresh[k] = THRESH_W'(100 * (k + 1));
+    end
+    return cfg;
+  endfunction
+
+  // occupancy that reaches exactly `level` of the default thresholds
+  function automatic int occupancy_for(input int level);
+    if (level == 0) return urand_range(0, 99);
+    return 100 * level + ((level == NUM_THRESH) ? urand_range(
+        0, OB_DEPTH - 700
+    ) : urand_range(
+        0, 99
+    ));
+  endfunction
+
+  // slot start for the next record, at least a slot after the last one
+  function automatic int take_slot(input int extra);
+    int a;
+    a          = next_cycle + extra;
+    next_cycle = a + SLOT_CYCLES;
+    return a;
+  endfunction
+
+  task automatic add_control(input rec_kind_e kind, input int extra);
+    rec_t     rec;
+    sym_hdr_t hdr;
+    int       a;
+
+    a                 = take_slot(extra);
+    rec               = rec_t'($bits(rec_t)'({$urandom, $urandom}));
+    rec.valid         = 1'b1;
+    rec.kind          = kind;
+    rec_sched[a]      = rec;
+    desc_sched[a]     = '{tag: rec.tag, cfg: default_cfg(urand_range(0, 3))};
+
+    hdr               = '0;
+    hdr.kind          = kind;
+    hdr.mode          = MODE_SKIP;
+    hdr.tag           = rec.tag;
+    hdr.brow          = rec.brow;
+    hdr.bcol          = rec.bcol;
+    hdr.first         = rec.first;
+    hdr.last          = rec.last;
+    hdr.owed          = rec.owed;
+    hdr.bad_rows      = rec.bad_rows;
+    hdr.truncated     = rec.truncated;
+    hdr.aborted       = rec.aborted;
+    exp_hdr[a+LAT_WB] = hdr;
+    exp_evt[a+LAT_WB] = '0;
+  endtask
+
+  // one block record; `occupancy` is used only when `first` is set
+  task automatic add_block(input block_in_t blk, input frame_cfg_t cfg, input int occupancy,
+                           input bit first, input bit last, input bit owed,
+                           input logic [BLK_DIM-1:0] bad_rows, input bit abort_skip,
+                           input int extra);
+    rec_t        rec;
+    sym_hdr_t    hdr;
+    wb_t         wb;
+    mode_evt_t   evt;
+    line_drive_t drive;
+    block_out_t  out;
+    int          a;
+
+    a              = take_slot(extra);
+    rec            = rec_t'($bits(rec_t)'({$urandom, $urandom}));
+    rec.valid      = 1'b1;
+    rec.kind       = REC_BLOCK;
+    rec.first      = first;
+    rec.last       = last;
+    rec.owed       = owed;
+    rec.bad_rows   = bad_rows;
+    rec.abort_skip = abort_skip;
+    rec_sched[a]   = rec;
+    desc_sched[a]  = '{tag: rec.tag, cfg: cfg};
+    if (first) begin
+      occ_sched[a] = OCC_W'(occupancy);
+      slice_level  = model_level(occupancy, cfg);
+    end
+
+    // lines, not presented for an abort block
+    if (!abort_skip) begin
+      for (int r = 0; r < BLK_DIM; r++) begin
+        drive.bs_valid = 1'b1;
+        drive.rs_valid = 1'b1;
+        drive.zeroed   = blk.zeroed[r];
+        drive.ded      = blk.ded[r];
+        drive.poison   = (r == 0) ? blk.poison : 1'($urandom);
+        for (int c = 0; c < LINE_PIX; c++) begin
+          drive.cur[c]     = IDX_W'(blk.x[8*r+c]);
+          drive.ref_pix[c] = IDX_W'(blk.refv[8*r+c]);
+        end
+        line_sched[a+LAT_READ+r] = drive;
+      end
+    end
+
+    out = model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows);
+    mode_count[int'(out.mode)]++;
+
+    hdr                    = '0;
+    hdr.kind               = REC_BLOCK;
+    hdr.mode               = out.mode;
+    hdr.tag                = rec.tag;
+    hdr.brow               = rec.brow;
+    hdr.bcol               = rec.bcol;
+    hdr.first              = first;
+    hdr.last               = last;
+    hdr.level              = LEVEL_W'(slice_level);
+    hdr.owed               = owed;
+    hdr.bad_rows           = bad_rows;
+    hdr.subst_lines        = out.subst;
+    hdr.truncated          = rec.truncated;
+    hdr.aborted            = rec.aborted;
+    exp_hdr[a+LAT_WB]      = hdr;
+
+    evt                    = '0;
+    evt.forced_intra_block = out.forced;
+    evt.substituted_block  = (out.mode == MODE_SUBST);
+    exp_evt[a+LAT_WB]      = evt;
+
+    for (int r = 0; r < BLK_DIM; r++) begin
+      value_line_t values;
+      for (int c = 0; c < LINE_PIX; c++) begin
+        values[c] = RES_W'(out.values[8*r+c]);
+      end
+      exp_line[a+LAT_WB+r] = values;
+      if (!abort_skip) begin
+        wb.valid = 1'b1;
+        wb.brow  = rec.brow;
+        wb.bcol  = rec.bcol;
+        wb.line  = LINE_IDX_W'(r);
+        wb.intra = (out.mode == MODE_INTRA) || (out.mode == MODE_SUBST);
+        for (int c = 0; c < LINE_PIX; c++) begin
+          wb.pix[c] = IDX_W'(out.rec[8*r+c]);
+        end
+        exp_wb[a+LAT_WB+r] = wb;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Block builders
+  // ==========================================================================
+  function automatic block_in_t clean_block();
+    block_in_t blk;
+    for (int i = 0; i < Pixels; i++) begin
+      blk.x[i]    = 0;
+      blk.refv[i] = 0;
+    end
+    for (int r = 0; r < BLK_DIM; r++) begin
+      blk.zeroed[r] = 1'b0;
+      blk.ded[r]    = 1'b0;
+    end
+    blk.poison = 1'b0;
+    return blk;
+  endfunction
+
+  // residuals within +-bound (plus `over` at one pixel) around a random index
+  function automatic block_in_t bound_block(input int bound, input int over);
+    /* verilator no_inline_task */
+    block_in_t blk;
+    int        edge_pixel;
+    blk = clean_block();
+    edge_pixel = urand_range(0, Pixels - 1);
+    for (int i = 0; i < Pixels; i++) begin
+      int d;
+      blk.x[i] = urand_range(100, 660);
+      d = urand_range(-bound, bound);
+      if (i == edge_pixel) d = ($urandom % 2 == 1) ? bound + over : -(bound + over);
+      blk.refv[i] = blk.x[i] - d;
+    end
+    return blk;
+  endfunction
+
+  function automatic block_in_t random_block(input int kind);
+    /* verilator no_inline_task */
+    block_in_t blk;
+    int        base;
+    int        spread;
+    blk    = clean_block();
+    base   = urand_range(0, MaxIndex);
+    spread = urand_range(0, 6);
+    for (int i = 0; i < Pixels; i++) begin
+      case (kind)
+        0: begin  // background noise around a flat reference
+          blk.refv[i] = base;
+          blk.x[i]    = base + urand_range(-spread, spread);
+        end
+        1: begin  // low counts
+          blk.refv[i] = urand_range(0, 4);
+          blk.x[i]    = urand_range(0, 4);
+        end
+        2: begin  // anything
+          blk.refv[i] = urand_range(0, MaxIndex);
+          blk.x[i]    = urand_range(0, MaxIndex);
+        end
+        3: begin  // smooth picture over an unrelated reference
+          blk.refv[i] = urand_range(0, MaxIndex);
+          blk.x[i]    = base + (i % 8) * spread - (i / 8);
+        end
+        4: begin  // index range ends
+          blk.refv[i] = ($urandom % 2 == 1) ? MaxIndex - urand_range(0, 3) : urand_range(0, 3);
+          blk.x[i]    = ($urandom % 2 == 1) ? MaxIndex - urand_range(0, 3) : urand_range(0, 3);
+        end
+        default: begin  // unchanged with a few hits
+          blk.refv[i] = urand_range(0, MaxIndex);
+          blk.x[i]    = blk.refv[i];
+          if (urand_range(0, 15) == 0) blk.x[i] = urand_range(0, MaxIndex);
+        end
+      endcase
+      if (blk.x[i] < 0) blk.x[i] = 0;
+      if (blk.x[i] > MaxIndex) blk.x[i] = MaxIndex;
+    end
+    return blk;
+  endfunction
+
+  // Pairs for a target total of pair lengths, greedy over a palette with one
+  // pair per even length 2 to 10. The palette keeps every value on one side
+  // of zero, so INTRA indices stay small and RAW references stay in range.
+  function automatic void fill_pairs(input int target, input int palette_a[5],
+                                     input int palette_b[5], output int values[Pixels]);
+    /* verilator no_inline_task */
+    int remaining;
+    remaining = target;
+    for (int j = 0; j < Pixels / 2; j++) begin
+      int left;
+      int pick;
+      left = Pixels / 2 - 1 - j;
+      pick = 0;
+      for (int p = 4; p >= 0; p--) begin
+        if (pick == 0 && remaining - 2 * (p + 1) >= 2 * left) pick = p + 1;
+      end
+      if (pick == 0) $fatal(1, "%s: pair target %0d not reachable", Name, target);
+      values[2*j]   = palette_a[pick-1];
+      values[2*j+1] = palette_b[pick-1];
+      remaining -= 2 * pick;
+    end
+    if (remaining != 0) $fatal(1, "%s: pair target missed by %0d", Name, remaining);
+  endfunction
+
+  // level-0 block whose INTRA and RAW counts are exactly the given bits
+  function automatic block_in_t bits_block(input int intra_bits, input int raw_bits);
+    /* verilator no_inline_task */
+    block_in_t blk;
+    int        intra  [Pixels];
+    int        raw    [Pixels];
+    int        intra_a[     5];
+    int        intra_b[     5];
+    int        raw_a  [     5];
+    int        raw_b  [     5];
+    intra_a = '{0, 1, 1, 2, 3};
+    intra_b = '{0, 0, 1, 1, 1};
+    raw_a   = '{0, -1, -1, -2, -3};
+    raw_b   = '{-1, 0, -1, -1, -1};
+    blk     = clean_block();
+    fill_pairs(intra_bits - 2, intra_a, intra_b, intra);
+    fill_pairs(raw_bits - 2, raw_a, raw_b, raw);
+    for (int i = 0; i < Pixels; i++) begin
+      if (i == 0) blk.x[i] = intra[0];
+      else if (i % 8 == 0) blk.x[i] = blk.x[i-8] + intra[i];
+      else blk.x[i] = blk.x[i-1] + intra[i];
+      blk.refv[i] = blk.x[i] - raw[i];
+    end
+    return blk;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  task automatic test_control();
+    add_control(REC_FRAME_START, 0);
+    add_control(REC_MISSING, 0);
+    add_control(REC_FRAME_END, 3);
+  endtask
+
+  // SKIP exactly at the slice bound and one above, at every level and E
+  task automatic test_bounds();
+    for (int level = 0; level <= NUM_THRESH; level++) begin
+      for (int e = 0; e < 4; e++) begin
+        for (int over = 0; over < 2; over++) begin
+          add_block(bound_block(model_bound(level, e), over), default_cfg(e), occupancy_for(level),
+                    1'b1, 1'b1, 1'b0, '0, 1'b0, 0);
+        end
+      end
+    end
+  endtask
+
+  // levels from thresholds in any order, held for the rest of the slice
+  task automatic test_levels();
+    for (int s = 0; s < 40; s++) begin
+      frame_cfg_t cfg;
+      int         occupancy;
+      int         blocks;
+      cfg = default_cfg(urand_range(0, 3));
+      for (int k = 0; k < NUM_THRESH; k++) begin
+        cfg.rc_thresh[k] = THRESH_W'(urand_range(0, 2100));
+      end
+      if (s % 4 == 1) cfg.rc_thresh[urand_range(0, NUM_THRESH-1)] = THRESH_W'(4095);
+      case (s % 5)
+        0: occupancy = 0;
+        1: occupancy = OB_DEPTH;
+        2: occupancy = int'(cfg.rc_thresh[urand_range(0, NUM_THRESH-1)]);
+        default: occupancy = urand_range(0, OB_DEPTH);
+      endcase
+      if (occupancy > OB_DEPTH) occupancy = OB_DEPTH;
+      blocks = urand_range(1, 4);
+      for (int b = 0; b < blocks; b++) begin
+        add_block(random_block(urand_range(0, 5)), cfg, occupancy, b == 0, b == blocks - 1, 1'b0,
+                  '0, 1'b0, urand_range(0, 2));
+      end
+    end
+  endtask
+
+  // INTRA against RAW at and next to the 128/134 tie. Every pair length is
+  // even, so bit counts are even and the nearest counts to a tie are two bits
+  // away. (90, 86) and (178, 170) give the smallest gap there is, 4, in
+  // 128 x INTRA - 134 x RAW, one on each side.
+  task automatic test_ties();
+    int cases[12][2];
+    cases = '{
+        '{134, 128},
+        '{268, 256},
+        '{270, 256},
+        '{90, 86},
+        '{178, 170},
+        '{136, 128},
+        '{132, 128},
+        '{134, 126},
+        '{134, 130},
+        '{66, 66},
+        '{70, 66},
+        '{266, 256}
+    };
+    for (int n = 0; n < 12; n++) begin
+      block_in_t  blk;
+      block_out_t out;
+      int         intra_scaled;
+      int         raw_scaled;
+      blk = bits_block(cases[n][0], cases[n][1]);
+      out = model_block(blk, 0, 0, 1'b0, 1'b0, '0);
+      if (out.intra_bits != cases[n][0] || out.raw_bits != cases[n][1] || out.skip_ok) begin
+        $fatal(1, "%s: tie block %0d built with INTRA %0d RAW %0d", Name, n, out.intra_bits,
+               out.raw_bits);
+      end
+      intra_scaled = 128 * out.intra_bits;
+      raw_scaled   = 134 * out.raw_bits;
+      if (intra_scaled == raw_scaled) tie_count++;
+      if (intra_scaled < raw_scaled && intra_scaled + 256 > raw_scaled) intra_step_count++;
+      if (intra_scaled > raw_scaled && intra_scaled - 256 <= raw_scaled) raw_step_count++;
+      add_block(blk, default_cfg(0), 0, 1'b1, 1'b1, 1'b0, '0, 1'b0, 0);
+    end
+  endtask
+
+  // every forcing cause alone, on blocks that would be SKIP or RAW otherwise
+  task automatic test_forced();
+    for (int n = 0; n < 64; n++) begin
+      block_in_t               blk;
+      logic      [BLK_DIM-1:0] bad_rows;
+      bit                      owed;
+      blk      = (n % 2 == 1) ? random_block(5) : bound_block(0, 0);
+      bad_rows = '0;
+      owed     = 1'b0;
+      case ((n / 2) % 6)
+        0: owed = 1'b1;
+        1: bad_rows[urand_range(0, BLK_DIM-1)] = 1'b1;
+        2: blk.zeroed[urand_range(0, BLK_DIM-1)] = 1'b1;
+        3: blk.ded[urand_range(0, BLK_DIM-1)] = 1'b1;
+        4: blk.poison = 1'b1;
+        default: begin
+          for (int r = 0; r < BLK_DIM; r++) blk.zeroed[r] = 1'($urandom);
+          blk.ded[urand_range(0, BLK_DIM-1)] = 1'($urandom);
+          owed = 1'($urandom);
+        end
+      endcase
+      add_block(blk, default_cfg(urand_range(0, 3)), occupancy_for(urand_range(0, 7)), 1'b1, 1'b1,
+                owed, bad_rows, 1'b0, 0);
+    end
+  endtask
+
+  // blocks closing an aborted frame, also with forcing causes
+  task automatic test_abort();
+    for (int n = 0; n < 12; n++) begin
+      block_in_t blk;
+      blk = random_block(urand_range(0, 5));
+      if (n % 3 == 1) blk.zeroed[urand_range(0, BLK_DIM-1)] = 1'b1;
+      if (n % 3 == 2) blk.poison = 1'b1;
+      add_block(blk, default_cfg(1), occupancy_for(urand_range(0, 7)), n % 4 == 0, n % 4 == 3,
+                n % 2 == 1, '0, 1'b1, 0);
+    end
+  endtask
+
+  // slices back to back with control records between them
+  task automatic test_random(input int slices);
+    for (int s = 0; s < slices; s++) begin
+      frame_cfg_t cfg;
+      int         blocks;
+      int         occupancy;
+      cfg = default_cfg(urand_range(0, 3));
+      if (urand_range(0, 3) == 0) begin
+        for (int k = 0; k < NUM_THRESH; k++) cfg.rc_thresh[k] = THRESH_W'(urand_range(0, 2048));
+      end
+      occupancy = (urand_range(0, 2) == 0) ? urand_range(0, OB_DEPTH) : urand_range(0, 120);
+      blocks    = urand_range(1, 8);
+      if (urand_range(0, 5) == 0) add_control(rec_kind_e'(urand_range(1, 3)), urand_range(0, 1));
+      for (int b = 0; b < blocks; b++) begin
+        block_in_t               blk;
+        logic      [BLK_DIM-1:0] bad_rows;
+        blk      = random_block(urand_range(0, 5));
+        bad_rows = (urand_range(0, 15) == 0) ? BLK_DIM'($urandom) : '0;
+        if (urand_range(0, 20) == 0) blk.zeroed[urand_range(0, BLK_DIM-1)] = 1'b1;
+        if (urand_range(0, 20) == 0) blk.ded[urand_range(0, BLK_DIM-1)] = 1'b1;
+        if (urand_range(0, 20) == 0) blk.poison = 1'b1;
+        add_block(blk, cfg, occupancy, b == 0, b == blocks - 1, urand_range(0, 9) == 0, bad_rows,
+                  urand_range(0, 30) == 0, (urand_range(0, 3) == 0) ? urand_range(1, 4) : 0);
+      end
+    end
+  endtask
+
+  // Reset in mid-traffic: the records still in flight are dropped, and the
+  // next record comes in the first cycle after the reset. It continues a
+  // slice, so it shows the reset value of the slice level.
+  localparam int FirstRelease = 5;
+  localparam int ResetCycles = 5;
+
+  int reset_assert;
+  int reset_release;
+  int dropped_records;
+
+  task automatic test_reset_in_traffic();
+    int drop[$];
+    for (int b = 0; b < 3; b++) begin
+      add_block(random_block(b), default_cfg(1), OB_DEPTH, b == 0, 1'b0, 1'b0, '0, 1'b0, 0);
+    end
+    reset_assert  = next_cycle - SLOT_CYCLES + LAT_READ + 2;
+    reset_release = reset_assert + ResetCycles;
+    foreach (exp_hdr[c]) if (c >= reset_assert) drop.push_back(c);
+    dropped_records = drop.size();
+    foreach (drop[n]) exp_hdr.delete(drop[n]);
+    drop.delete();
+    foreach (exp_line[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) exp_line.delete(drop[n]);
+    drop.delete();
+    foreach (exp_wb[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) exp_wb.delete(drop[n]);
+    drop.delete();
+    foreach (exp_evt[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) exp_evt.delete(drop[n]);
+    drop.delete();
+    // the line sources are reset too
+    foreach (line_sched[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) line_sched.delete(drop[n]);
+
+    next_cycle  = reset_release;
+    slice_level = 0;
+    add_block(random_block(2), default_cfg(0), OB_DEPTH, 1'b0, 1'b0, 1'b0, '0, 1'b0, 0);
+    add_block(random_block(0), default_cfg(0), OB_DEPTH, 1'b0, 1'b1, 1'b0, '0, 1'b0, 0);
+    test_random(10);
+  endtask
+
+  // ==========================================================================
+  // Drive
+  // ==========================================================================
+  int cycle;
+  int last_cycle;
+
+  function automatic frame_desc_t random_desc();
+    frame_desc_t desc;
+    desc = frame_desc_t'($bits(frame_desc_t)
+                         '({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom}));
+    return desc;
+  endfunction
+
+  always @(posedge clk) begin
+    int          next;
+    rec_t        rec;
+    line_drive_t drive;
+    frame_desc_t desc  [NUM_TAGS];
+
+    next = cycle + 1;
+    cycle <= next;
+
+    if (next >= FirstRelease && !(next >= reset_assert && next < reset_release)) begin
+      rst_n     <= 1'b1;
+      rst_tmr_n <= '1;
+    end else begin
+      rst_n     <= 1'b0;
+      rst_tmr_n <= '0;
+    end
+
+    // Fields outside their cycle are random, so a late read shows as an error
+    rec       = rec_t'($bits(rec_t)'({$urandom, $urandom}));
+    rec.valid = 1'b0;
+    if (rec_sched.exists(next)) rec = rec_sched[next];
+    seq_core_rec <= rec;
+
+    for (int t = 0; t < NUM_TAGS; t++) desc[t] = random_desc();
+    if (desc_sched.exists(next)) desc[desc_sched[next].tag].hdr.cfg = desc_sched[next].cfg;
+    for (int t = 0; t < NUM_TAGS; t++) seq_core_desc[t] <= desc[t];
+
+    link_mode_occupancy <= occ_sched.exists(next) ? occ_sched[next] : OCC_W'($urandom % 2049);
+
+    drive = line_drive_t
+        '($bits(line_drive_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom}));
+    drive.bs_valid = 1'b0;
+    drive.rs_valid = 1'b0;
+    if (line_sched.exists(next)) drive = line_sched[next];
+    blockscan_mode_line_valid  <= drive.bs_valid;
+    blockscan_mode_line        <= drive.cur;
+    blockscan_mode_line_zeroed <= drive.zeroed;
+    refstore_mode_line_valid   <= drive.rs_valid;
+    refstore_mode_line         <= drive.ref_pix;
+    refstore_mode_ded          <= drive.ded;
+    refstore_mode_poison       <= drive.poison;
+  end
+
+  // ==========================================================================
+  // Upsets
+  // ==========================================================================
+  // One copy of a triplicated register is flipped for a cycle in mid traffic,
+  // first in the ring pointer, later in the slice level. The vote hides it,
+  // so outputs stay as expected, and the monitor must report the mismatch.
+  localparam int UpsetPointerCycle = 2000;
+  localparam int UpsetLevelCycle = 3000;
+  localparam int UpsetCompareCycle = 4000;
+  localparam int UpsetWindow = 8;
+
+  bit                    upset_pointer_seen;
+  bit                    upset_level_seen;
+  logic [RING_PTR_W-1:0] upset_pointer;
+  logic [   LEVEL_W-1:0] upset_level;
+
+  initial begin
+    upset_pointer_seen = 1'b0;
+    upset_level_seen   = 1'b0;
+  end
+
+  function automatic bit in_upset_window(input int upset_cycle);
+    return RAD_HARD && cycle > upset_cycle && cycle <= upset_cycle + UpsetWindow;
+  endfunction
+
+  // The threshold compare is a plain register that holds the last slice
+  // start's result. A flip of it away from a slice start must not change the
+  // level, which the slice keeps in its voted register.
+  logic [NUM_THRESH-1:0] upset_reached;
+
+  function automatic int quiet_compare_cycle(input int from);
+    int c;
+    bit busy;
+    c = from;
+    do begin
+      busy = 1'b0;
+      for (int a = c - 3; a <= c + 1; a++) busy = busy | occ_sched.exists(a);
+      if (busy) c++;
+    end while (busy);
+    return c;
+  endfunction
+
+  initial begin
+    int upset_cycle;
+    wait (rst_n);
+    upset_cycle = quiet_compare_cycle(UpsetCompareCycle);
+    wait (cycle == upset_cycle);
+    @(negedge clk);
+    upset_reached = ~u_dut.u_level.reached_s2;
+    force u_dut.u_level.reached_s2 = upset_reached;
+    @(negedge clk);
+    release u_dut.u_level.reached_s2;
+  end
+
+  if (RAD_HARD) begin : g_upset
+    initial begin
+      wait (rst_n && cycle == UpsetPointerCycle);
+      @(negedge clk);
+      upset_pointer = ~u_dut.u_ring.u_ptr.g_tmr.copy1_q;
+      force u_dut.u_ring.u_ptr.g_tmr.copy1_q = upset_pointer;
+      @(negedge clk);
+      release u_dut.u_ring.u_ptr.g_tmr.copy1_q;
+
+      wait (cycle == UpsetLevelCycle);
+      @(negedge clk);
+      upset_level = ~u_dut.u_level.u_slice_level.g_tmr.copy2_q;
+      force u_dut.u_level.u_slice_level.g_tmr.copy2_q = upset_level;
+      @(negedge clk);
+      release u_dut.u_level.u_slice_level.g_tmr.copy2_q;
+    end
+  end
+
+  // ==========================================================================
+  // Check
+  // ==========================================================================
+  task automatic fail(input string what);
+    errors++;
+    $error("%s: cycle %0d: %s", Name, cycle, what);
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (mode_bcode_hdr_valid !== 1'b0 || mode_bcode_line_valid !== 1'b0
+          || mode_refstore_wb.valid !== 1'b0 || mode_mon_evt !== '0) begin
+        fail("outputs active in reset");
+      end
+    end else begin
+      if (mode_bcode_hdr_valid !== exp_hdr.exists(cycle)) begin
+        fail($sformatf("header valid %b, expected %b", mode_bcode_hdr_valid, exp_hdr.exists(cycle)
+             ));
+      end else if (mode_bcode_hdr_valid) begin
+        checked_hdrs++;
+        if (mode_bcode_hdr !== exp_hdr[cycle]) begin
+          fail($sformatf("header %p, expected %p", mode_bcode_hdr, exp_hdr[cycle]));
+        end
+      end
+
+      if (mode_bcode_line_valid !== exp_line.exists(cycle)) begin
+        fail($sformatf("line valid %b, expected %b", mode_bcode_line_valid, exp_line.exists(cycle)
+             ));
+      end else if (mode_bcode_line_valid) begin
+        checked_lines++;
+        if (mode_bcode_line !== exp_line[cycle]) begin
+          fail($sformatf("values %h, expected %h", mode_bcode_line, exp_line[cycle]));
+        end
+      end
+
+      if (mode_refstore_wb.valid !== exp_wb.exists(cycle)) begin
+        fail($sformatf(
+             "write-back valid %b, expected %b", mode_refstore_wb.valid, exp_wb.exists(cycle)));
+      end else if (mode_refstore_wb.valid) begin
+        checked_wbs++;
+        if (mode_refstore_wb !== exp_wb[cycle]) begin
+          fail($sformatf("write-back %p, expected %p", mode_refstore_wb, exp_wb[cycle]));
+        end
+      end
+
+      begin
+        mode_evt_t expected;
+        expected = exp_evt.exists(cycle) ? exp_evt[cycle] : mode_evt_t'('0);
+        if (in_upset_window(UpsetPointerCycle)) begin
+          upset_pointer_seen = upset_pointer_seen | (mode_mon_evt.tmr_error === 1'b1);
+          expected.tmr_error = mode_mon_evt.tmr_error;
+        end
+        if (in_upset_window(UpsetLevelCycle)) begin
+          upset_level_seen   = upset_level_seen | (mode_mon_evt.tmr_error === 1'b1);
+          expected.tmr_error = mode_mon_evt.tmr_error;
+        end
+        if (mode_mon_evt !== expected) begin
+          fail($sformatf("monitor event %b, expected %b", mode_mon_evt, expected));
+        end
+      end
+    end
+  end
+
+  // every cover point of the bound checker must have been reached
+  task automatic check_covers();
+    int unsigned hits [8];
+    string       names[8];
+    hits = '{
+        u_dut.u_assert.hits_tie_to_intra,
+        u_dut.u_assert.hits_intra_by_one_step,
+        u_dut.u_assert.hits_raw_by_one_step,
+        u_dut.u_assert.hits_mode_skip,
+        u_dut.u_assert.hits_mode_subst,
+        u_dut.u_assert.hits_abort_skip,
+        u_dut.u_assert.hits_level_max,
+        u_dut.u_assert.hits_back_to_back
+    };
+    names = '{
+        "tie to INTRA",
+        "INTRA by one step",
+        "RAW by one step",
+        "SKIP",
+        "substituted",
+        "abort SKIP",
+        "level 7",
+        "back to back"
+    };
+    for (int n = 0; n < 8; n++) begin
+      $display("%s: cover %s: %0d", Name, names[n], hits[n]);
+      if (hits[n] == 0) fail($sformatf("cover point %s not reached", names[n]));
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    errors           = 0;
+    cycle            = 0;
+    next_cycle       = 12;
+    slice_level      = 0;
+    tie_count        = 0;
+    intra_step_count = 0;
+    raw_step_count   = 0;
+    for (int m = 0; m < 5; m++) mode_count[m] = 0;
+
+    reset_assert  = 0;
+    reset_release = 0;
+    rst_n         = 1'b0;
+    rst_tmr_n     = '0;
+
+    test_control();
+    test_bounds();
+    test_levels();
+    test_ties();
+    test_forced();
+    test_abort();
+    test_control();
+    test_random(150);
+    test_reset_in_traffic();
+    last_cycle = next_cycle + LAT_WB + BLK_DIM + 4;
+
+    while (cycle < last_cycle) @(posedge clk);
+    @(negedge clk);
+
+    $display("%s: %0d headers, %0d value lines, %0d write-backs checked", Name, checked_hdrs,
+             checked_lines, checked_wbs);
+    $display("%s: reset in cycles %0d to %0d dropped %0d records in flight", Name, reset_assert,
+             reset_release - 1, dropped_records);
+    $display(
+        "%s: modes INTRA %0d RAW %0d SKIP %0d SUBST %0d, ties %0d, one step to INTRA %0d, to RAW %0d",
+        Name, mode_count[MODE_INTRA], mode_count[MODE_RAW], mode_count[MODE_SKIP],
+        mode_count[MODE_SUBST], tie_count, intra_step_count, raw_step_count);
+    check_covers();
+    if (RAD_HARD && !upset_pointer_seen) fail("ring pointer upset not reported");
+    if (RAD_HARD && !upset_level_seen) fail("slice level upset not reported");
+    if (errors == 0 && checked_hdrs > 0) begin
+      $display("PASS %s", Name);
+    end else begin
+      $display("FAIL %s", Name);
+      $error("%s: %0d errors", Name, errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL %s", Name);
+    $fatal(1, "%s: watchdog expired", Name);
+  end
+
+endmodule
