@@ -67,10 +67,10 @@ mon.files                 := dv/unit/mon/tb_mon.f
 mon.top                   := tb_mon
 
 # the same test on the RAD_HARD=0 build, with parity in place of voting
-UNIT_TESTS                += mon_nr
-mon_nr.files              := dv/unit/mon/tb_mon.f
-mon_nr.top                := tb_mon
-mon_nr.params             := RAD_HARD=0
+UNIT_TESTS                += mon_rh0
+mon_rh0.files             := dv/unit/mon/tb_mon.f
+mon_rh0.top               := tb_mon
+mon_rh0.params            := RAD_HARD=0
 
 UNIT_TESTS                += refstore
 refstore.files            := dv/unit/refstore/tb_refstore.f

@@ -1,0 +1,87 @@
+// ============================================================================
+// pag_mon_assert.sv : monitor counter, log and alarm checks
+// ============================================================================
+
+module pag_mon_assert
+  import pag_pkg::*;
+  import pag_mon_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input reg_req_t                                      wstore_mon_req,
+    input logic        [  APB_DATA_W-1:0]                mon_wstore_rdata,
+    input logic                                          mon_wstore_err,
+    input misc_cfg_t                                     wstore_mon_misc_cfg,
+    input logic                                          mon_seq_wdog_restart,
+    input logic                                          irq,
+    input logic                                          counter_clear,
+    input logic        [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_value,
+    input logic                                          log_clear,
+    input log_status_t                                   log_status,
+    input logic        [ LOG_ENTRIES-1:0]                log_entry_we,
+    input logic        [       IRQ_W-1:0]                irq_status_q,
+    input logic        [       IRQ_W-1:0]                irq_mask_q,
+    input logic                                          wdog_expire
+);
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_counter
+    a_counter_never_decreases :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !counter_clear |=> counter_value[n] >= $past(
+        counter_value[n]
+    ));
+  end
+
+  a_clear_leaves_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> counter_value == '0);
+
+  // ==========================================================================
+  // Error log
+  // ==========================================================================
+  a_one_log_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(log_entry_we));
+
+  a_log_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_status.count <= LOG_COUNT_W'(LOG_ENTRIES));
+
+  a_overflow_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_status.overflow |-> log_status.count == LOG_COUNT_W'(LOG_ENTRIES));
+
+  a_log_write_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    log_entry_we != '0 |-> log_entry_we == (LOG_ENTRIES'(1) << log_status.count[LOG_INDEX_W-1:0]) &&
+                           !log_clear);
+
+  a_log_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) log_clear |=> log_status == '0);
+
+  // ==========================================================================
+  // Alarm and watchdog
+  // ==========================================================================
+  a_irq_follows_status :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_mask_q));
+
+  a_restart_when_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mon_seq_wdog_restart |-> wdog_expire && wstore_mon_misc_cfg.wdog_restart_en);
+
+  a_expiry_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n) wdog_expire |=> irq_status_q[IRQ_WATCHDOG]);
+
+  // ==========================================================================
+  // Register port
+  // ==========================================================================
+  a_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !wstore_mon_req.valid |-> !mon_wstore_err && (mon_wstore_rdata == '0));
+
+  a_refused_read_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wstore_mon_req.valid && !wstore_mon_req.write && mon_wstore_err |-> mon_wstore_rdata == '0);
+
+endmodule
