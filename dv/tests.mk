@@ -108,6 +108,25 @@ mode_rh0.files            := dv/unit/mode/tb_mode.f
 mode_rh0.top              := tb_mode
 mode_rh0.params           := RAD_HARD=0
 
+UNIT_TESTS                += link
+link.files                := dv/unit/link/tb_link.f
+link.top                  := tb_link
+
+UNIT_TESTS                += link_rh0
+link_rh0.files            := dv/unit/link/tb_link.f
+link_rh0.top              := tb_link
+link_rh0.params           := RAD_HARD=0
+
+UNIT_TESTS                += wstore
+wstore.files              := dv/unit/wstore/tb_wstore.f
+wstore.top                := tb_wstore
+wstore.params             := LATENT=0
+
+UNIT_TESTS                += wstore_rh0
+wstore_rh0.files          := dv/unit/wstore/tb_wstore.f
+wstore_rh0.top            := tb_wstore
+wstore_rh0.params         := LATENT=0 RAD_HARD=0
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------

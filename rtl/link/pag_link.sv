@@ -1,0 +1,249 @@
+// ============================================================================
+// pag_link.sv : output buffer, packetizer and link port
+// ============================================================================
+
+module pag_link
+  import pag_pkg::*;
+  import pag_link_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic      [       2:0] rst_tmr_n,
+    // coded output
+    output logic      [WORD_W-1:0] m_axis_tdata,
+    output logic                   m_axis_tlast,
+    output logic                   m_axis_tvalid,
+    input  logic                   m_axis_tready,
+    // coder writes
+    input  ob_wr_t                 bcode_link_wr,
+    output logic      [ OCC_W-1:0] link_bcode_space,
+    output logic      [ OCC_W-1:0] link_core_occupancy,
+    // configuration
+    input  misc_cfg_t              wstore_link_misc_cfg,
+    // monitor
+    output link_evt_t              link_mon_evt,
+    output log_req_t               link_mon_log
+);
+
+  localparam int CheckWidth = ecc_check_w(WORD_W, RAD_HARD);
+  localparam int RamWidth = CheckWidth + WORD_W;
+  localparam logic [OCC_W-1:0] BufferWords = OCC_W'(OB_DEPTH);
+
+  // write side
+  logic        [    OB_ADDR_W-1:0]               wr_ptr_q;
+  logic                                          wr_active;
+  logic        [        OCC_W-1:0]               occupancy_q;
+  logic        [        OCC_W-1:0]               occupancy_d;
+  logic        [        OCC_W-1:0]               space_q;
+  logic                                          count_en;
+  logic        [              2:0]               count_err;
+
+  // banks
+  logic        [    NUM_BANKS-1:0][RamWidth-1:0] bank_rdata;
+  logic        [   BANK_SEL_W-1:0]               rd_bank_q;
+  logic        [     RamWidth-1:0]               rd_word;
+
+  // packetizer
+  logic                                          pack_ram_rd_en;
+  logic        [    OB_ADDR_W-1:0]               pack_ram_rd_addr;
+  logic        [       WORD_W-1:0]               ram_pack_rd_data;
+  logic                                          ram_pack_rd_sec;
+  logic                                          ram_pack_rd_ded;
+  logic                                          offset_pack_full;
+  hdr_offset_t                                   offset_pack_full_hdr;
+  logic        [PAYLOAD_LEN_W-1:0]               offset_pack_fill_count;
+  hdr_offset_t                                   offset_pack_fill_hdr;
+  logic                                          pack_offset_close;
+  logic                                          pack_offset_pop;
+  logic                                          offset_tmr_error;
+  link_evt_t                                     pack_evt;
+  log_req_t                                      pack_log;
+  logic                                          pack_tmr_error;
+
+  // ==========================================================================
+  // Write pointer and occupancy
+  // ==========================================================================
+  assign wr_active   = (bcode_link_wr.count != '0);
+  assign count_en    = wr_active || pack_ram_rd_en;
+  assign occupancy_d = occupancy_q + OCC_W'(bcode_link_wr.count) - OCC_W'(pack_ram_rd_en);
+
+  pag_tmr_reg #(
+      .WIDTH      (OB_ADDR_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_wr_ptr (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (wr_active),
+      .d_i    (wr_ptr_q + OB_ADDR_W'(bcode_link_wr.count)),
+      .q_o    (wr_ptr_q),
+      .err_o  (count_err[0])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (OCC_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_occupancy (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (count_en),
+      .d_i    (occupancy_d),
+      .q_o    (occupancy_q),
+      .err_o  (count_err[1])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (OCC_W),
+      .RESET_VALUE(BufferWords),
+      .RAD_HARD   (RAD_HARD)
+  ) u_space (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (count_en),
+      .d_i    (BufferWords - occupancy_d),
+      .q_o    (space_q),
+      .err_o  (count_err[2])
+  );
+
+  assign link_core_occupancy = occupancy_q;
+  assign link_bcode_space    = space_q;
+
+  // ==========================================================================
+  // Output buffer banks
+  // ==========================================================================
+  // Word address modulo 4 selects the bank, so the up to four words of one
+  // write land in four different banks.
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic [ BANK_SEL_W-1:0] port;
+    logic                   write_en;
+    logic [BANK_ADDR_W-1:0] write_addr;
+    logic [     WORD_W-1:0] write_data;
+    logic [ CheckWidth-1:0] write_check;
+    logic                   read_en;
+
+    assign port       = BANK_SEL_W'(bank) - wr_ptr_q[BANK_SEL_W-1:0];
+    assign write_en   = (3'(port) < bcode_link_wr.count);
+    assign write_addr = BANK_ADDR_W'((wr_ptr_q + OB_ADDR_W'(port)) >> BANK_SEL_W);
+    assign write_data = bcode_link_wr.word[port];
+    assign read_en    = pack_ram_rd_en && (pack_ram_rd_addr[BANK_SEL_W-1:0] == BANK_SEL_W'(bank));
+
+    pag_ecc_enc #(
+        .DATA_W  (WORD_W),
+        .RAD_HARD(RAD_HARD)
+    ) u_ecc_enc (
+        .data_i (write_data),
+        .check_o(write_check)
+    );
+
+    pag_ram_tp #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(RamWidth)
+    ) u_ram (
+        .clk    (clk),
+        .we_i   (write_en),
+        .waddr_i(write_addr),
+        .wdata_i({write_check, write_data}),
+        .re_i   (read_en),
+        .raddr_i(pack_ram_rd_addr[OB_ADDR_W-1:BANK_SEL_W]),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // Read data and check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_q <= '0;
+    end else if (pack_ram_rd_en) begin
+      rd_bank_q <= pack_ram_rd_addr[BANK_SEL_W-1:0];
+    end
+  end
+
+  assign rd_word = bank_rdata[rd_bank_q];
+
+  pag_ecc_dec #(
+      .DATA_W  (WORD_W),
+      .RAD_HARD(RAD_HARD)
+  ) u_ecc_dec (
+      .data_i (rd_word[WORD_W-1:0]),
+      .check_i(rd_word[RamWidth-1:WORD_W]),
+      .data_o (ram_pack_rd_data),
+      .sec_o  (ram_pack_rd_sec),
+      .ded_o  (ram_pack_rd_ded)
+  );
+
+  // ==========================================================================
+  // Packet assignment
+  // ==========================================================================
+  pag_link_offset #(
+      .RAD_HARD(RAD_HARD)
+  ) u_offset (
+      .clk                    (clk),
+      .rst_tmr_n              (rst_tmr_n),
+      .bcode_link_wr_count    (bcode_link_wr.count),
+      .bcode_link_wr_hdr_start(bcode_link_wr.hdr_start),
+      .pack_offset_close      (pack_offset_close),
+      .pack_offset_pop        (pack_offset_pop),
+      .offset_pack_full       (offset_pack_full),
+      .offset_pack_full_hdr   (offset_pack_full_hdr),
+      .offset_pack_fill_count (offset_pack_fill_count),
+      .offset_pack_fill_hdr   (offset_pack_fill_hdr),
+      .offset_tmr_error       (offset_tmr_error)
+  );
+
+  // ==========================================================================
+  // Packetizer
+  // ==========================================================================
+  pag_link_pack #(
+      .RAD_HARD(RAD_HARD)
+  ) u_pack (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .rst_tmr_n                (rst_tmr_n),
+      .m_axis_tdata             (m_axis_tdata),
+      .m_axis_tlast             (m_axis_tlast),
+      .m_axis_tvalid            (m_axis_tvalid),
+      .m_axis_tready            (m_axis_tready),
+      .bcode_link_wr_active     (wr_active),
+      .wstore_link_flush_timeout(wstore_link_misc_cfg.flush_timeout),
+      .offset_pack_full         (offset_pack_full),
+      .offset_pack_full_hdr     (offset_pack_full_hdr),
+      .offset_pack_fill_count   (offset_pack_fill_count),
+      .offset_pack_fill_hdr     (offset_pack_fill_hdr),
+      .pack_offset_close        (pack_offset_close),
+      .pack_offset_pop          (pack_offset_pop),
+      .pack_ram_rd_en           (pack_ram_rd_en),
+      .pack_ram_rd_addr         (pack_ram_rd_addr),
+      .ram_pack_rd_data         (ram_pack_rd_data),
+      .ram_pack_rd_sec          (ram_pack_rd_sec),
+      .ram_pack_rd_ded          (ram_pack_rd_ded),
+      .pack_evt                 (pack_evt),
+      .pack_log                 (pack_log),
+      .pack_tmr_error           (pack_tmr_error)
+  );
+
+  // ==========================================================================
+  // Monitor outputs
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_mon_evt <= '0;
+      link_mon_log <= '0;
+    end else begin
+      link_mon_evt           <= pack_evt;
+      link_mon_evt.tmr_error <= (|count_err) || offset_tmr_error || pack_tmr_error;
+      link_mon_log           <= pack_log;
+    end
+  end
+
+  // Only the flush timeout is used here
+  logic unused_misc_cfg;
+  assign unused_misc_cfg = ^{
+    wstore_link_misc_cfg.idle_timeout,
+    wstore_link_misc_cfg.wdog_limit,
+    wstore_link_misc_cfg.wdog_restart_en
+  };
+
+endmodule

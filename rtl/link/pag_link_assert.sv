@@ -1,0 +1,109 @@
+// ============================================================================
+// pag_link_assert.sv : link stream and buffer checks
+// ============================================================================
+
+module pag_link_assert
+  import pag_pkg::*;
+  import pag_link_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic   [       WORD_W-1:0] m_axis_tdata,
+    input logic                       m_axis_tlast,
+    input logic                       m_axis_tvalid,
+    input logic                       m_axis_tready,
+    input ob_wr_t                     bcode_link_wr,
+    input logic   [        OCC_W-1:0] link_bcode_space,
+    input logic   [        OCC_W-1:0] link_core_occupancy,
+    input logic                       pack_ram_rd_en,
+    input logic                       offset_pack_full,
+    input logic   [PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
+    input logic                       pack_offset_close,
+    input logic                       pack_offset_pop
+);
+
+  logic                    in_packet_q;
+  logic [WORD_INDEX_W-1:0] packet_word_q;
+  logic                    transfer;
+  logic                    sync_word;
+
+  // ==========================================================================
+  // Output stream
+  // ==========================================================================
+  assign transfer  = m_axis_tvalid && m_axis_tready;
+  assign sync_word = (m_axis_tdata[31:16] == PACKET_SYNC);
+
+  a_axis_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ));
+
+  a_axis_stays_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |=> m_axis_tvalid);
+
+  // Words of a packet, counted as they are accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q   <= 1'b0;
+      packet_word_q <= '0;
+    end else if (transfer) begin
+      if (in_packet_q) begin
+        packet_word_q <= packet_word_q + 1'b1;
+        in_packet_q   <= (packet_word_q != WORD_INDEX_W'(WORD_CRC));
+      end else if (sync_word) begin
+        packet_word_q <= WORD_INDEX_W'(1);
+        in_packet_q   <= 1'b1;
+      end
+    end
+  end
+
+  a_tlast_on_word_255 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer |-> (m_axis_tlast == (in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_CRC)))));
+
+  a_idle_outside_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    transfer && !in_packet_q |-> sync_word || (m_axis_tdata == IDLE_WORD));
+
+  // ==========================================================================
+  // Output buffer
+  // ==========================================================================
+  a_write_count :
+  assert property (@(posedge clk) disable iff (!rst_n) bcode_link_wr.count <= 3'(OB_WR_PORTS));
+
+  a_write_within_space :
+  assert property (@(posedge clk) disable iff (!rst_n) OCC_W'(bcode_link_wr.count) <= link_bcode_space);
+
+  a_space_plus_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (link_bcode_space + link_core_occupancy) == OCC_W'(OB_DEPTH));
+
+  a_read_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_ram_rd_en |-> link_core_occupancy != '0);
+
+  // ==========================================================================
+  // Packet start
+  // ==========================================================================
+  // A complete packet waits exactly when 253 unsent words are held, and a
+  // partial packet takes every unsent word.
+  a_start_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pack_offset_pop && pack_offset_close));
+
+  a_full_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_offset_pop |-> offset_pack_full && (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
+
+  a_partial_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_offset_close |-> !offset_pack_full && (offset_pack_fill_count != '0) &&
+                          (OCC_W'(offset_pack_fill_count) == link_core_occupancy));
+
+  a_full_means_253 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_offset_pop || pack_offset_close |->
+      offset_pack_full == (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
+
+endmodule

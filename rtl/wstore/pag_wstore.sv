@@ -1,0 +1,349 @@
+// ============================================================================
+// pag_wstore.sv : APB register file, configuration and weight banks
+// ============================================================================
+
+module pag_wstore
+  import pag_pkg::*;
+  import pag_wstore_pkg::*;
+#(
+    parameter bit LATENT   = 1'b1,
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic        [           2:0]                   rst_tmr_n,
+    // register bus
+    input  logic                                           psel,
+    input  logic                                           penable,
+    input  logic                                           pwrite,
+    input  logic        [APB_ADDR_W-1:0]                   paddr,
+    input  logic        [APB_DATA_W-1:0]                   pwdata,
+    input  logic        [    STRB_W-1:0]                   pstrb,
+    input  logic        [           2:0]                   pprot,
+    output logic        [APB_DATA_W-1:0]                   prdata,
+    output logic                                           pready,
+    output logic                                           pslverr,
+    // configuration
+    output hdr_cfg_t                                       wstore_ingest_hdr_cfg,
+    input  logic                                           ingest_wstore_hdr_accept,
+    input  logic                                           ingest_wstore_frame_open,
+    output misc_cfg_t                                      wstore_misc_cfg,
+    output wbank_t      [           1:0]                   wstore_core_bank,
+    // sequencer and link status
+    input  logic        [           1:0][BANK_COUNT_W-1:0] seq_wstore_bank_count,
+    output logic                                           wstore_seq_restart,
+    input  logic                                           seq_wstore_restart_busy,
+    input  logic        [     OCC_W-1:0]                   link_wstore_occupancy,
+    // monitor registers
+    output reg_req_t                                       wstore_mon_req,
+    input  logic        [APB_DATA_W-1:0]                   mon_wstore_rdata,
+    input  logic                                           mon_wstore_err,
+    output wstore_evt_t                                    wstore_mon_evt
+);
+
+  localparam int NumBanks = 2;
+  localparam int WeightIndexW = $clog2(WEIGHT_WORDS);
+  localparam logic [APB_DATA_W-1:0] VersionWord = {BLOCK_VERSION, 14'b0, RAD_HARD, LATENT};
+  localparam logic [APB_ADDR_W-1:0] MonIrqLast = REG_IRQ_MASK;
+  localparam logic [APB_ADDR_W-1:0] MonCounterLast = REG_COUNTER_CLEAR + 12'h004;
+  localparam logic [APB_ADDR_W-1:0] MonLogLast = REG_LOG_CLEAR;
+  localparam logic [APB_ADDR_W-1:0] ShWeightLast = REG_ACT_WEIGHT_BASE - 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ActWeightLast = REG_ACT_WEIGHT_BASE + (REG_ACT_WEIGHT_BASE - REG_SH_WEIGHT_BASE) - 12'h004;
+
+  // bus
+  logic                                            port_open_q;
+  logic       [  APB_ADDR_W-1:0]                   word_addr;
+  logic                                            access;
+  logic                                            prefetch;
+  access_e                                         access_kind;
+  logic                                            bank_locked;
+  logic                                            access_error;
+  logic                                            write_ok;
+  logic       [  APB_DATA_W-1:0]                   read_data;
+  logic       [  APB_DATA_W-1:0]                   rdata_q;
+  logic       [BANK_INDEX_W-1:0]                   bank_index;
+  logic                                            bank_write;
+  logic                                            command_write;
+  logic                                            weight_addr;
+  logic                                            weight_read;
+  logic                                            weight_read_bank;
+
+  // configuration
+  logic       [  APB_DATA_W-1:0]                   cfg_bus_rdata;
+  logic                                            cfg_bus_roi_invalid;
+  frame_cfg_t                                      cfg_hdr_cfg;
+  logic                                            cfg_active;
+  logic                                            cfg_swap_pending;
+  logic                                            cfg_tmr_error;
+  logic                                            shadow;
+  logic       [    SET_ID_W-1:0]                   shadow_set_id_d;
+
+  // banks and CRC passes
+  wbank_t     [    NumBanks-1:0]                   bank;
+  logic       [    NumBanks-1:0]                   bank_write_en;
+  logic       [    NumBanks-1:0][BANK_INDEX_W-1:0] read_index;
+  logic       [    NumBanks-1:0][  APB_DATA_W-1:0] read_word;
+  logic       [    NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
+  logic       [    NumBanks-1:0][            31:0] crc_result;
+  logic       [    NumBanks-1:0]                   apb_port;
+  logic       [    NumBanks-1:0]                   bank_tmr_error;
+  logic       [    NumBanks-1:0]                   crc_tmr_error;
+  logic                                            port_tmr_error;
+
+  // ==========================================================================
+  // Port open
+  // ==========================================================================
+  // pready rises on the first edge after the internal reset ends, so the
+  // first transfer completes at edge 4 at the earliest.
+  pag_tmr_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_port_open (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (1'b1),
+      .q_o    (port_open_q),
+      .err_o  (port_tmr_error)
+  );
+
+  assign pready = port_open_q;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
+  assign access    = psel && penable && port_open_q;
+  // paddr is stable from the setup phase on, so reads are taken one cycle
+  // ahead into rdata_q, also while a transfer waits for the port to open
+  assign prefetch  = psel && !access;
+
+  always_comb begin
+    access_kind = ACCESS_NONE;
+    case (word_addr)
+      REG_ID, REG_VERSION, REG_STATUS, REG_BANK_COUNT: access_kind = ACCESS_RO;
+      REG_CTRL, REG_IDLE_TIMEOUT, REG_FLUSH_TIMEOUT, REG_WDOG_LIMIT: access_kind = ACCESS_RW;
+      REG_COMMAND: access_kind = ACCESS_W1S;
+      REG_SH_ROI, REG_SH_CODING, REG_SH_RC_T12, REG_SH_RC_T34, REG_SH_RC_T56, REG_SH_RC_T7:
+      access_kind = ACCESS_RW;
+      REG_ACT_ROI, REG_ACT_CODING, REG_ACT_RC_T12, REG_ACT_RC_T34, REG_ACT_RC_T56, REG_ACT_RC_T7:
+      access_kind = ACCESS_RO;
+      REG_SH_W_SHIFT0, REG_SH_W_SHIFT1, REG_SH_W_DEC_SHIFT, REG_SH_W_SET_ID:
+      access_kind = ACCESS_BANK;
+      REG_SH_W_CRC, REG_ACT_W_SHIFT0, REG_ACT_W_SHIFT1, REG_ACT_W_DEC_SHIFT, REG_ACT_W_SET_ID,
+      REG_ACT_W_CRC:
+      access_kind = ACCESS_RO;
+      default: begin
+        if ((word_addr >= REG_IRQ_STATUS && word_addr <= MonIrqLast) ||
+            (word_addr >= REG_COUNTER_BASE && word_addr <= MonCounterLast) ||
+            (word_addr >= REG_LOG_BASE && word_addr <= MonLogLast)) begin
+          access_kind = ACCESS_MON;
+        end else if (word_addr >= REG_SH_WEIGHT_BASE && word_addr <= ShWeightLast) begin
+          access_kind = ACCESS_BANK;
+        end else if (word_addr >= REG_ACT_WEIGHT_BASE && word_addr <= ActWeightLast) begin
+          access_kind = ACCESS_RO;
+        end
+      end
+    endcase
+  end
+
+  // Word index in a bank: 256 weight words, then SHIFT0 to SET_ID
+  always_comb begin
+    if (word_addr >= REG_SH_WEIGHT_BASE) begin
+      bank_index = BANK_INDEX_W'(word_addr[WeightIndexW+1:2]);
+    end else begin
+      bank_index = BANK_INDEX_W'(WEIGHT_WORDS) + BANK_INDEX_W'(word_addr[3:2]);
+    end
+  end
+
+  // ==========================================================================
+  // Access checks
+  // ==========================================================================
+  assign shadow      = !cfg_active;
+  assign bank_locked = (seq_wstore_bank_count[shadow] != '0);
+
+  always_comb begin
+    case (access_kind)
+      ACCESS_RO:   access_error = pwrite;
+      ACCESS_RW:   access_error = pwrite && cfg_bus_roi_invalid;
+      ACCESS_W1S:  access_error = 1'b0;
+      ACCESS_BANK: access_error = pwrite && bank_locked;
+      ACCESS_MON:  access_error = mon_wstore_err;
+      default:     access_error = 1'b1;
+    endcase
+  end
+
+  assign write_ok           = access && pwrite && !access_error;
+  assign bank_write         = write_ok && (access_kind == ACCESS_BANK);
+  assign command_write      = write_ok && (access_kind == ACCESS_W1S) && pstrb[0];
+
+  assign wstore_seq_restart = command_write && pwdata[0];
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+  pag_wstore_cfg #(
+      .LATENT  (LATENT),
+      .RAD_HARD(RAD_HARD)
+  ) u_cfg (
+      .clk                     (clk),
+      .rst_tmr_n               (rst_tmr_n),
+      .bus_cfg_addr            (word_addr),
+      .bus_cfg_wdata           (pwdata),
+      .bus_cfg_strb            (pstrb),
+      .bus_cfg_write           (write_ok && (access_kind == ACCESS_RW)),
+      .bus_cfg_swap            (command_write && pwdata[1]),
+      .cfg_bus_rdata           (cfg_bus_rdata),
+      .cfg_bus_roi_invalid     (cfg_bus_roi_invalid),
+      .ingest_wstore_hdr_accept(ingest_wstore_hdr_accept),
+      .cfg_hdr_cfg             (cfg_hdr_cfg),
+      .wstore_misc_cfg         (wstore_misc_cfg),
+      .cfg_active              (cfg_active),
+      .cfg_swap_pending        (cfg_swap_pending),
+      .cfg_tmr_error           (cfg_tmr_error)
+  );
+
+  // ==========================================================================
+  // Weight banks
+  // ==========================================================================
+  // Shadow weight reads use the bank's word port in the setup phase, and the
+  // CRC pass of that bank waits for the cycle.
+  assign weight_addr      = (word_addr >= REG_SH_WEIGHT_BASE) && (word_addr <= ActWeightLast);
+  assign weight_read      = prefetch && weight_addr;
+  assign weight_read_bank = (word_addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
+
+  for (genvar index = 0; index < NumBanks; index++) begin : g_bank
+    assign bank_write_en[index] = bank_write && (shadow == 1'(index));
+    assign apb_port[index]      = weight_read && (weight_read_bank == 1'(index));
+    assign read_index[index]    = apb_port[index] ? bank_index : crc_index[index];
+
+    pag_wstore_bank #(
+        .RAD_HARD(RAD_HARD)
+    ) u_bank (
+        .clk           (clk),
+        .rst_tmr_n     (rst_tmr_n),
+        .bus_bank_write(bank_write_en[index]),
+        .bus_bank_index(bank_index),
+        .bus_bank_wdata(pwdata),
+        .bus_bank_strb (pstrb),
+        .read_index    (read_index[index]),
+        .read_word     (read_word[index]),
+        .bank          (bank[index]),
+        .bank_tmr_error(bank_tmr_error[index])
+    );
+
+    pag_wstore_crc #(
+        .RAD_HARD(RAD_HARD)
+    ) u_crc (
+        .clk          (clk),
+        .rst_tmr_n    (rst_tmr_n),
+        .crc_restart  (bank_write_en[index]),
+        .crc_advance  (!apb_port[index]),
+        .crc_word     (read_word[index]),
+        .crc_index    (crc_index[index]),
+        .crc_result   (crc_result[index]),
+        .crc_tmr_error(crc_tmr_error[index])
+    );
+  end
+
+  assign wstore_core_bank = bank;
+
+  // ==========================================================================
+  // Header capture
+  // ==========================================================================
+  // With a swap pending the header takes the shadow set, including a set ID
+  // written in the same cycle.
+  always_comb begin
+    shadow_set_id_d = bank[shadow].set_id;
+    if (bank_write && (bank_index == BANK_INDEX_W'(INDEX_SET_ID)) && pstrb[0]) begin
+      shadow_set_id_d = pwdata[SET_ID_W-1:0];
+    end
+  end
+
+  assign wstore_ingest_hdr_cfg = '{
+          cfg: cfg_hdr_cfg,
+          bank: cfg_swap_pending ? shadow : cfg_active,
+          set_id: cfg_swap_pending ? shadow_set_id_d : bank[cfg_active].set_id
+      };
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  always_comb begin
+    case (word_addr)
+      REG_ID: read_data = BLOCK_ID;
+      REG_VERSION: read_data = VersionWord;
+      REG_COMMAND: read_data = {30'b0, cfg_swap_pending, seq_wstore_restart_busy};
+      REG_STATUS: begin
+        read_data        = '0;
+        read_data[0]     = cfg_active;
+        read_data[1]     = ingest_wstore_frame_open;
+        read_data[2]     = seq_wstore_restart_busy;
+        read_data[3]     = cfg_swap_pending;
+        read_data[27:16] = link_wstore_occupancy;
+      end
+      REG_BANK_COUNT: read_data = {20'b0, seq_wstore_bank_count[1], 4'b0, seq_wstore_bank_count[0]};
+      REG_SH_W_SHIFT0: read_data = bank[shadow].shift[7:0];
+      REG_SH_W_SHIFT1: read_data = bank[shadow].shift[15:8];
+      REG_SH_W_DEC_SHIFT: read_data = APB_DATA_W'(bank[shadow].dec_shift);
+      REG_SH_W_SET_ID: read_data = APB_DATA_W'(bank[shadow].set_id);
+      REG_SH_W_CRC: read_data = crc_result[shadow];
+      REG_ACT_W_SHIFT0: read_data = bank[cfg_active].shift[7:0];
+      REG_ACT_W_SHIFT1: read_data = bank[cfg_active].shift[15:8];
+      REG_ACT_W_DEC_SHIFT: read_data = APB_DATA_W'(bank[cfg_active].dec_shift);
+      REG_ACT_W_SET_ID: read_data = APB_DATA_W'(bank[cfg_active].set_id);
+      REG_ACT_W_CRC: read_data = crc_result[cfg_active];
+      default: begin
+        if (weight_addr) begin
+          read_data = read_word[weight_read_bank];
+        end else begin
+          read_data = cfg_bus_rdata;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else if (prefetch) begin
+      rdata_q <= read_data;
+    end
+  end
+
+  // Monitor registers answer in the access phase
+  assign wstore_mon_req = '{
+          valid: access && (access_kind == ACCESS_MON),
+          write: pwrite,
+          addr: word_addr,
+          wdata: pwdata,
+          strb: pstrb
+      };
+
+  always_comb begin
+    prdata = '0;
+    if (access && !pwrite && !access_error) begin
+      prdata = (access_kind == ACCESS_MON) ? mon_wstore_rdata : rdata_q;
+    end
+  end
+
+  assign pslverr = access && access_error;
+
+  // ==========================================================================
+  // Upset events
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wstore_mon_evt <= '0;
+    end else begin
+      wstore_mon_evt.tmr_error <= port_tmr_error || cfg_tmr_error || (|bank_tmr_error) ||
+                                  (|crc_tmr_error);
+    end
+  end
+
+  // Byte offset and protection attributes are ignored
+  logic unused_bus;
+  assign unused_bus = ^{paddr[1:0], pprot};
+
+endmodule

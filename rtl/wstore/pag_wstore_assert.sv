@@ -1,0 +1,84 @@
+// ============================================================================
+// pag_wstore_assert.sv : register bus and swap checks
+// ============================================================================
+
+module pag_wstore_assert
+  import pag_pkg::*;
+  import pag_wstore_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      psel,
+    input logic                      penable,
+    input logic                      pwrite,
+    input logic     [APB_DATA_W-1:0] prdata,
+    input logic                      pready,
+    input logic                      pslverr,
+    input logic                      access,
+    input access_e                   access_kind,
+    input logic                      bank_locked,
+    input logic                      command_write,
+    input logic                      wstore_seq_restart,
+    input reg_req_t                  wstore_mon_req,
+    input logic                      ingest_wstore_hdr_accept,
+    input hdr_cfg_t                  wstore_ingest_hdr_cfg,
+    input logic                      cfg_active,
+    input logic                      cfg_swap_pending
+);
+
+  // ==========================================================================
+  // Register bus
+  // ==========================================================================
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
+
+  a_no_data_on_error :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
+
+  a_closed_port :
+  assert property (@(posedge clk) !pready |-> !pslverr && (prdata == '0));
+
+  a_stays_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> pready);
+
+  a_monitor_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) wstore_mon_req.valid |-> access);
+
+  a_locked_bank_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && pwrite && (access_kind == ACCESS_BANK) && bank_locked |-> pslverr);
+
+  a_unmapped_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && (access_kind == ACCESS_NONE) |-> pslverr);
+
+  // ==========================================================================
+  // Commands and swap
+  // ==========================================================================
+  a_restart_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wstore_seq_restart |-> command_write ##1 !wstore_seq_restart);
+
+  a_swap_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cfg_swap_pending ##1 cfg_swap_pending |-> $past(
+      command_write
+  ));
+
+  a_swap_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingest_wstore_hdr_accept && cfg_swap_pending |=> (cfg_active != $past(
+      cfg_active
+  )) && !cfg_swap_pending);
+
+  a_active_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(ingest_wstore_hdr_accept && cfg_swap_pending) |=> cfg_active == $past(
+      cfg_active
+  ));
+
+  a_header_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wstore_ingest_hdr_cfg.bank == (cfg_swap_pending ? !cfg_active : cfg_active));
+
+endmodule

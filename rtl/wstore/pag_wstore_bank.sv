@@ -1,0 +1,128 @@
+// ============================================================================
+// pag_wstore_bank.sv : one triplicated weight bank
+// ============================================================================
+
+module pag_wstore_bank
+  import pag_pkg::*;
+  import pag_wstore_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                      clk,
+    input  logic   [             2:0] rst_tmr_n,
+    // register write, already accepted
+    input  logic                      bus_bank_write,
+    input  logic   [BANK_INDEX_W-1:0] bus_bank_index,
+    input  logic   [  APB_DATA_W-1:0] bus_bank_wdata,
+    input  logic   [      STRB_W-1:0] bus_bank_strb,
+    // word read, APB prefetch or CRC pass
+    input  logic   [BANK_INDEX_W-1:0] read_index,
+    output logic   [  APB_DATA_W-1:0] read_word,
+    // contents
+    output wbank_t                    bank,
+    output logic                      bank_tmr_error
+);
+
+  localparam int ShiftWords = 2;
+
+  logic [WEIGHT_WORDS-1:0][APB_DATA_W-1:0] weight_word;
+  logic [  ShiftWords-1:0][APB_DATA_W-1:0] shift_word;
+  logic [     SHIFT_W-1:0]                 dec_shift;
+  logic [    SET_ID_W-1:0]                 set_id;
+  logic [WEIGHT_WORDS-1:0][    STRB_W-1:0] weight_err;
+  logic [  ShiftWords-1:0][    STRB_W-1:0] shift_err;
+  logic [             1:0]                 misc_err;
+
+  // ==========================================================================
+  // Weights, one triplicated register per byte
+  // ==========================================================================
+  for (genvar word = 0; word < WEIGHT_WORDS; word++) begin : g_word
+    for (genvar lane = 0; lane < STRB_W; lane++) begin : g_byte
+      pag_tmr_reg #(
+          .WIDTH      (8),
+          .RESET_VALUE(DEFAULT_WORDS[word][8*lane+:8]),
+          .RAD_HARD   (RAD_HARD)
+      ) u_byte (
+          .clk(clk),
+          .rst_n_i(rst_tmr_n),
+          .en_i(bus_bank_write && (bus_bank_index == BANK_INDEX_W'(word)) && bus_bank_strb[lane]),
+          .d_i(bus_bank_wdata[8*lane+:8]),
+          .q_o(weight_word[word][8*lane+:8]),
+          .err_o(weight_err[word][lane])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Shifts and set ID
+  // ==========================================================================
+  for (genvar word = 0; word < ShiftWords; word++) begin : g_shift
+    for (genvar lane = 0; lane < STRB_W; lane++) begin : g_byte
+      pag_tmr_reg #(
+          .WIDTH      (8),
+          .RESET_VALUE(DEFAULT_SHIFT_WORD[8*lane+:8]),
+          .RAD_HARD   (RAD_HARD)
+      ) u_byte (
+          .clk(clk),
+          .rst_n_i(rst_tmr_n),
+          .en_i   (bus_bank_write && (bus_bank_index == BANK_INDEX_W'(INDEX_SHIFT0 + word)) &&
+                   bus_bank_strb[lane]),
+          .d_i(bus_bank_wdata[8*lane+:8]),
+          .q_o(shift_word[word][8*lane+:8]),
+          .err_o(shift_err[word][lane])
+      );
+    end
+  end
+
+  pag_tmr_reg #(
+      .WIDTH      (SHIFT_W),
+      .RESET_VALUE(SHIFT_RESET),
+      .RAD_HARD   (RAD_HARD)
+  ) u_dec_shift (
+      .clk(clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (bus_bank_write && (bus_bank_index == BANK_INDEX_W'(INDEX_DEC_SHIFT)) &&
+               bus_bank_strb[0]),
+      .d_i(bus_bank_wdata[SHIFT_W-1:0]),
+      .q_o(dec_shift),
+      .err_o(misc_err[0])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (SET_ID_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_set_id (
+      .clk(clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i(bus_bank_write && (bus_bank_index == BANK_INDEX_W'(INDEX_SET_ID)) && bus_bank_strb[0]),
+      .d_i(bus_bank_wdata[SET_ID_W-1:0]),
+      .q_o(set_id),
+      .err_o(misc_err[1])
+  );
+
+  // ==========================================================================
+  // Word read
+  // ==========================================================================
+  always_comb begin
+    if (read_index < BANK_INDEX_W'(WEIGHT_WORDS)) begin
+      read_word = weight_word[read_index[$clog2(WEIGHT_WORDS)-1:0]];
+    end else begin
+      case (read_index)
+        BANK_INDEX_W'(INDEX_SHIFT0):    read_word = shift_word[0];
+        BANK_INDEX_W'(INDEX_SHIFT1):    read_word = shift_word[1];
+        BANK_INDEX_W'(INDEX_DEC_SHIFT): read_word = APB_DATA_W'(dec_shift);
+        BANK_INDEX_W'(INDEX_SET_ID):    read_word = APB_DATA_W'(set_id);
+        default:                        read_word = '0;
+      endcase
+    end
+  end
+
+  assign bank.weight    = weight_word;
+  assign bank.shift     = shift_word;
+  assign bank.dec_shift = dec_shift;
+  assign bank.set_id    = set_id;
+
+  assign bank_tmr_error = (|weight_err) || (|shift_err) || (|misc_err);
+
+endmodule

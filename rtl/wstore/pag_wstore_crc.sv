@@ -1,0 +1,96 @@
+// ============================================================================
+// pag_wstore_crc.sv : continuous CRC-32 pass over one bank
+// ============================================================================
+
+module pag_wstore_crc
+  import pag_pkg::*;
+  import pag_wstore_pkg::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) (
+    input  logic                    clk,
+    input  logic [             2:0] rst_tmr_n,
+    input  logic                    crc_restart,
+    input  logic                    crc_advance,
+    input  logic [  APB_DATA_W-1:0] crc_word,
+    output logic [BANK_INDEX_W-1:0] crc_index,
+    output logic [            31:0] crc_result,
+    output logic                    crc_tmr_error
+);
+
+  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
+  localparam logic [BANK_INDEX_W-1:0] LastIndex = BANK_INDEX_W'(BANK_WORDS - 1);
+  // Both banks reset to the default set, whose CRC is known at elaboration
+  localparam logic [31:0] DefaultCrc = default_set_crc();
+
+  logic [BANK_INDEX_W-1:0] index_d;
+  logic [            31:0] running_q;
+  logic [            31:0] running_d;
+  logic [            31:0] running_next;
+  logic                    pass_done;
+  logic [             2:0] state_err;
+
+  pag_crc32_step #(
+      .BYTES(4)
+  ) u_step (
+      .crc_i (running_q),
+      .data_i(crc_word),
+      .crc_o (running_next)
+  );
+
+  // A write to the bank starts the pass again, so the next result shown is
+  // taken over the contents after the write
+  assign pass_done = crc_advance && (crc_index == LastIndex);
+
+  always_comb begin
+    if (crc_restart || pass_done) begin
+      index_d   = '0;
+      running_d = CrcInit;
+    end else begin
+      index_d   = crc_index + 1'b1;
+      running_d = running_next;
+    end
+  end
+
+  pag_tmr_reg #(
+      .WIDTH      (BANK_INDEX_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_index (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (crc_restart || crc_advance),
+      .d_i    (index_d),
+      .q_o    (crc_index),
+      .err_o  (state_err[0])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(CrcInit),
+      .RAD_HARD   (RAD_HARD)
+  ) u_running (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (crc_restart || crc_advance),
+      .d_i    (running_d),
+      .q_o    (running_q),
+      .err_o  (state_err[1])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (32),
+      .RESET_VALUE(DefaultCrc),
+      .RAD_HARD   (RAD_HARD)
+  ) u_result (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (pass_done),
+      .d_i    (~running_next),
+      .q_o    (crc_result),
+      .err_o  (state_err[2])
+  );
+
+  assign crc_tmr_error = |state_err;
+
+endmodule
