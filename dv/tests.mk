@@ -127,6 +127,15 @@ wstore_rh0.files          := dv/unit/wstore/tb_wstore.f
 wstore_rh0.top            := tb_wstore
 wstore_rh0.params         := LATENT=0 RAD_HARD=0
 
+UNIT_TESTS                += ingest_blockscan
+ingest_blockscan.files    := dv/unit/ingest/tb_ingest_blockscan.f
+ingest_blockscan.top      := tb_ingest_blockscan
+
+UNIT_TESTS                += ingest_blockscan_rh0
+ingest_blockscan_rh0.files  := dv/unit/ingest/tb_ingest_blockscan.f
+ingest_blockscan_rh0.top    := tb_ingest_blockscan
+ingest_blockscan_rh0.params := RAD_HARD=0
+
 # -----------------------------------------------------------------------------
 # Top-level tests
 # -----------------------------------------------------------------------------

@@ -1,0 +1,1 @@
+rtl/blockscan/pag_blockscan.sv

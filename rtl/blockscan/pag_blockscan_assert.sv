@@ -1,0 +1,57 @@
+// ============================================================================
+// pag_blockscan_assert.sv : line-buffer and slot checks
+// ============================================================================
+
+module pag_blockscan_assert
+  import pag_pkg::*;
+#(
+    localparam int LbAddrW = $clog2(NUM_HALVES * BLK_DIM * MAX_BLOCKS)
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  ingest_blockscan_wr_valid,
+    input logic                                  ingest_blockscan_wr_half,
+    input logic [  BCOORD_W-1:0]                 ingest_blockscan_wr_col,
+    input logic                                  ingest_blockscan_slice_done,
+    input logic                                  ingest_blockscan_slice_half,
+    input logic [NUM_HALVES-1:0][MAX_BLOCKS-1:0] blockscan_ingest_col_free,
+    input rec_t                                  seq_core_rec,
+    input logic                                  seq_blockscan_flush,
+    input logic                                  lb_we_q,
+    input logic [   LbAddrW-1:0]                 lb_waddr_q,
+    input logic                                  lb_re,
+    input logic [   LbAddrW-1:0]                 lb_raddr,
+    input logic                                  read_done,
+    input logic                                  read_half
+);
+
+  // Lint flags a reset that is both a flop reset and a disable condition,
+  // so the checker reads it through a net of its own
+  logic in_reset;
+  assign in_reset = !rst_n;
+
+  logic unused_rec;
+  assign unused_rec = ^seq_core_rec;
+
+  // Writes only to columns the core has read
+  a_write_free :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ingest_blockscan_wr_valid
+      |-> blockscan_ingest_col_free[ingest_blockscan_wr_half][ingest_blockscan_wr_col]);
+
+  // Reads are made only of words in use, so a write to the same word is a fault
+  a_no_collision :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (lb_we_q && lb_re) |-> (lb_waddr_q != lb_raddr));
+
+  // One record per slot
+  a_record_spacing :
+  assert property (@(posedge clk) disable iff (in_reset)
+    seq_core_rec.valid |=> !seq_core_rec.valid [* (SLOT_CYCLES - 1)]);
+
+  // A half is released only after its earlier occupant has been read
+  a_release_read :
+  assert property (@(posedge clk) disable iff (in_reset || seq_blockscan_flush)
+    ingest_blockscan_slice_done |-> !(read_done && (read_half == ingest_blockscan_slice_half)));
+
+endmodule
