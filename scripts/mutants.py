@@ -262,6 +262,9 @@ def draw(args):
     candidates = {}
     for unit in units:
         for path in sorted((RTL / unit).rglob("*.sv")):
+            # Checkers and packages hold no design logic to break.
+            if path.name.endswith(("_assert.sv", "_pkg.sv")):
+                continue
             lines = path.read_text().splitlines()
             for number, code in logic_lines(lines):
                 if SKIP_LINE.search(code) or RESET_TEST.match(code) or not code.strip():
