@@ -754,6 +754,11 @@ module tb_ingest_blockscan;
     end
 
     frame    = tag_frame[evt.tag];
+    if (frame == null) begin
+      fail($sformatf("event for tag %0d, which has no frame", evt.tag));
+      $display("FAIL %s", Name);
+      $fatal(1, "no frame to issue records for");
+    end
     rec      = '0;
     rec.tag  = evt.tag;
     rec.brow = evt.slice;

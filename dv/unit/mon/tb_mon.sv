@@ -451,7 +451,14 @@ module tb_mon;
 
   // One-cycle inputs back to idle
   function automatic void clear_pulses();
-    req           = '0;
+    // an idle bus still carries a stale listed address
+    req           = '{
+        valid: 1'b0,
+        write: 1'($urandom()),
+        addr: 12'h200 + 12'(4 * ($urandom() % 28)),
+        wdata: $urandom(),
+        strb: 4'($urandom())
+    };
     ingest_evt    = '0;
     blockscan_evt = '0;
     refstore_evt  = '0;
