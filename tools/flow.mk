@@ -1,10 +1,12 @@
 # =============================================================================
-# flow.mk  Tool commands for elaboration and simulation
+# flow.mk  Tool commands for elaboration, synthesis and simulation
 # =============================================================================
 
 GATESYN ?= gatesyn
 POPPY   ?= poppy
-FLOWRUN := $(PYTHON) tools/flowrun.py
+FLOWRUN    := $(PYTHON) tools/flowrun.py
+SYNTHCHECK := $(PYTHON) tools/synthcheck.py
+TMRCHECK   := $(PYTHON) tools/tmrcheck.py
 
 TEST_DIR := $(BUILD_DIR)/tests
 VL_DIR   := $(BUILD_DIR)/sim/verilator
@@ -33,6 +35,83 @@ $(ELAB_TARGETS): elab-%:
 	  $(addprefix -G ,$(call build_params,$*)) \
 	  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) \
 	  -f $(call build_files,$*)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# Slow corner of the kit. The SRAM macros' Liberty files follow the standard
+# cells, because the first library read sets the units.
+SYNTH_DIR     := $(BUILD_DIR)/synth
+SYNTH_SDC     ?= syn/pag_top.sdc
+SYNTH_CORNER  ?= slow_1p08V_125C
+SYNTH_THREADS ?= $(shell nproc 2>/dev/null || echo 2)
+SYNTH_TIMEOUT ?= 3600
+
+IHP_REF         = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_CELL_LIB  = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_$(SYNTH_CORNER).lib
+SYNTH_SRAM_LIBS = $(sort $(wildcard $(IHP_REF)/sg13g2_sram/lib/*_$(SYNTH_CORNER).lib))
+SYNTH_LIBS      = $(SYNTH_CELL_LIB) $(SYNTH_SRAM_LIBS)
+SYNTH_LEFS      = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+                  $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+                  $(sort $(wildcard $(IHP_REF)/sg13g2_sram/lef/*.lef))
+
+# Cells that the layout platform bars
+SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+
+# The units stay modules, so that area and paths are reported by unit.
+SYNTH_KEEP := pag_rst_sync pag_ingest pag_blockscan pag_seq pag_refstore \
+              pag_mode pag_bcode pag_link pag_wstore pag_mon
+
+# XOR networks (CRC, SECDED) are rebuilt as trees. Left to sharing, the row
+# CRC of 128 bits a cycle became a chain of 45 gates.
+SYNTH_REBUILD := parities
+
+SYNTH_RUNS    := $(addprefix synth-run-,$(BUILDS))
+SYNTH_TARGETS := $(addprefix synth-,$(BUILDS))
+
+synth_summary = $(SYNTHCHECK) summary --dir $(SYNTH_DIR) $1
+
+# Each run records its verdict in its own folder and exits 0, so that every
+# build is synthesized and checked. The targets synth and synth-<build> judge
+# the records.
+.PHONY: $(SYNTH_RUNS) $(SYNTH_TARGETS)
+$(SYNTH_RUNS): synth-run-%:
+	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
+	@failed=""; \
+	if [ -z "$(PDK_ROOT)" ] || [ ! -f "$(SYNTH_CELL_LIB)" ] || [ -z "$(SYNTH_SRAM_LIBS)" ]; then \
+	  echo "synth $*: the IHP SG13G2 libraries are not found under PDK_ROOT"; \
+	  failed="libraries"; \
+	elif ! $(SYNTHCHECK) run --log $(SYNTH_DIR)/$*/synth.log \
+	    --time-file $(SYNTH_DIR)/$*/runtime.txt --timeout $(SYNTH_TIMEOUT) -- \
+	    $(GATESYN) tools/synth.tcl -top $(TOP) -files $(call build_files,$*) \
+	    -sdc $(SYNTH_SDC) -out $(SYNTH_DIR)/$* -threads $(SYNTH_THREADS) \
+	    -define PAG_SRAM_MACROS $(addprefix -param ,$(call build_params,$*)) \
+	    $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
+	    $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -keep ,$(SYNTH_KEEP)) \
+	    $(addprefix -rebuild ,$(SYNTH_REBUILD)); then \
+	  failed="synthesis"; \
+	else \
+	  $(SYNTHCHECK) report --name $* --dir $(SYNTH_DIR)/$* --top $(TOP) \
+	    $(addprefix --lib ,$(SYNTH_LIBS)) --summary $(SYNTH_DIR)/$*/summary.txt \
+	    || failed="timing or reports"; \
+	  echo; \
+	  if ! $(SLANG) --quiet --top $(TOP) --ignore-unknown-modules -D PAG_SRAM_MACROS \
+	      $(addprefix -G ,$(call build_params,$*)) -f $(call build_files,$*) \
+	      --ast-json $(SYNTH_DIR)/$*/elab.json > $(SYNTH_DIR)/$*/elab.log 2>&1; then \
+	    echo "tmr $*: FAILED, the design does not elaborate, see $(SYNTH_DIR)/$*/elab.log"; \
+	    failed="$$failed triplication"; \
+	  elif ! $(TMRCHECK) --name $* --elab $(SYNTH_DIR)/$*/elab.json \
+	      --netlist $(SYNTH_DIR)/$*/$(TOP).v --record $(SYNTH_DIR)/$*/registers.tsv \
+	      --lib $(SYNTH_CELL_LIB) --rad-hard $(rad_hard.$(call build_hardening,$*)) \
+	      --summary $(SYNTH_DIR)/$*/tmr.txt; then \
+	    failed="$$failed triplication"; \
+	  fi; \
+	fi; \
+	if [ -n "$$failed" ]; then echo "fail $$failed" > $(SYNTH_DIR)/$*/status; \
+	else echo pass > $(SYNTH_DIR)/$*/status; fi
+
+$(SYNTH_TARGETS): synth-%: synth-run-%
+	@$(call synth_summary,$*)
 
 # -----------------------------------------------------------------------------
 # Test registry

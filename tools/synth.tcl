@@ -1,0 +1,112 @@
+# =============================================================================
+# synth.tcl  Synthesis of one build at one corner
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Arguments
+# -----------------------------------------------------------------------------
+array set single {top "" files "" sdc "" out "" threads 1}
+array set multi {param {} define {} lib {} lef {} dont_use {} keep {} rebuild {}}
+
+set words $argv
+while {[llength $words] > 0} {
+  set words [lassign $words option value]
+  set name [string range $option 1 end]
+  if {[info exists single($name)]} {
+    set single($name) $value
+  } elseif {[info exists multi($name)]} {
+    lappend multi($name) $value
+  } else {
+    error "synth.tcl: unknown option $option"
+  }
+}
+foreach name {top files sdc out} {
+  if {$single($name) eq ""} {
+    error "synth.tcl: -$name is required"
+  }
+}
+if {[llength $multi(lib)] == 0} {
+  error "synth.tcl: no -lib given"
+}
+
+# File lists name paths from the current folder and nest with -f.
+proc expand_list {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  regsub -all {//[^\n]*} $text "" text
+  set files {}
+  set words [regexp -all -inline {\S+} $text]
+  while {[llength $words] > 0} {
+    set words [lassign $words word]
+    if {$word eq "-f" || $word eq "-F"} {
+      set words [lassign $words nested]
+      lappend files {*}[expand_list $nested]
+    } elseif {[string match {[-+]*} $word]} {
+      error "synth.tcl: $path: option $word is not taken in file lists"
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+set_thread_count $single(threads)
+
+# The first library sets the units, so the standard cells come before the
+# macros. The first LEF is the technology LEF.
+foreach library $multi(lib) {
+  read_liberty $library
+}
+if {[llength $multi(dont_use)] > 0} {
+  set_dont_use $multi(dont_use)
+}
+
+set lefs $multi(lef)
+if {[llength $lefs] > 0} {
+  read_lef -tech [lindex $lefs 0]
+  foreach lef [lrange $lefs 1 end] {
+    read_lef $lef
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+set options [list -top $single(top)]
+foreach define $multi(define) {
+  lappend options -define $define
+}
+foreach param $multi(param) {
+  lappend options -parameter $param
+}
+read_rtl {*}$options [expand_list $single(files)]
+
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+if {[llength $multi(rebuild)] > 0} {
+  set_design_rules -rebuild [join $multi(rebuild) ,]
+}
+if {[llength $multi(keep)] > 0} {
+  set_keep_hierarchy $multi(keep)
+}
+
+read_sdc $single(sdc)
+
+# -----------------------------------------------------------------------------
+# Build and reports
+# -----------------------------------------------------------------------------
+synthesize
+
+set out $single(out)
+write_netlist -flat -paths $out/$single(top).v
+write_register_record -flat $out/registers.tsv
+
+report_results > $out/results.rpt
+report_checks -path_count 10 -digits 3 > $out/paths.rpt
+report_checks -path_count 1000000 -format end -digits 3 > $out/endpoints.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_cell_usage > $out/cells.rpt
