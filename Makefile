@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile  Lint, elaboration, test and mutant targets
+# Makefile  Lint, elaboration, test, synthesis and mutant targets
 # =============================================================================
 
 BUILD_DIR ?= build
@@ -38,7 +38,7 @@ TB_MODEL_C   := $(sort $(wildcard dv/model/*.c))
 SEED         ?= 1
 TEST_TIMEOUT ?= 600
 
-.PHONY: all lint elab test mutants
+.PHONY: all lint elab test synth mutants
 all: lint elab test
 
 include dv/tests.mk
@@ -81,3 +81,7 @@ model-test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)
+
+# Every shipped build at the slow corner, outside CI
+synth: $(SYNTH_RUNS)
+	@$(call synth_summary,$(BUILDS))
