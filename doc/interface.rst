@@ -681,8 +681,10 @@ W1C    write 1 to a bit to clear it
 
 An access to an address not listed returns pslverr, reads 0 and has no effect.
 A shadow weight-bank write (address 0x100 to 0x10C, 0x400 to 0x7FC) while the
-shadow bank's frame count is not zero returns pslverr and has no effect.
-``paddr[1:0]`` is ignored.
+shadow bank's frame count is not zero returns pslverr and has no effect. Every
+shadow write (0x040 to 0x054, 0x100 to 0x10C, 0x400 to 0x7FC) while a swap
+request is pending returns pslverr and has no effect. ``paddr[1:0]`` is
+ignored.
 
 12.2 Map
 --------
@@ -855,10 +857,12 @@ Writing 1 to COMMAND.SWAP requests a swap. A pending request is taken by the
 first header accepted in a later cycle than the write: that header swaps the
 active and shadow banks, copies the shadow configuration (0x040 to 0x054) into
 the active configuration and captures the new settings into its descriptor.
-Earlier frames finish with their own settings. A shadow write in the cycle in
-which a header takes the swap lands in the bank before the swap takes place,
-so it becomes part of the new active set. A second request while one is
-pending has no further effect.
+Earlier frames finish with their own settings. Shadow writes are refused from
+the cycle after the swap request until the swap has been taken, so software
+writes the whole shadow set first, then requests the swap, and waits for
+COMMAND.SWAP to read 0 before it writes the next set. A second request while
+one is pending has no further effect, and neither has a request written in the
+cycle in which a header takes the pending one.
 
 The CRC registers hold CRC-32 (section 3.2) of the set's 260 register words in
 address order: the 256 weight words, SHIFT0, SHIFT1, DEC_SHIFT and SET_ID, each
@@ -877,7 +881,7 @@ Requests in one cycle                  Outcome
 ====================================== ========================================
 APB write to COMMAND.SWAP and header   header uses the old set, a later header
                                        takes the swap
-shadow weight write and swap taken     write lands first, section 12.5
+shadow write and pending swap          write refused, section 12.5
 shadow weight write and bank lock      refused when the count before the cycle
                                        is not zero
 counter read and increment             read returns the value before
