@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile  Lint, elaboration, test, synthesis and mutant targets
+# Makefile  Lint, elaboration, test, synthesis, formal and mutant targets
 # =============================================================================
 
 BUILD_DIR ?= build
@@ -38,7 +38,7 @@ TB_MODEL_C   := $(sort $(wildcard dv/model/*.c))
 SEED         ?= 1
 TEST_TIMEOUT ?= 600
 
-.PHONY: all lint elab test synth mutants
+.PHONY: all lint elab test synth formal mutants
 all: lint elab test
 
 include dv/tests.mk
@@ -60,6 +60,46 @@ $(LINT_TARGETS): lint-%:
 	$(SLANG) --quiet --top $(TOP) -Werror \
 	  $(addprefix -G ,$(call build_params,$*)) \
 	  -f $(call build_files,$*)
+
+# -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+# One proof per .sby file in formal/, run from the repository root. A proof
+# passes only when sby exits with 0, so a failed, undecided or timed-out proof
+# counts as failed. abc can hang where TERM is unset and TMPDIR is long, so
+# the proofs run with TMPDIR=/tmp.
+SBY            ?= sby
+SBY_JOBS       ?= 2
+FORMAL_TIMEOUT ?= 100
+FORMAL_DIR     := $(BUILD_DIR)/formal
+FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
+FORMAL_RUNS    := $(addprefix formal-,$(FORMAL_PROOFS))
+
+.PHONY: $(FORMAL_RUNS)
+formal: $(FORMAL_RUNS)
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if [ "$$(cat $(FORMAL_DIR)/$$proof.result 2>/dev/null)" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/$*.result
+	@start=$$(date +%s); \
+	if TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -j $(SBY_JOBS) \
+	    --prefix $(FORMAL_DIR)/$* formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; then \
+	  result=PASS; \
+	else \
+	  result=FAIL; \
+	fi; \
+	echo $$result > $(FORMAL_DIR)/$*.result; \
+	echo "$$result formal $* in $$(( $$(date +%s) - start )) s, log $(FORMAL_DIR)/$*.log"
 
 # -----------------------------------------------------------------------------
 # Elaboration, tests and mutants
