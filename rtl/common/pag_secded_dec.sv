@@ -53,7 +53,8 @@ module pag_secded_dec #(
 
   // Odd syndromes that match no column come from three or more errors, so
   // they are reported as uncorrectable and the data is passed unchanged.
-  assign sec_o  = (|flip) || $onehot(syndrome);
+  // a one-hot syndrome is a flipped check bit
+  assign sec_o  = (|flip) || ((syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0));
   assign ded_o  = (|syndrome) && !sec_o;
 
 endmodule
