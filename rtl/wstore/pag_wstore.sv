@@ -51,44 +51,47 @@ module pag_wstore
   localparam logic [APB_ADDR_W-1:0] ActWeightLast = REG_ACT_WEIGHT_BASE + (REG_ACT_WEIGHT_BASE - REG_SH_WEIGHT_BASE) - 12'h004;
 
   // bus
-  logic                                            port_open_q;
-  logic       [  APB_ADDR_W-1:0]                   word_addr;
-  logic                                            access;
-  logic                                            prefetch;
-  access_e                                         access_kind;
-  logic                                            bank_locked;
-  logic                                            access_error;
-  logic                                            write_ok;
-  logic       [  APB_DATA_W-1:0]                   read_data;
-  logic       [  APB_DATA_W-1:0]                   rdata_q;
-  logic       [BANK_INDEX_W-1:0]                   bank_index;
-  logic                                            bank_write;
-  logic                                            command_write;
-  logic                                            weight_addr;
-  logic                                            weight_read;
-  logic                                            weight_read_bank;
+  logic                                          port_open_q;
+  logic                                          access;
+  logic                                          capture;
+  logic       [APB_ADDR_W-1:0]                   setup_addr;
+  bus_req_t                                      setup_req;
+  bus_req_t                                      request_q;
+  logic                                          setup_done_q;
+  logic                                          bus_valid;
+  logic                                          setup_read_bank;
+  logic       [  NumBanks-1:0]                   bank_read_d;
+  logic       [  NumBanks-1:0]                   bank_read_q;
+  logic       [APB_DATA_W-1:0]                   weight_word;
+  logic                                          bank_locked;
+  logic                                          access_error;
+  logic                                          read_error;
+  logic                                          write_ok;
+  logic       [APB_DATA_W-1:0]                   read_data;
+  logic                                          bank_write;
+  logic                                          command_write;
 
   // configuration
-  logic       [  APB_DATA_W-1:0]                   cfg_bus_rdata;
-  logic                                            cfg_bus_roi_invalid;
-  frame_cfg_t                                      cfg_hdr_cfg;
-  logic                                            cfg_active;
-  logic                                            cfg_swap_pending;
-  logic                                            cfg_tmr_error;
-  logic                                            shadow;
-  logic       [    SET_ID_W-1:0]                   shadow_set_id_d;
+  logic       [APB_DATA_W-1:0]                   cfg_bus_rdata;
+  logic                                          cfg_bus_roi_invalid;
+  frame_cfg_t                                    cfg_hdr_cfg;
+  logic                                          cfg_active;
+  logic                                          cfg_active_next;
+  logic                                          cfg_swap_pending;
+  logic                                          cfg_tmr_error;
+  logic                                          shadow;
 
   // banks and CRC passes
-  wbank_t     [    NumBanks-1:0]                   bank;
-  logic       [    NumBanks-1:0]                   bank_write_en;
-  logic       [    NumBanks-1:0][BANK_INDEX_W-1:0] read_index;
-  logic       [    NumBanks-1:0][  APB_DATA_W-1:0] read_word;
-  logic       [    NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
-  logic       [    NumBanks-1:0][            31:0] crc_result;
-  logic       [    NumBanks-1:0]                   apb_port;
-  logic       [    NumBanks-1:0]                   bank_tmr_error;
-  logic       [    NumBanks-1:0]                   crc_tmr_error;
-  logic                                            port_tmr_error;
+  wbank_t     [  NumBanks-1:0]                   bank;
+  logic       [  NumBanks-1:0]                   bank_write_en;
+  logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] read_index;
+  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] read_word;
+  logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
+  logic       [  NumBanks-1:0][            31:0] crc_result;
+  logic       [  NumBanks-1:0]                   apb_port;
+  logic       [  NumBanks-1:0]                   bank_tmr_error;
+  logic       [  NumBanks-1:0]                   crc_tmr_error;
+  logic                                          port_tmr_error;
 
   // ==========================================================================
   // Port open
@@ -108,41 +111,44 @@ module pag_wstore
       .err_o  (port_tmr_error)
   );
 
-  assign pready = port_open_q;
+  assign pready     = port_open_q;
 
   // ==========================================================================
-  // Address decode
+  // Setup phase decode
   // ==========================================================================
-  assign word_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
-  assign access    = psel && penable && port_open_q;
-  // paddr is stable from the setup phase on, so reads are taken one cycle
-  // ahead into rdata_q, also while a transfer waits for the port to open
-  assign prefetch  = psel && !access;
+  // APB holds paddr, pwrite, pwdata and pstrb from the setup phase on, so the
+  // transfer is decoded and registered there and the access phase runs from
+  // registers alone. This keeps the bus pins off the paths into the banks,
+  // the CRC passes and the header configuration. A transfer waiting for the
+  // port to open is captured again in every cycle it waits.
+  assign access     = psel && penable && port_open_q;
+  assign capture    = psel && !access;
+  assign setup_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
 
   always_comb begin
-    access_kind = ACCESS_NONE;
-    case (word_addr)
-      REG_ID, REG_VERSION, REG_STATUS, REG_BANK_COUNT: access_kind = ACCESS_RO;
-      REG_CTRL, REG_IDLE_TIMEOUT, REG_FLUSH_TIMEOUT, REG_WDOG_LIMIT: access_kind = ACCESS_RW;
-      REG_COMMAND: access_kind = ACCESS_W1S;
+    setup_req.kind = ACCESS_NONE;
+    case (setup_addr)
+      REG_ID, REG_VERSION, REG_STATUS, REG_BANK_COUNT: setup_req.kind = ACCESS_RO;
+      REG_CTRL, REG_IDLE_TIMEOUT, REG_FLUSH_TIMEOUT, REG_WDOG_LIMIT: setup_req.kind = ACCESS_RW;
+      REG_COMMAND: setup_req.kind = ACCESS_W1S;
       REG_SH_ROI, REG_SH_CODING, REG_SH_RC_T12, REG_SH_RC_T34, REG_SH_RC_T56, REG_SH_RC_T7:
-      access_kind = ACCESS_RW;
+      setup_req.kind = ACCESS_SHADOW;
       REG_ACT_ROI, REG_ACT_CODING, REG_ACT_RC_T12, REG_ACT_RC_T34, REG_ACT_RC_T56, REG_ACT_RC_T7:
-      access_kind = ACCESS_RO;
+      setup_req.kind = ACCESS_RO;
       REG_SH_W_SHIFT0, REG_SH_W_SHIFT1, REG_SH_W_DEC_SHIFT, REG_SH_W_SET_ID:
-      access_kind = ACCESS_BANK;
+      setup_req.kind = ACCESS_BANK;
       REG_SH_W_CRC, REG_ACT_W_SHIFT0, REG_ACT_W_SHIFT1, REG_ACT_W_DEC_SHIFT, REG_ACT_W_SET_ID,
       REG_ACT_W_CRC:
-      access_kind = ACCESS_RO;
+      setup_req.kind = ACCESS_RO;
       default: begin
-        if ((word_addr >= REG_IRQ_STATUS && word_addr <= MonIrqLast) ||
-            (word_addr >= REG_COUNTER_BASE && word_addr <= MonCounterLast) ||
-            (word_addr >= REG_LOG_BASE && word_addr <= MonLogLast)) begin
-          access_kind = ACCESS_MON;
-        end else if (word_addr >= REG_SH_WEIGHT_BASE && word_addr <= ShWeightLast) begin
-          access_kind = ACCESS_BANK;
-        end else if (word_addr >= REG_ACT_WEIGHT_BASE && word_addr <= ActWeightLast) begin
-          access_kind = ACCESS_RO;
+        if ((setup_addr >= REG_IRQ_STATUS && setup_addr <= MonIrqLast) ||
+            (setup_addr >= REG_COUNTER_BASE && setup_addr <= MonCounterLast) ||
+            (setup_addr >= REG_LOG_BASE && setup_addr <= MonLogLast)) begin
+          setup_req.kind = ACCESS_MON;
+        end else if (setup_addr >= REG_SH_WEIGHT_BASE && setup_addr <= ShWeightLast) begin
+          setup_req.kind = ACCESS_BANK;
+        end else if (setup_addr >= REG_ACT_WEIGHT_BASE && setup_addr <= ActWeightLast) begin
+          setup_req.kind = ACCESS_RO;
         end
       end
     endcase
@@ -150,35 +156,89 @@ module pag_wstore
 
   // Word index in a bank: 256 weight words, then SHIFT0 to SET_ID
   always_comb begin
-    if (word_addr >= REG_SH_WEIGHT_BASE) begin
-      bank_index = BANK_INDEX_W'(word_addr[WeightIndexW+1:2]);
+    if (setup_addr >= REG_SH_WEIGHT_BASE) begin
+      setup_req.bank_index = BANK_INDEX_W'(setup_addr[WeightIndexW+1:2]);
     end else begin
-      bank_index = BANK_INDEX_W'(WEIGHT_WORDS) + BANK_INDEX_W'(word_addr[3:2]);
+      setup_req.bank_index = BANK_INDEX_W'(WEIGHT_WORDS) + BANK_INDEX_W'(setup_addr[3:2]);
+    end
+  end
+
+  assign setup_req.write  = pwrite;
+  assign setup_req.addr   = setup_addr;
+  assign setup_req.wdata  = pwdata;
+  assign setup_req.strb   = pstrb;
+  assign setup_req.weight = (setup_addr >= REG_SH_WEIGHT_BASE) && (setup_addr <= ActWeightLast);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else if (capture) begin
+      request_q <= setup_req;
+    end
+  end
+
+  // The cycle after a capture with the port open is the access phase. Writes
+  // and the monitor go by this registered form, so that psel and penable only
+  // gate pslverr and prdata at the pins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_done_q <= 1'b0;
+    end else begin
+      setup_done_q <= capture;
+    end
+  end
+
+  assign bus_valid = setup_done_q && port_open_q;
+
+  // A weight read takes the word port of its bank in the cycle after the
+  // capture, and the CRC pass of that bank waits for the cycle. The bank is
+  // picked with the active bank of that cycle, so a swap taken in the setup
+  // phase is seen.
+  assign setup_read_bank = (setup_addr >= REG_ACT_WEIGHT_BASE) ? cfg_active_next : !cfg_active_next;
+
+  for (genvar index = 0; index < NumBanks; index++) begin : g_read
+    assign bank_read_d[index] = capture && !pwrite && setup_req.weight &&
+                                (setup_read_bank == 1'(index));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_read_q <= '0;
+    end else begin
+      bank_read_q <= bank_read_d;
     end
   end
 
   // ==========================================================================
   // Access checks
   // ==========================================================================
+  // Shadow writes are refused while a swap is pending, so the shadow set that
+  // a header taking the swap sees is the one held in the registers.
   assign shadow      = !cfg_active;
   assign bank_locked = (seq_wstore_bank_count[shadow] != '0);
 
   always_comb begin
-    case (access_kind)
-      ACCESS_RO:   access_error = pwrite;
-      ACCESS_RW:   access_error = pwrite && cfg_bus_roi_invalid;
-      ACCESS_W1S:  access_error = 1'b0;
-      ACCESS_BANK: access_error = pwrite && bank_locked;
-      ACCESS_MON:  access_error = mon_wstore_err;
-      default:     access_error = 1'b1;
+    case (request_q.kind)
+      ACCESS_RO:     access_error = request_q.write;
+      ACCESS_RW:     access_error = 1'b0;
+      ACCESS_SHADOW: access_error = request_q.write && (cfg_swap_pending || cfg_bus_roi_invalid);
+      ACCESS_W1S:    access_error = 1'b0;
+      ACCESS_BANK:   access_error = request_q.write && (cfg_swap_pending || bank_locked);
+      ACCESS_MON:    access_error = mon_wstore_err;
+      default:       access_error = 1'b1;
     endcase
   end
 
-  assign write_ok           = access && pwrite && !access_error;
-  assign bank_write         = write_ok && (access_kind == ACCESS_BANK);
-  assign command_write      = write_ok && (access_kind == ACCESS_W1S) && pstrb[0];
+  // Reads fail only on unmapped or monitor addresses. Gating prdata with this
+  // term keeps the write checks (ROI, bank count, swap) off the read path.
+  assign read_error = (request_q.kind == ACCESS_NONE) ||
+                      ((request_q.kind == ACCESS_MON) && mon_wstore_err);
 
-  assign wstore_seq_restart = command_write && pwdata[0];
+  assign write_ok = bus_valid && request_q.write && !access_error;
+  assign bank_write = write_ok && (request_q.kind == ACCESS_BANK);
+  assign command_write = write_ok && (request_q.kind == ACCESS_W1S) && request_q.strb[0];
+
+  assign wstore_seq_restart = command_write && request_q.wdata[0];
 
   // ==========================================================================
   // Configuration
@@ -189,17 +249,18 @@ module pag_wstore
   ) u_cfg (
       .clk                     (clk),
       .rst_tmr_n               (rst_tmr_n),
-      .bus_cfg_addr            (word_addr),
-      .bus_cfg_wdata           (pwdata),
-      .bus_cfg_strb            (pstrb),
-      .bus_cfg_write           (write_ok && (access_kind == ACCESS_RW)),
-      .bus_cfg_swap            (command_write && pwdata[1]),
+      .bus_cfg_addr            (request_q.addr),
+      .bus_cfg_wdata           (request_q.wdata),
+      .bus_cfg_strb            (request_q.strb),
+      .bus_cfg_write           (write_ok && (request_q.kind inside {ACCESS_RW, ACCESS_SHADOW})),
+      .bus_cfg_swap            (command_write && request_q.wdata[1]),
       .cfg_bus_rdata           (cfg_bus_rdata),
       .cfg_bus_roi_invalid     (cfg_bus_roi_invalid),
       .ingest_wstore_hdr_accept(ingest_wstore_hdr_accept),
       .cfg_hdr_cfg             (cfg_hdr_cfg),
       .wstore_misc_cfg         (wstore_misc_cfg),
       .cfg_active              (cfg_active),
+      .cfg_active_next         (cfg_active_next),
       .cfg_swap_pending        (cfg_swap_pending),
       .cfg_tmr_error           (cfg_tmr_error)
   );
@@ -207,16 +268,10 @@ module pag_wstore
   // ==========================================================================
   // Weight banks
   // ==========================================================================
-  // Shadow weight reads use the bank's word port in the setup phase, and the
-  // CRC pass of that bank waits for the cycle.
-  assign weight_addr      = (word_addr >= REG_SH_WEIGHT_BASE) && (word_addr <= ActWeightLast);
-  assign weight_read      = prefetch && weight_addr;
-  assign weight_read_bank = (word_addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
-
   for (genvar index = 0; index < NumBanks; index++) begin : g_bank
     assign bank_write_en[index] = bank_write && (shadow == 1'(index));
-    assign apb_port[index]      = weight_read && (weight_read_bank == 1'(index));
-    assign read_index[index]    = apb_port[index] ? bank_index : crc_index[index];
+    assign apb_port[index]      = bank_read_q[index];
+    assign read_index[index]    = apb_port[index] ? request_q.bank_index : crc_index[index];
 
     pag_wstore_bank #(
         .RAD_HARD(RAD_HARD)
@@ -224,9 +279,9 @@ module pag_wstore
         .clk           (clk),
         .rst_tmr_n     (rst_tmr_n),
         .bus_bank_write(bank_write_en[index]),
-        .bus_bank_index(bank_index),
-        .bus_bank_wdata(pwdata),
-        .bus_bank_strb (pstrb),
+        .bus_bank_index(request_q.bank_index),
+        .bus_bank_wdata(request_q.wdata),
+        .bus_bank_strb (request_q.strb),
         .read_index    (read_index[index]),
         .read_word     (read_word[index]),
         .bank          (bank[index]),
@@ -248,30 +303,24 @@ module pag_wstore
   end
 
   assign wstore_core_bank = bank;
+  assign weight_word = bank_read_q[1] ? read_word[1] : read_word[0];
 
   // ==========================================================================
   // Header capture
   // ==========================================================================
-  // With a swap pending the header takes the shadow set, including a set ID
-  // written in the same cycle.
-  always_comb begin
-    shadow_set_id_d = bank[shadow].set_id;
-    if (bank_write && (bank_index == BANK_INDEX_W'(INDEX_SET_ID)) && pstrb[0]) begin
-      shadow_set_id_d = pwdata[SET_ID_W-1:0];
-    end
-  end
-
+  // With a swap pending a header takes the shadow set, which no write can
+  // change before then, so the header reads registers only.
   assign wstore_ingest_hdr_cfg = '{
           cfg: cfg_hdr_cfg,
           bank: cfg_swap_pending ? shadow : cfg_active,
-          set_id: cfg_swap_pending ? shadow_set_id_d : bank[cfg_active].set_id
+          set_id: cfg_swap_pending ? bank[shadow].set_id : bank[cfg_active].set_id
       };
 
   // ==========================================================================
   // Read data
   // ==========================================================================
   always_comb begin
-    case (word_addr)
+    case (request_q.addr)
       REG_ID: read_data = BLOCK_ID;
       REG_VERSION: read_data = VersionWord;
       REG_COMMAND: read_data = {30'b0, cfg_swap_pending, seq_wstore_restart_busy};
@@ -294,37 +343,30 @@ module pag_wstore
       REG_ACT_W_DEC_SHIFT: read_data = APB_DATA_W'(bank[cfg_active].dec_shift);
       REG_ACT_W_SET_ID: read_data = APB_DATA_W'(bank[cfg_active].set_id);
       REG_ACT_W_CRC: read_data = crc_result[cfg_active];
-      default: begin
-        if (weight_addr) begin
-          read_data = read_word[weight_read_bank];
-        end else begin
-          read_data = cfg_bus_rdata;
-        end
-      end
+      default: read_data = cfg_bus_rdata;
     endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdata_q <= '0;
-    end else if (prefetch) begin
-      rdata_q <= read_data;
-    end
   end
 
   // Monitor registers answer in the access phase
   assign wstore_mon_req = '{
-          valid: access && (access_kind == ACCESS_MON),
-          write: pwrite,
-          addr: word_addr,
-          wdata: pwdata,
-          strb: pstrb
+          valid: bus_valid && (request_q.kind == ACCESS_MON),
+          write: request_q.write,
+          addr: request_q.addr,
+          wdata: request_q.wdata,
+          strb: request_q.strb
       };
 
+  // Weight words join last, behind the bank word mux
   always_comb begin
     prdata = '0;
-    if (access && !pwrite && !access_error) begin
-      prdata = (access_kind == ACCESS_MON) ? mon_wstore_rdata : rdata_q;
+    if (access && !request_q.write && !read_error) begin
+      if (request_q.kind == ACCESS_MON) begin
+        prdata = mon_wstore_rdata;
+      end else if (request_q.weight) begin
+        prdata = weight_word;
+      end else begin
+        prdata = read_data;
+      end
     end
   end
 

@@ -11,11 +11,16 @@ module pag_wstore_assert
     input logic                      psel,
     input logic                      penable,
     input logic                      pwrite,
+    input logic     [APB_ADDR_W-1:0] paddr,
+    input logic     [APB_DATA_W-1:0] pwdata,
+    input logic     [    STRB_W-1:0] pstrb,
     input logic     [APB_DATA_W-1:0] prdata,
     input logic                      pready,
     input logic                      pslverr,
     input logic                      access,
-    input access_e                   access_kind,
+    input logic                      capture,
+    input logic                      bus_valid,
+    input bus_req_t                  request_q,
     input logic                      bank_locked,
     input logic                      command_write,
     input logic                      wstore_seq_restart,
@@ -23,8 +28,13 @@ module pag_wstore_assert
     input logic                      ingest_wstore_hdr_accept,
     input hdr_cfg_t                  wstore_ingest_hdr_cfg,
     input logic                      cfg_active,
-    input logic                      cfg_swap_pending
+    input logic                      cfg_swap_pending,
+    input logic                      cfg_tmr_error,
+    input logic     [           1:0] bank_tmr_error
 );
+
+  logic upset;
+  assign upset = cfg_tmr_error || (|bank_tmr_error);
 
   // ==========================================================================
   // Register bus
@@ -41,16 +51,35 @@ module pag_wstore_assert
   a_stays_open :
   assert property (@(posedge clk) disable iff (!rst_n) pready |=> pready);
 
+  // the access phase runs on what the setup phase captured, which the
+  // master holds through the transfer
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(capture));
+
+  a_access_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_valid == access);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access |-> (request_q.write == pwrite) &&
+      (request_q.addr[APB_ADDR_W-1:2] == paddr[APB_ADDR_W-1:2]) &&
+      (!pwrite || ((request_q.wdata == pwdata) && (request_q.strb == pstrb))));
+
   a_monitor_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) wstore_mon_req.valid |-> access);
 
   a_locked_bank_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    access && pwrite && (access_kind == ACCESS_BANK) && bank_locked |-> pslverr);
+    access && request_q.write && (request_q.kind == ACCESS_BANK) && bank_locked |-> pslverr);
+
+  a_pending_shadow_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    access && request_q.write && (request_q.kind inside {ACCESS_BANK, ACCESS_SHADOW}) &&
+      cfg_swap_pending |-> pslverr);
 
   a_unmapped_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    access && (access_kind == ACCESS_NONE) |-> pslverr);
+    access && (request_q.kind == ACCESS_NONE) |-> pslverr);
 
   // ==========================================================================
   // Commands and swap
@@ -80,5 +109,20 @@ module pag_wstore_assert
   a_header_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     wstore_ingest_hdr_cfg.bank == (cfg_swap_pending ? !cfg_active : cfg_active));
+
+  // A pending swap freezes what the next header takes, and the header that
+  // takes it leaves the same set active. An upset of a single-copy register
+  // may break both, so they are skipped while one is reported.
+  a_pending_header_held :
+  assert property (@(posedge clk) disable iff (!rst_n || upset)
+    cfg_swap_pending && !ingest_wstore_hdr_accept |=> $stable(
+      wstore_ingest_hdr_cfg
+  ));
+
+  a_swap_keeps_header :
+  assert property (@(posedge clk) disable iff (!rst_n || upset)
+    ingest_wstore_hdr_accept && cfg_swap_pending |=> $stable(
+      wstore_ingest_hdr_cfg
+  ));
 
 endmodule

@@ -11,7 +11,7 @@ module pag_wstore_cfg
 ) (
     input  logic                        clk,
     input  logic       [           2:0] rst_tmr_n,
-    // register access, word address held through setup and access phase
+    // register access, from the setup phase registers
     input  logic       [APB_ADDR_W-1:0] bus_cfg_addr,
     input  logic       [APB_DATA_W-1:0] bus_cfg_wdata,
     input  logic       [    STRB_W-1:0] bus_cfg_strb,
@@ -25,6 +25,7 @@ module pag_wstore_cfg
     // state
     output misc_cfg_t                   wstore_misc_cfg,
     output logic                        cfg_active,
+    output logic                        cfg_active_next,
     output logic                        cfg_swap_pending,
     output logic                        cfg_tmr_error
 );
@@ -155,12 +156,13 @@ module pag_wstore_cfg
   // Swap
   // ==========================================================================
   // The request is taken by a header accepted after the cycle of the write.
-  // A shadow write in the cycle of that header lands first, so the header
-  // and the active copy both see it. A request written while one is pending
-  // has no further effect, also in the cycle in which the header takes it.
+  // Shadow writes are refused while it is pending, so the header and the
+  // active copy take the shadow register as it stands. A request written
+  // while one is pending has no further effect, also in the cycle in which
+  // the header takes it.
   assign take_swap      = ingest_wstore_hdr_accept && swap_pending_q;
   assign swap_pending_d = take_swap ? 1'b0 : (swap_pending_q || bus_cfg_swap);
-  assign cfg_hdr_cfg    = swap_pending_q ? shadow_d : active_cfg_q;
+  assign cfg_hdr_cfg    = swap_pending_q ? shadow_q : active_cfg_q;
 
   // ==========================================================================
   // Registers
@@ -186,7 +188,7 @@ module pag_wstore_cfg
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (take_swap),
-      .d_i    (shadow_d),
+      .d_i    (shadow_q),
       .q_o    (active_cfg_q),
       .err_o  (state_err[1])
   );
@@ -280,6 +282,7 @@ module pag_wstore_cfg
       };
 
   assign cfg_active = active_q;
+  assign cfg_active_next = take_swap ? !active_q : active_q;
   assign cfg_swap_pending = swap_pending_q;
   assign cfg_tmr_error = |state_err;
 

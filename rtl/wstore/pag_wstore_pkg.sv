@@ -24,13 +24,25 @@ package pag_wstore_pkg;
 
   // access type of an address
   typedef enum logic [2:0] {
-    ACCESS_NONE = 3'd0,
-    ACCESS_RO   = 3'd1,
-    ACCESS_RW   = 3'd2,
-    ACCESS_W1S  = 3'd3,
-    ACCESS_BANK = 3'd4,  // shadow weight-bank word, locked while in use
-    ACCESS_MON  = 3'd5
+    ACCESS_NONE   = 3'd0,
+    ACCESS_RO     = 3'd1,
+    ACCESS_RW     = 3'd2,
+    ACCESS_W1S    = 3'd3,
+    ACCESS_BANK   = 3'd4,  // shadow weight-bank word, locked while in use or swap pending
+    ACCESS_MON    = 3'd5,
+    ACCESS_SHADOW = 3'd6   // shadow configuration, locked while a swap is pending
   } access_e;
+
+  // transfer as decoded in the setup phase
+  typedef struct packed {
+    logic                    write;
+    logic [APB_ADDR_W-1:0]   addr;
+    logic [APB_DATA_W-1:0]   wdata;
+    logic [STRB_W-1:0]       strb;
+    access_e                 kind;
+    logic [BANK_INDEX_W-1:0] bank_index;
+    logic                    weight;
+  } bus_req_t;
 
   // --------------------------------------------------------------------------
   // CRC of the default set, the reset value of both CRC registers

@@ -89,6 +89,25 @@ module tb_wstore;
       32'h01FF_01FF
   };
 
+  // Every shadow range: configuration, shifts and set ID, and weight words
+  localparam logic [11:0] ShadowAddr[13] = '{
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04C,
+      12'h050,
+      12'h054,
+      12'h100,
+      12'h104,
+      12'h108,
+      12'h10C,
+      12'h400,
+      12'h600,
+      12'h7FC
+  };
+  // SH_CODING after E = 3 is written
+  localparam logic [31:0] CodingWritten = LATENT ? 32'h0000_0003 : 32'h0000_0000;
+
   // ==========================================================================
   // DUT and reset
   // ==========================================================================
@@ -176,6 +195,7 @@ module tb_wstore;
   int              tmr_events;
   logic     [31:0] default_weight    [256];
   logic     [31:0] bank_model        [  2] [260];
+  logic     [31:0] shadow_cfg        [  6];
 
   always @(posedge clk) begin
     if (seq_restart) restart_pulses++;
@@ -226,6 +246,18 @@ module tb_wstore;
     crc = 32'hFFFF_FFFF;
     for (int word = 0; word < 260; word++) crc = crc_word(crc, bank_model[bank][word]);
     return ~crc;
+  endfunction
+
+  // Expected read of a shadow address with the given bank as shadow
+  function automatic logic [31:0] shadow_expected(input logic [11:0] addr, input int bank);
+    if (addr < REG_ACT_ROI) return shadow_cfg[(addr-REG_SH_ROI)/4];
+    if (addr < REG_SH_W_CRC) return bank_model[bank][256+(addr-REG_SH_W_SHIFT0)/4];
+    return bank_model[bank][(addr-REG_SH_WEIGHT_BASE)/4];
+  endfunction
+
+  // A value that each shadow register would take, a valid ROI included
+  function automatic logic [31:0] refused_value(input logic [11:0] addr);
+    return (addr == REG_SH_ROI) ? 32'h0040_0040 : (32'h0123_4567 ^ 32'(addr));
   endfunction
 
   task automatic model_reset();
@@ -558,27 +590,101 @@ module tb_wstore;
     write_reg(REG_SH_W_SET_ID, 32'h0000_0077, 1'b1);
     bank_count[0] = 4'd0;
 
-    // a shadow write in the cycle a header takes the swap lands first
-    write_reg(REG_COMMAND, 32'h0000_0002);
+    // ------------------------------------------------------------------------
+    // Shadow writes while a swap is pending
+    // ------------------------------------------------------------------------
+    // Shadow set before the request, as written above
     write_reg(REG_SH_ROI, 32'h0010_0020);
-    apb(1'b1, REG_SH_W_SET_ID, 32'h0000_003C, 4'hF, rdata, err, 1'b1);
-    if (err !== 1'b0) fail("shadow write in the swap cycle refused");
+    write_reg(REG_SH_W_SET_ID, 32'h0000_003C);
+    bank_model[0][259] = 32'h0000_003C;
+    shadow_cfg = '{
+        32'h0010_0020,
+        CodingWritten,
+        32'h0FFF_0FFF,
+        32'h0680_05C0,
+        32'h0780_0700,
+        32'h0000_0678
+    };
+    write_reg(REG_COMMAND, 32'h0000_0002);
+    check_reg(REG_COMMAND, 32'h0000_0002);
+
+    // refused on every shadow range, with nothing changed
+    foreach (ShadowAddr[index]) begin
+      write_reg(ShadowAddr[index], refused_value(ShadowAddr[index]), 1'b1);
+      write_reg(ShadowAddr[index], refused_value(ShadowAddr[index]), 1'b1, 4'b0001);
+    end
+    foreach (ShadowAddr[index]) begin
+      check_reg(ShadowAddr[index], shadow_expected(ShadowAddr[index], 0));
+    end
+    check_reg(REG_STATUS, 32'h0000_0009);
+    if (hdr_cfg.bank !== 1'b0 || hdr_cfg.set_id !== 8'h3C || hdr_cfg.cfg.roi_w_blocks !== 6'd4 ||
+        hdr_cfg.cfg.roi_h_blocks !== 6'd2 || hdr_cfg.cfg.rc_thresh[4] !== 12'h700) begin
+      fail("header configuration changed by a refused shadow write");
+    end
+
+    // other registers stay writable
+    write_reg(REG_IDLE_TIMEOUT, 32'h0000_1234);
+    check_reg(REG_IDLE_TIMEOUT, 32'h0000_1234);
+
+    // the CRC of the pending set is unchanged
+    repeat (CrcStaleCycles) @(posedge clk);
+    check_reg(REG_SH_W_CRC, set_crc(0));
+
+    // a shadow write in the cycle a header takes the swap is refused too
+    apb(1'b1, REG_SH_W_SET_ID, 32'h0000_0099, 4'hF, rdata, err, 1'b1);
+    if (err !== 1'b1) fail("shadow write in the swap cycle accepted");
     if (hdr_cfg_in_access.bank !== 1'b0 || hdr_cfg_in_access.set_id !== 8'h3C ||
         hdr_cfg_in_access.cfg.roi_w_blocks !== 6'd4) begin
-      fail("header taking the swap missed the shadow write of its cycle");
+      fail("header taking the swap did not take the shadow set as requested");
     end
     check_reg(REG_STATUS, 32'h0000_0000);
+    check_reg(REG_COMMAND, 32'h0000_0000);
     check_reg(REG_ACT_W_SET_ID, 32'h0000_003C);
     check_reg(REG_ACT_ROI, 32'h0010_0020);
     check_reg(REG_SH_W_SET_ID, 32'h0000_00A5);
+    if (hdr_cfg.bank !== 1'b0 || hdr_cfg.set_id !== 8'h3C ||
+        hdr_cfg.cfg.roi_w_blocks !== 6'd4) begin
+      fail("header configuration after the swap");
+    end
 
+    // once taken, the new shadow accepts writes while its count is 0
+    bank_count[1] = 4'd1;
+    write_reg(REG_SH_W_SET_ID, 32'h0000_0099, 1'b1);
+    write_reg(REG_SH_WEIGHT_BASE + 12'h3F0, 32'h0000_0000, 1'b1);
+    bank_count[1] = 4'd0;
+    write_reg(REG_SH_W_SET_ID, 32'h0000_0099);
+    bank_model[1][259] = 32'h0000_0099;
+    write_reg(REG_SH_WEIGHT_BASE + 12'h3F0, 32'hFEDC_BA98);
+    bank_model[1][252] = 32'hFEDC_BA98;
+    write_reg(REG_SH_RC_T56, 32'h0111_0222);
+    shadow_cfg[4] = 32'h0111_0222;
+    foreach (ShadowAddr[index]) begin
+      check_reg(ShadowAddr[index], shadow_expected(ShadowAddr[index], 1));
+    end
+
+    // the same for the shadow configuration
     write_reg(REG_COMMAND, 32'h0000_0002);
-    apb(1'b1, REG_SH_RC_T56, 32'h0111_0222, 4'hF, rdata, err, 1'b1);
-    if (hdr_cfg_in_access.cfg.rc_thresh[4] !== 12'h222 || hdr_cfg_in_access.cfg.rc_thresh[5] !== 12'h111) begin
-      fail("header taking the swap missed the threshold write of its cycle");
+    apb(1'b1, REG_SH_RC_T56, 32'h0333_0444, 4'hF, rdata, err, 1'b1);
+    if (err !== 1'b1) fail("threshold write in the swap cycle accepted");
+    if (hdr_cfg_in_access.cfg.rc_thresh[4] !== 12'h222 ||
+        hdr_cfg_in_access.cfg.rc_thresh[5] !== 12'h111 || hdr_cfg_in_access.bank !== 1'b1 ||
+        hdr_cfg_in_access.set_id !== 8'h99) begin
+      fail("header taking the swap did not take the thresholds as requested");
     end
     check_reg(REG_ACT_RC_T56, 32'h0111_0222);
+    check_reg(REG_SH_RC_T56, 32'h0111_0222);
+    check_reg(REG_ACT_W_SET_ID, 32'h0000_0099);
+    check_reg(REG_ACT_WEIGHT_BASE + 12'h3F0, 32'hFEDC_BA98);
     check_reg(REG_STATUS, 32'h0000_0001);
+    write_reg(REG_SH_RC_T56, 32'h0555_0666);
+    check_reg(REG_SH_RC_T56, 32'h0555_0666);
+    check_reg(REG_ACT_RC_T56, 32'h0111_0222);
+    shadow_cfg[4] = 32'h0555_0666;
+
+    // both CRCs follow the model
+    repeat (CrcStaleCycles) @(posedge clk);
+    check_reg(REG_SH_W_CRC, set_crc(0));
+    check_reg(REG_ACT_W_CRC, set_crc(1));
 
     // a request in the cycle a header takes the pending one has no effect
     write_reg(REG_COMMAND, 32'h0000_0002);
