@@ -141,6 +141,126 @@ ingest_blockscan_rh0.params := RAD_HARD=0
 # -----------------------------------------------------------------------------
 TOP_TESTS :=
 
+TOP_TESTS                               += smoke
+smoke.timeout                           := 120
+
+TOP_TESTS                               += workload_200
+workload_200.timeout                    := 1200
+
+TOP_TESTS                               += workload_20
+workload_20.timeout                     := 300
+
+TOP_TESTS                               += flush_single_frame
+flush_single_frame.timeout              := 120
+
+TOP_TESTS                               += roi_one_block
+roi_one_block.timeout                   := 120
+
+TOP_TESTS                               += roi_odd
+roi_odd.timeout                         := 120
+
+TOP_TESTS                               += roi_change
+roi_change.timeout                      := 180
+
+TOP_TESTS                               += refresh_rows
+refresh_rows.timeout                    := 120
+
+TOP_TESTS                               += rate_control
+rate_control.timeout                    := 240
+
+TOP_TESTS                               += noise_intra_backpressure
+noise_intra_backpressure.timeout        := 240
+
+TOP_TESTS                               += saturated_beam_off
+saturated_beam_off.timeout              := 300
+
+TOP_TESTS                               += roi_tall_missing
+roi_tall_missing.timeout                := 120
+
+TOP_TESTS                               += refresh_missing_slice
+refresh_missing_slice.timeout           := 300
+
+TOP_TESTS                               += packet_drop
+packet_drop.timeout                     := 120
+
+TOP_TESTS                               += err_bad_crc
+err_bad_crc.timeout                     := 120
+
+TOP_TESTS                               += err_short_row
+err_short_row.timeout                   := 120
+
+TOP_TESTS                               += err_long_row
+err_long_row.timeout                    := 120
+
+TOP_TESTS                               += err_wrong_index
+err_wrong_index.timeout                 := 120
+
+TOP_TESTS                               += err_missing_rows
+err_missing_rows.timeout                := 120
+
+TOP_TESTS                               += err_missing_trailer
+err_missing_trailer.timeout             := 120
+
+TOP_TESTS                               += err_idle_timeout
+err_idle_timeout.timeout                := 120
+
+TOP_TESTS                               += err_early_header
+err_early_header.timeout                := 120
+
+TOP_TESTS                               += err_out_of_frame
+err_out_of_frame.timeout                := 120
+
+TOP_TESTS                               += err_crc_then_missing_trailer
+err_crc_then_missing_trailer.timeout    := 120
+
+TOP_TESTS                               += err_ref_double_skip
+err_ref_double_skip.timeout             := 120
+
+TOP_TESTS                               += err_lb_double
+err_lb_double.timeout                   := 120
+
+TOP_TESTS                               += err_single_corrected
+err_single_corrected.timeout            := 180
+
+TOP_TESTS                               += err_ob_double
+err_ob_double.timeout                   := 120
+
+TOP_TESTS                               += reset_mid_frame
+reset_mid_frame.timeout                 := 240
+
+TOP_TESTS                               += restart_mid_frame
+restart_mid_frame.timeout               := 120
+
+TOP_TESTS                               += registers
+registers.timeout                       := 120
+
+TOP_TESTS                               += swap_lock
+swap_lock.timeout                       := 120
+
+TOP_TESTS                               += counters_irq
+counters_irq.timeout                    := 120
+
+TOP_TESTS                               += bank_count_empty_frame
+bank_count_empty_frame.timeout          := 120
+
+# The parity paths of the RAD_HARD=0 build. Each of these builds a
+# testbench image of its own.
+TOP_TESTS                               += smoke_rh0
+smoke_rh0.params                        := RAD_HARD=0
+smoke_rh0.timeout                       := 120
+
+TOP_TESTS                               += err_ref_double_skip_rh0
+err_ref_double_skip_rh0.params          := RAD_HARD=0
+err_ref_double_skip_rh0.timeout         := 120
+
+TOP_TESTS                               += err_lb_double_rh0
+err_lb_double_rh0.params                := RAD_HARD=0
+err_lb_double_rh0.timeout               := 120
+
+TOP_TESTS                               += err_ob_double_rh0
+err_ob_double_rh0.params                := RAD_HARD=0
+err_ob_double_rh0.timeout               := 120
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

@@ -1,0 +1,89 @@
+// ============================================================================
+// pag_model_dpi.sv : DPI-C imports of the reference model
+// ============================================================================
+
+package pag_model_dpi;
+
+  // --------------------------------------------------------------------------
+  // Return codes and statistics
+  // --------------------------------------------------------------------------
+  localparam int PM_OK                   = 0;
+
+  localparam int PM_STAT_PACKETS         = 0;
+  localparam int PM_STAT_PACKET_WORDS    = 1;
+  localparam int PM_STAT_IDLE_WORDS      = 2;
+  localparam int PM_STAT_FRAMES          = 3;
+  localparam int PM_STAT_ROI_PIXELS      = 4;
+  localparam int PM_STAT_DEGRADED        = 5;
+  localparam int PM_STAT_MISSING         = 6;
+  localparam int PM_STAT_CRC_FAILED      = 7;
+  localparam int PM_STAT_SEQ_GAPS        = 8;
+  localparam int PM_STAT_BLK_INTRA       = 9;
+  localparam int PM_STAT_BLK_RAW         = 10;
+  localparam int PM_STAT_BLK_SKIP        = 11;
+  localparam int PM_STAT_BLK_LATENT      = 12;
+  localparam int PM_STAT_BLK_SUBST       = 13;
+  localparam int PM_STAT_SLICES          = 14;
+  localparam int PM_STAT_SLICES_EXACT    = 15;
+  localparam int PM_STAT_BLOCKS_CHECKED  = 16;
+  localparam int PM_STAT_REF_PIXELS      = 17;
+  localparam int PM_STAT_ABORTED         = 18;
+  localparam int PM_STAT_TRUNCATED       = 19;
+  localparam int PM_STAT_FRAMES_IN       = 20;
+  localparam int PM_STAT_FRAMES_SKIPPED  = 21;
+  localparam int PM_STAT_FORCED_SLICES   = 22;
+  localparam int PM_STAT_PARTIAL_PACKETS = 23;
+  localparam int PM_STAT_INVERTED_CRC    = 24;
+  localparam int PM_STAT_UNKNOWN_PIXELS  = 25;
+  localparam int PM_STAT_NOT_COMPARABLE  = 26;
+  localparam int PM_STAT_PAYLOAD_WORDS   = 27;
+  localparam int PM_STAT_DROPPED_BEATS   = 28;
+  localparam int PM_STAT_BAD_ROWS        = 29;
+
+  // workload kinds
+  localparam int PM_WL_BEAMLINE          = 0;
+  localparam int PM_WL_NOISE             = 1;
+  localparam int PM_WL_FLAT              = 2;
+  localparam int PM_WL_GRADIENT          = 3;
+
+  // --------------------------------------------------------------------------
+  // Lifecycle and input side
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void pm_init(input int latent_build, input int rad_hard);
+  import "DPI-C" function void pm_in_beat(input int kind, input bit [127:0] data);
+  import "DPI-C" function void pm_in_timeout();
+  import "DPI-C" function void pm_in_restart();
+  import "DPI-C" function void pm_note_ref_ded(input int brow, input int bcol);
+  import "DPI-C" function void pm_note_lb_ded(input int frame_number, input int slice,
+                                              input int row, input int half_col);
+  import "DPI-C" function void pm_note_ob_ded();
+  import "DPI-C" function void pm_weight_word(input int set_id, input int index,
+                                              input int unsigned word);
+
+  // --------------------------------------------------------------------------
+  // Output side and reference comparison
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int pm_out_word(input int unsigned word);
+  import "DPI-C" function void pm_out_dropped_packet();
+  import "DPI-C" function void pm_chip_ref_word(input int frame_number, input int y,
+                                                input int xblk, input bit [79:0] w80);
+  import "DPI-C" function int pm_ref_pixel(input int y, input int x);
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int pm_errors();
+  import "DPI-C" function string pm_error_text(input int n);
+  import "DPI-C" function int pm_frames_decoded();
+  import "DPI-C" function int pm_stat(input int which, output longint value);
+
+  // --------------------------------------------------------------------------
+  // Workload generator and helpers
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void pm_wl_frame(input int kind, input int seed, input int index,
+                                           input int width, input int height);
+  import "DPI-C" function int pm_wl_container(input int y, input int x);
+  import "DPI-C" function int unsigned pm_crc32(input int unsigned crc, input int unsigned byte_value);
+  import "DPI-C" function int pm_compand(input int container);
+
+endpackage

@@ -1,0 +1,444 @@
+// ============================================================================
+// tb_tests_regs.svh : register map, weight banks, counters and alarm
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Weight sets
+// ----------------------------------------------------------------------------
+// 256 weight words, SHIFT0, SHIFT1, DEC_SHIFT and SET_ID
+function automatic bit [31:0] set_crc(input bit [31:0] words[260]);
+  crc32_c    crc;
+  bit [31:0] value;
+  crc   = new();
+  value = 32'hFFFF_FFFF;
+  for (int j = 0; j < 260; j++) value = crc.add_word(value, words[j]);
+  return ~value;
+endfunction
+
+function automatic void default_set(output bit [31:0] words[260]);
+  for (int j = 0; j < 256; j++) words[j] = default_weight_word(j);
+  words[256] = 32'h9999_9999;
+  words[257] = 32'h9999_9999;
+  words[258] = 32'h0000_0009;
+  words[259] = 32'h0000_0000;
+endfunction
+
+// ----------------------------------------------------------------------------
+// registers
+// ----------------------------------------------------------------------------
+task automatic test_registers();
+  reg_desc_t table_rows[$];
+  bit [31:0] value;
+  bit [31:0] pattern;
+  bit [31:0] expected;
+  bit [31:0] words[260];
+  bit [11:0] unmapped[$];
+  bit        err;
+
+  reset_dut();
+  wait_cycles(600);
+
+  // reset values
+  register_table(LATENT, RAD_HARD, table_rows);
+  foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset, table_rows[i].name);
+  for (int n = 0; n < NUM_COUNTERS; n++) begin
+    if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) live_counter_check(n);
+    else counter_check(n, 0);
+  end
+  for (int n = 0; n < 2 * LOG_ENTRIES; n++) reg_check(A_LOG + 12'(4 * n), 32'h0, $sformatf("LOG word %0d", n));
+  default_set(words);
+  for (int j = 0; j < WEIGHT_WORDS; j++) begin
+    reg_check(A_SH_WEIGHT + 12'(4 * j), words[j], $sformatf("SH_WEIGHT[%0d]", j));
+    reg_check(A_ACT_WEIGHT + 12'(4 * j), words[j], $sformatf("ACT_WEIGHT[%0d]", j));
+  end
+  reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC of the default set");
+  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC of the default set");
+
+  // paddr[1:0] ignored
+  for (int low = 1; low < 4; low++) reg_check(A_ID | 12'(low), 32'h5041_4145, "ID at an unaligned address");
+
+  // read-only registers refuse writes
+  foreach (table_rows[i]) begin
+    if (table_rows[i].access != ACC_RO) continue;
+    reg_write(table_rows[i].addr, ~table_rows[i].reset, 1'b1);
+    reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after a refused write"});
+  end
+  reg_write(A_SH_W_CRC, 32'h0, 1'b1);
+  reg_write(A_ACT_W_CRC, 32'h0, 1'b1);
+  reg_write(A_COUNTER + 12'(4 * C_ROW_CRC_ERRORS), 32'h5, 1'b1);
+  counter_check(C_ROW_CRC_ERRORS, 0);
+  reg_write(A_LOG + 12'h8, 32'h1234, 1'b1);
+  reg_check(A_LOG + 12'h8, 32'h0, "LOG word 2 after a refused write");
+  reg_write(A_ACT_WEIGHT + 12'h10, 32'h0102_0304, 1'b1);
+  reg_check(A_ACT_WEIGHT + 12'h10, words[4], "ACT_WEIGHT[4] after a refused write");
+
+  // read-write registers: fields, byte strobes, restore
+  foreach (table_rows[i]) begin
+    if (table_rows[i].access != ACC_RW || table_rows[i].addr == A_SH_ROI) continue;
+    expected = (table_rows[i].addr == A_SH_CODING && !LATENT) ? 32'h0 : table_rows[i].fields;
+    reg_write(table_rows[i].addr, 32'hFFFF_FFFF);
+    reg_check(table_rows[i].addr, expected, {table_rows[i].name, " after writing all ones"});
+    pattern  = 32'hA5C3_3C5A;
+    reg_write(table_rows[i].addr, 32'h0);
+    reg_write(table_rows[i].addr, pattern, 1'b0, 4'b0101);
+    expected = (table_rows[i].addr == A_SH_CODING && !LATENT) ? 32'h0 :
+               (pattern & 32'h00FF_00FF & table_rows[i].fields);
+    reg_check(table_rows[i].addr, expected, {table_rows[i].name, " after a write with strobes 0101"});
+    reg_write(table_rows[i].addr, table_rows[i].reset);
+    reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " restored"});
+  end
+
+  // SH_ROI accepts multiples of 8 from 8 to 256 only
+  reg_write(A_SH_ROI, (32'd16 << 16) | 32'd24);
+  reg_check(A_SH_ROI, (32'd16 << 16) | 32'd24, "SH_ROI 24 x 16");
+  begin
+    int bad_width[6]  = '{0, 264, 12, 24, 24, 24};
+    int bad_height[6] = '{16, 16, 16, 0, 264, 20};
+    for (int n = 0; n < 6; n++) begin
+      reg_write(A_SH_ROI, (32'(bad_height[n]) << 16) | 32'(bad_width[n]), 1'b1);
+      reg_check(A_SH_ROI, (32'd16 << 16) | 32'd24,
+                $sformatf("SH_ROI after refused %0d x %0d", bad_width[n], bad_height[n]));
+    end
+  end
+  reg_write(A_SH_ROI, (32'd256 << 16) | 32'd256);
+  reg_check(A_SH_ROI, 32'h0100_0100, "SH_ROI 256 x 256");
+
+  // unmapped addresses
+  unmapped = '{12'h024, 12'h03C, 12'h058, 12'h05C, 12'h078, 12'h0FC, 12'h114, 12'h11C, 12'h134,
+               12'h17C, 12'h188, 12'h1FC, 12'h270, 12'h27C, 12'h284, 12'h2FC, 12'h388, 12'h3FC};
+  foreach (unmapped[i]) begin
+    check(!is_mapped(unmapped[i]), $sformatf("address %03h listed as unmapped is in the map", unmapped[i]));
+    u_apb.read(unmapped[i], value, err);
+    check(err == 1'b1, $sformatf("read of unmapped %03h returned no pslverr", unmapped[i]));
+    check(value == 32'h0, $sformatf("read of unmapped %03h returned %08h", unmapped[i], value));
+    reg_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+  end
+  foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset,
+                                    {table_rows[i].name, " after writes to unmapped addresses"});
+
+  // shadow weights and their CRC
+  words[0]   = 32'h7F80_0102;
+  words[77]  = 32'hDEAD_BEEF;
+  words[255] = 32'h0000_0001;
+  words[257] = 32'h1234_5678;
+  words[259] = 32'h0000_00A7;
+  reg_write(A_SH_WEIGHT + 12'(4 * 0), words[0]);
+  reg_write(A_SH_WEIGHT + 12'(4 * 77), words[77]);
+  reg_write(A_SH_WEIGHT + 12'(4 * 255), words[255]);
+  reg_write(A_SH_W_SHIFT1, words[257]);
+  reg_write(A_SH_W_SET_ID, words[259]);
+  foreach (words[j]) if (j < 259) pm_weight_word(32'hA7, j, words[j]);
+  wait_cycles(600);
+  reg_check(A_SH_WEIGHT + 12'(4 * 77), words[77], "SH_WEIGHT[77]");
+  reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC after shadow writes");
+  default_set(words);
+  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC after shadow writes");
+
+  // write-one-to-set with nothing to do
+  reg_write(A_COMMAND, 32'h0);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after writing 0");
+  clear_counters();
+  reg_check(A_COUNTER_CLEAR, 32'h0, "COUNTER_CLEAR");
+  reg_write(A_LOG_CLEAR, 32'h1);
+  reg_check(A_LOG_CLEAR, 32'h0, "LOG_CLEAR");
+  reg_write(A_IRQ_STATUS, 32'h7F);
+  irq_status_check(7'h00);
+
+  // swap: pending until a header, a second request adds nothing, and shadow
+  // configuration written meanwhile is part of it
+  reg_write(A_SH_ROI, (32'd32 << 16) | 32'd64);
+  reg_write(A_COMMAND, 32'h2);
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending");
+  reg_check(A_STATUS, 32'h8, "STATUS with a swap pending");
+  reg_write(A_COMMAND, 32'h2);
+  reg_write(A_SH_RC_T7, 32'h0000_0123);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 32));
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 1, 64, 32));
+  drain(2);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after the swap");
+  reg_check(A_STATUS, 32'h1, "STATUS with bank 1 active");
+  reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd64, "ACT_ROI after the swap");
+  reg_check(A_ACT_RC_T7, 32'h0000_0123, "ACT_RC_T7 written while the swap was pending");
+  reg_check(A_ACT_W_SET_ID, 32'hA7, "ACT_W_SET_ID after the swap");
+  reg_check(A_ACT_W_SHIFT1, 32'h1234_5678, "ACT_W_SHIFT1 after the swap");
+  reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after the swap");
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the frames");
+  counter_check(C_FRAMES_IN, 2);
+
+  // restart with nothing in flight completes at once
+  reg_write(A_COMMAND, 32'h1);
+  wait_cycles(20);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after an idle restart");
+  counter_check(C_RESTARTS, 1);
+  log_count_check(1);
+  log_check(0, LOG_RESTART, 0, 1);
+  irq_status_check(7'h20);
+  check_frames_decoded(2);
+endtask
+
+// ----------------------------------------------------------------------------
+// swap_lock
+// ----------------------------------------------------------------------------
+// The swap request lands in the cycle of frame 1's trailer with the link
+// held. Frame 2's header takes it together with a shadow write of the same
+// cycle. While frame 1 is still coded, its bank is the shadow bank and
+// refuses writes. Once frame 1 has ended the writes are accepted.
+task automatic test_swap_lock();
+  frame_c    f;
+  bit        err;
+  bit [31:0] value;
+  bit [31:0] words[260];
+  longint    write_edge;
+  longint    beat_edge;
+  int        polls;
+
+  setup(64, 64);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+  reg_check(A_STATUS, 32'h1, "STATUS.active bank after the first swap", 32'h1);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT with no frame in flight");
+
+  // new shadow set in bank 0
+  default_set(words);
+  words[5]   = 32'h1122_3344;
+  words[259] = 32'h5A;
+  reg_write(A_SH_WEIGHT + 12'(4 * 5), words[5]);
+  pm_weight_word(32'h5A, 5, words[5]);
+  reg_write(A_SH_W_SET_ID, 32'h5A);
+
+  // swap request in the trailer's cycle
+  u_sink.mode = READY_HOLD;
+  f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
+  u_source.send_header(f);
+  u_source.send_rows(f, 0, 63);
+  fork
+    begin
+      u_apb.write(A_COMMAND, 32'h2, err);
+      write_edge = u_apb.done_cycle;
+    end
+    begin
+      next_cycle();
+      u_source.send_trailer(f);
+      beat_edge = u_source.last_accept_cycle;
+    end
+  join
+  check(!err, "COMMAND.SWAP write returned pslverr");
+  check_value("cycle of the trailer against the swap request", beat_edge, write_edge);
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending after the trailer");
+
+  // header takes the swap in the cycle of a shadow write to bank 0
+  f = workload_frame(PM_WL_BEAMLINE, 2, 64, 64);
+  fork
+    begin
+      u_apb.write(A_SH_W_SET_ID, 32'h77, err);
+      write_edge = u_apb.done_cycle;
+    end
+    begin
+      next_cycle();
+      u_source.send_header(f);
+      beat_edge = u_source.last_accept_cycle;
+    end
+  join
+  check(!err, "shadow write in the cycle of the swap returned pslverr");
+  pm_weight_word(32'h77, 5, words[5]);
+  check_value("cycle of the header against the shadow write", beat_edge, write_edge);
+
+  // bank 1 holds frame 1 and is now the shadow bank
+  reg_read(A_BANK_COUNT, value);
+  $display("BANK_COUNT %08h after frame 2's header", value);
+  check(value[11:8] != 4'h0, "BANK_COUNT shows no frame on bank 1 while frame 1 is coded");
+  check(value[3:0] != 4'h0, "BANK_COUNT shows no frame on bank 0 after frame 2's header");
+  reg_write(A_SH_WEIGHT + 12'(4 * 9), 32'hCAFE_F00D, 1'b1);
+  reg_write(A_SH_W_SET_ID, 32'h33, 1'b1);
+  reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after a refused write");
+  reg_check(A_ACT_W_SET_ID, 32'h77, "ACT_W_SET_ID after the swap");
+  reg_check(A_STATUS, 32'h0, "STATUS.active bank after the second swap", 32'h9);
+
+  // release the link and let frame 1 end
+  u_sink.mode = READY_ALWAYS;
+  polls = 0;
+  do begin
+    reg_read(A_BANK_COUNT, value);
+    polls++;
+  end while (value[11:8] != 4'h0 && polls < 2000);
+  check(value[11:8] == 4'h0, "bank 1 count does not return to 0");
+  reg_write(A_SH_W_SET_ID, 32'h33);
+  reg_check(A_SH_W_SET_ID, 32'h33, "SH_W_SET_ID written after frame 1 ended");
+
+  u_source.send_rows(f, 0, 63);
+  u_source.send_trailer(f);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 3, 64, 64));
+  drain(4);
+  report_stats();
+  check_clean_run(4);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the run");
+  words[259] = 32'h77;
+  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC of the new active set");
+  error_counters_zero();
+endtask
+
+// ----------------------------------------------------------------------------
+// bank_count_empty_frame
+// ----------------------------------------------------------------------------
+// A header with no rows ends by the idle timeout. Its bank count must return
+// to 0, so the bank accepts shadow writes once a swap makes it the shadow.
+task automatic test_bank_count_empty_frame();
+  frame_c f;
+  setup(64, 64, 64, 500);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+
+  f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
+  u_source.send_header(f);
+  u_source.idle(100);
+  reg_check(A_BANK_COUNT, 32'h0000_0100, "BANK_COUNT with the empty frame open");
+  u_source.idle(1000);
+  check_value("idle timeouts seen by the testbench", timeouts_seen, 1);
+  drain(2);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the empty frame");
+
+  reg_write(A_COMMAND, 32'h2);
+  f = workload_frame(PM_WL_BEAMLINE, 2, 64, 64);
+  u_source.send_header(f);
+  reg_check(A_STATUS, 32'h0, "STATUS.active bank after the swap", 32'h1);
+  reg_write(A_SH_W_SET_ID, 32'h42);
+  reg_check(A_SH_W_SET_ID, 32'h42, "SH_W_SET_ID of the bank the empty frame used");
+  u_source.send_rows(f, 0, 63);
+  u_source.send_trailer(f);
+  drain(3);
+  report_stats();
+  check_clean_run(3);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the run");
+  counter_check(C_TRUNCATED_FRAMES, 1);
+  counter_check(C_MISSING_SLICES, 8);
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_SLICES));
+  log_count_check(1);
+  log_check(0, LOG_TRUNCATED, 0 | (TRUNC_IDLE << 9), 1);
+endtask
+
+// ----------------------------------------------------------------------------
+// counters_irq
+// ----------------------------------------------------------------------------
+task automatic test_counters_irq();
+  frame_c f;
+  setup(64, 64);
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = 60;
+
+  // beats before the first header
+  u_source.send_beat(0, {8{16'h0011}});
+  u_source.send_beat(2, 128'h0);
+  u_source.send_beat(3, 128'h0);
+
+  // frame 0: five containers above 4,095
+  f = workload_frame(PM_WL_BEAMLINE, 0, 64, 64);
+  f.pixel_override[0]  = 16'h1000;
+  f.pixel_override[1]  = 16'hFFFF;
+  f.pixel_override[2]  = 16'h8000;
+  f.pixel_override[9]  = 16'h0FFF;
+  f.pixel_override[10] = 5000;
+  f.pixel_override[63] = 4097;
+  u_source.send_frame(f);
+
+  // frame 1: bad CRC in row 5
+  f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
+  f.row_fault[5] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+
+  // frame 3 after frame 1: gap
+  next_number++;
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 64, 64));
+
+  // frame 4: trailer number 99
+  f = workload_frame(PM_WL_BEAMLINE, 3, 64, 64);
+  f.trailer_number = 99;
+  u_source.send_frame(f);
+
+  // frame 5: a row past the ROI
+  f = workload_frame(PM_WL_BEAMLINE, 4, 64, 64);
+  f.extra_rows = 1;
+  u_source.send_frame(f);
+
+  // frame 6: trailer after row 59
+  f = workload_frame(PM_WL_BEAMLINE, 5, 64, 64);
+  f.rows = 60;
+  u_source.send_frame(f);
+  drain(6);
+  u_sink.mode = READY_HOLD;
+  wait_cycles(50);
+
+  counter_check(C_ROW_CRC_ERRORS, 1);
+  counter_check(C_ROW_LENGTH_ERRORS, 0);
+  counter_check(C_ROW_INDEX_ERRORS, 0);
+  counter_check(C_MISSING_ROWS, 4);
+  counter_check(C_FRAME_GAPS, 1);
+  counter_check(C_TRUNCATED_FRAMES, 1);
+  counter_check(C_TRAILER_MISMATCHES, 1);
+  counter_check(C_DROPPED_BEATS, 3 + 9);
+  counter_check(C_SATURATED_PIXELS, 5);
+  counter_check(C_FRAMES_IN, 6);
+  counter_check(C_FRAMES_OUT, 6);
+  counter_check(C_MISSING_SLICES, 0);
+  counter_check(C_DEGRADED_SLICES, model_stat(PM_STAT_DEGRADED));
+  counter_check(C_SUBSTITUTED_BLOCKS, 0);
+  counter_check(C_PACKETS, u_sink.packets);
+  live_counter_check(C_IDLE_WORDS);
+  live_counter_check(C_IN_STALL_CYCLES);
+  live_counter_check(C_OUT_STALL_CYCLES);
+  counter_check(C_RESTARTS, 0);
+  counter_check(C_WATCHDOG_EXPIRIES, 0);
+  check_value("frames decoded", pm_frames_decoded(), 6);
+
+  log_count_check(4);
+  log_check(0, LOG_ROW_CRC, 5, 1);
+  log_check(1, LOG_FRAME_GAP, 3, 3);
+  log_check(2, LOG_TRAILER_MISMATCH, 99, 4);
+  log_check(3, LOG_TRUNCATED, 60 | (TRUNC_TRAILER << 9), 6);
+
+  // alarm, W1C and mask
+  irq_status_check(7'h01);
+  check(irq === 1'b1, "irq low with INPUT_ERROR set and enabled");
+  reg_write(A_IRQ_STATUS, 32'h0);
+  irq_status_check(7'h01);
+  reg_write(A_IRQ_STATUS, 32'h1);
+  irq_status_check(7'h00);
+  wait_cycles(2);
+  check(irq === 1'b0, "irq high after IRQ_STATUS was cleared");
+  reg_write(A_IRQ_MASK, 32'h0);
+  u_sink.mode = READY_ALWAYS;
+  f = workload_frame(PM_WL_BEAMLINE, 6, 64, 64);
+  f.row_fault[2] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+  drain(7);
+  irq_status_check(7'h01);
+  check(irq === 1'b0, "irq high with every cause masked");
+  reg_write(A_IRQ_MASK, 32'h1);
+  wait_cycles(2);
+  check(irq === 1'b1, "irq low after INPUT_ERROR was enabled");
+  reg_write(A_IRQ_STATUS, 32'h1);
+  wait_cycles(2);
+  check(irq === 1'b0, "irq high after IRQ_STATUS was cleared");
+  reg_write(A_IRQ_MASK, 32'h7);
+
+  // clears
+  clear_counters();
+  for (int n = 0; n < NUM_COUNTERS; n++) begin
+    if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) live_counter_check(n);
+    else counter_check(n, 0);
+  end
+  reg_write(A_LOG_CLEAR, 32'h1);
+  log_count_check(0);
+
+  // overflow: 17 bad rows
+  f = workload_frame(PM_WL_BEAMLINE, 7, 64, 64);
+  for (int row = 0; row < 17; row++) f.row_fault[row] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+  drain(8);
+  counter_check(C_ROW_CRC_ERRORS, 17);
+  log_count_check(16, 1'b1);
+  for (int n = 0; n < 16; n++) log_check(n, LOG_ROW_CRC, n, f.number);
+  irq_status_check(7'h11);
+  reg_write(A_LOG_CLEAR, 32'h1);
+  reg_check(A_LOG_STATUS, 32'h0, "LOG_STATUS entries after LOG_CLEAR", 32'h1F);
+  check_sequence(0);
+endtask

@@ -1,0 +1,766 @@
+// ============================================================================
+// tb_top.sv : Pagosa-AE top-level testbench
+// ============================================================================
+
+module tb_top
+  import tb_pkg::*;
+  import pag_model_dpi::*;
+#(
+    parameter bit RAD_HARD = 1'b1
+) ();
+
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  localparam bit LATENT = 1'b0;
+
+  // ==========================================================================
+  // Clock, reset and ports
+  // ==========================================================================
+  logic         clk   = 1'b0;
+  logic         rst_n = 1'b1;
+
+  always begin
+    #CLK_LOW_PS clk = 1'b1;
+    #CLK_HIGH_PS clk = 1'b0;
+  end
+
+  logic [127:0] s_axis_tdata;
+  logic [  1:0] s_axis_tuser;
+  logic         s_axis_tlast;
+  logic         s_axis_tvalid;
+  logic         s_axis_tready;
+  logic [ 31:0] m_axis_tdata;
+  logic         m_axis_tlast;
+  logic         m_axis_tvalid;
+  logic         m_axis_tready;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic [ 11:0] paddr;
+  logic [ 31:0] pwdata;
+  logic [  3:0] pstrb;
+  logic [  2:0] pprot;
+  logic [ 31:0] prdata;
+  logic         pready;
+  logic         pslverr;
+  logic         irq;
+
+  pag_top #(
+      .LATENT  (LATENT),
+      .RAD_HARD(RAD_HARD)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
+  );
+
+  tb_source u_source (
+      .clk          (clk),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready)
+  );
+
+  tb_sink u_sink (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready)
+  );
+
+  tb_apb u_apb (
+      .clk    (clk),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  // ==========================================================================
+  // Test state and checks
+  // ==========================================================================
+  string  test_name   = "";
+  string  base_name   = "";     // test_name without the build suffix
+  int     seed        = 1;
+  int     failures    = 0;
+  bit     finished    = 1'b0;
+  longint cycle       = 0;
+  longint max_cycles  = 1_000_000;
+  int     next_number = 0;      // frame number of the next header
+  int     flush_cycles = 64;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // A Verilator run ends at the first $error, so there each failure is
+  // printed as an error line and the summary still follows.
+  function automatic void fail(input string text);
+    failures++;
+`ifdef VERILATOR
+    $display("%%Error: %s: %s", test_name, text);
+`else
+    $error("%s: %s", test_name, text);
+`endif
+  endfunction
+
+  function automatic void check(input bit condition, input string text);
+    if (!condition) fail(text);
+  endfunction
+
+  function automatic void check_value(input string what, input longint actual, input longint expected);
+    if (actual != expected) fail($sformatf("%s is %0d, expected %0d", what, actual, expected));
+  endfunction
+
+  function automatic longint model_stat(input int which);
+    longint value;
+    if (pm_stat(which, value) != 0) begin
+      fail($sformatf("model statistic %0d is not available", which));
+      return -1;
+    end
+    return value;
+  endfunction
+
+  // Test code resumes one time unit after an edge, where it may drive
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic next_cycle();
+    wait_cycles(1);
+  endtask
+
+  // ==========================================================================
+  // Register access
+  // ==========================================================================
+  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data,
+                           input bit expect_err = 1'b0, input bit [3:0] strb = 4'hF);
+    bit err;
+    u_apb.write(addr, data, err, strb);
+    if (u_apb.wait_states != 0) fail($sformatf("write %03h took %0d wait states", addr, u_apb.wait_states));
+    if (err != expect_err)
+      fail($sformatf("write %03h = %08h strobes %04b: pslverr %0b, expected %0b",
+                     addr, data, strb, err, expect_err));
+  endtask
+
+  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    u_apb.read(addr, data, err);
+    if (u_apb.wait_states != 0) fail($sformatf("read %03h took %0d wait states", addr, u_apb.wait_states));
+    if (err != expect_err) fail($sformatf("read %03h: pslverr %0b, expected %0b", addr, err, expect_err));
+  endtask
+
+  task automatic reg_check(input bit [11:0] addr, input bit [31:0] expected, input string name,
+                           input bit [31:0] mask = 32'hFFFF_FFFF);
+    bit [31:0] value;
+    reg_read(addr, value);
+    if ((value & mask) != (expected & mask))
+      fail($sformatf("%s (%03h) reads %08h, expected %08h under mask %08h", name, addr, value, expected, mask));
+  endtask
+
+  task automatic read_counter(input int n, output longint value);
+    bit [31:0] data;
+    reg_read(A_COUNTER + 12'(4 * n), data);
+    value = longint'(data);
+  endtask
+
+  task automatic counter_check(input int n, input longint expected);
+    longint value;
+    read_counter(n, value);
+    check_value(COUNTER_NAMES[n], value, expected);
+  endtask
+
+  // Every counter of errors and upsets, except those in the mask, reads 0.
+  // Rate control under random backpressure is normal operation, so degraded
+  // slices are compared with the stream instead.
+  task automatic error_counters_zero(input bit [31:0] except = 32'h0);
+    int errors[$] = '{C_ROW_CRC_ERRORS, C_ROW_LENGTH_ERRORS, C_ROW_INDEX_ERRORS, C_MISSING_ROWS,
+                      C_FRAME_GAPS, C_TRUNCATED_FRAMES, C_TRAILER_MISMATCHES, C_DROPPED_BEATS,
+                      C_SATURATED_PIXELS, C_MISSING_SLICES, C_SUBSTITUTED_BLOCKS,
+                      C_LB_CORRECTED, C_LB_UNCORRECTABLE, C_REF_CORRECTED, C_REF_UNCORRECTABLE,
+                      C_OB_CORRECTED, C_OB_UNCORRECTABLE, C_TMR_CORRECTIONS, C_RESTARTS,
+                      C_WATCHDOG_EXPIRIES};
+    foreach (errors[i]) begin
+      if (except[errors[i]]) continue;
+      counter_check(errors[i], 0);
+    end
+    counter_check(C_DEGRADED_SLICES, model_stat(PM_STAT_DEGRADED));
+  endtask
+
+  task automatic log_check(input int entry, input int code, input int detail, input int frame_number,
+                           input bit [23:0] detail_mask = 24'hFF_FFFF);
+    bit [31:0] word0;
+    bit [31:0] word1;
+    reg_read(A_LOG + 12'(8 * entry), word0);
+    reg_read(A_LOG + 12'(8 * entry + 4), word1);
+    if (word0[31:24] != 8'(code) || (word0[23:0] & detail_mask) != (24'(detail) & detail_mask))
+      fail($sformatf("log entry %0d is %08h, expected code %02h detail %06h (mask %06h)",
+                     entry, word0, code, detail, detail_mask));
+    if (word1 != 32'(frame_number))
+      fail($sformatf("log entry %0d frame number %0d, expected %0d", entry, word1, frame_number));
+  endtask
+
+  task automatic log_count_check(input int entries, input bit overflow = 1'b0);
+    reg_check(A_LOG_STATUS, (32'(overflow) << 8) | 32'(entries), "LOG_STATUS");
+  endtask
+
+  // IRQ_STATUS.DEGRADED follows the stream unless the test expects it
+  task automatic irq_status_check(input bit [6:0] expected);
+    bit [6:0] value;
+    value = expected;
+    if (model_stat(PM_STAT_DEGRADED) > 0) value[IRQ_DEGRADED] = 1'b1;
+    reg_check(A_IRQ_STATUS, 32'(value), "IRQ_STATUS");
+  endtask
+
+  // ==========================================================================
+  // Input and register monitor
+  // ==========================================================================
+  // Every call into the model's input side is made from this one process, so
+  // a beat accepted in the cycle of a restart write reaches it first.
+  bit     frame_open        = 1'b0;
+  int     idle_run          = 0;
+  int     idle_timeout_cfg  = 32'h4000;
+  longint headers_accepted  = 0;
+  longint input_beats       = 0;
+  longint in_stall_total    = 0;
+  longint out_stall_total   = 0;
+  longint idle_words_total  = 0;
+  longint timeouts_seen     = 0;
+  longint restarts_written  = 0;
+  longint restart_beats     = 0;   // input beats up to the last restart write
+  longint header_beats[$];         // input beats before each header
+  longint restart_cycle     = 0;
+  longint first_beat_after_restart = -1;
+  bit     link_in_packet    = 1'b0;
+  int     link_index        = 0;
+
+  // measurement window
+  bit     measuring         = 1'b0;
+  bit     measure_header    = 1'b0;
+  longint measure_in_stall  = 0;
+  int     peak_occupancy    = 0;
+
+  // Counts of the cycle-rate events before each of the last edges, newest
+  // first, and their copies at the edge of the last APB transfer. A counter
+  // may take the event a cycle or two after it, so reads are checked against
+  // every lag up to LAG_MAX.
+  localparam int LAG_MAX = 2;
+  localparam int EV_IDLE  = 0;
+  localparam int EV_IN    = 1;
+  localparam int EV_OUT   = 2;
+
+  longint event_history[3][LAG_MAX+1];
+  longint snap_history[3][LAG_MAX+1];
+  longint snap_after[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open       = 1'b0;
+      idle_run         = 0;
+      idle_timeout_cfg = 32'h4000;
+      link_in_packet   = 1'b0;
+      link_index       = 0;
+    end else begin
+      bit apb_done;
+      apb_done = (psel === 1'b1) && (penable === 1'b1) && (pready === 1'b1);
+      for (int lag = LAG_MAX; lag > 0; lag--) begin
+        for (int e = 0; e < 3; e++) event_history[e][lag] = event_history[e][lag-1];
+      end
+      event_history[EV_IDLE][0] = idle_words_total;
+      event_history[EV_IN][0]   = in_stall_total;
+      event_history[EV_OUT][0]  = out_stall_total;
+      if (apb_done) snap_history = event_history;
+
+      // accepted input beat
+      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
+        pm_in_beat(int'(s_axis_tuser), s_axis_tdata);
+        input_beats++;
+        if (restarts_written > 0 && first_beat_after_restart < 0 && cycle > restart_cycle)
+          first_beat_after_restart = cycle;
+        if (s_axis_tuser == 2'd1) begin
+          header_beats.push_back(input_beats - 1);
+          frame_open = 1'b1;
+          headers_accepted++;
+          if (measuring) measure_header = 1'b1;
+        end else if (s_axis_tuser == 2'd3) begin
+          frame_open = 1'b0;
+        end
+      end
+      if (s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) begin
+        in_stall_total++;
+        if (measuring && measure_header) measure_in_stall++;
+      end
+
+      // output words
+      if (m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1) out_stall_total++;
+      if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
+        if (!link_in_packet && m_axis_tdata == IDLE_WORD && !m_axis_tlast) begin
+          idle_words_total++;
+        end else begin
+          link_in_packet = !m_axis_tlast;
+        end
+      end
+
+      // register writes the model or the timeout tracker must see
+      if (apb_done && pwrite === 1'b1 && pslverr !== 1'b1) begin
+        if (paddr[11:2] == A_COMMAND[11:2] && pstrb[0] && pwdata[0]) begin
+          pm_in_restart();
+          restarts_written++;
+          restart_beats = input_beats;
+          restart_cycle = cycle;
+          first_beat_after_restart = -1;
+          frame_open = 1'b0;
+        end
+        if (paddr[11:2] == A_IDLE_TIMEOUT[11:2]) begin
+          for (int b = 0; b < 3; b++) if (pstrb[b]) idle_timeout_cfg[8*b+:8] = pwdata[8*b+:8];
+        end
+      end
+      if (apb_done) begin
+        snap_after[EV_IDLE] = idle_words_total;
+        snap_after[EV_IN]   = in_stall_total;
+        snap_after[EV_OUT]  = out_stall_total;
+      end
+
+      // input idle timeout
+      if (s_axis_tvalid !== 1'b1) idle_run++;
+      else idle_run = 0;
+      if (frame_open && idle_timeout_cfg != 0 && idle_run >= idle_timeout_cfg) begin
+        pm_in_timeout();
+        timeouts_seen++;
+        frame_open = 1'b0;
+      end
+
+      if (measuring && int'(u_dut.link_core_occupancy) > peak_occupancy)
+        peak_occupancy = int'(u_dut.link_core_occupancy);
+    end
+  end
+
+  // Event counts at the last reset or clear: after its edge, and before it
+  // and the edges ahead of it
+  longint base_after[3];
+  longint base_history[3][LAG_MAX+1];
+
+  // Compares a counter that moves every cycle with this monitor's count. A
+  // read returns the increments of the cycles before its own, and a clear
+  // loses those of its own cycle.
+  task automatic live_counter_check(input int n);
+    longint value;
+    longint expected[LAG_MAX+1];
+    int     e;
+    read_counter(n, value);
+    #1;
+    case (n)
+      C_IDLE_WORDS:       e = EV_IDLE;
+      C_IN_STALL_CYCLES:  e = EV_IN;
+      default:            e = EV_OUT;
+    endcase
+    for (int lag = 0; lag <= LAG_MAX; lag++) begin
+      expected[lag] = snap_history[e][lag] - ((lag == 0) ? base_after[e] : base_history[e][lag-1]);
+      if (value == expected[lag]) return;
+    end
+    fail($sformatf("%s is %0d, expected %0d with the event counted in its own cycle, %0d or %0d with a lag of 1 or 2 cycles",
+                   COUNTER_NAMES[n], value, expected[0], expected[1], expected[2]));
+  endtask
+
+  task automatic clear_counters();
+    reg_write(A_COUNTER_CLEAR, 32'h1);
+    #1;
+    base_after   = snap_after;
+    base_history = snap_history;
+  endtask
+
+  function automatic void base_from_totals();
+    longint totals[3];
+    totals[EV_IDLE] = idle_words_total;
+    totals[EV_IN]   = in_stall_total;
+    totals[EV_OUT]  = out_stall_total;
+    base_after = totals;
+    for (int e = 0; e < 3; e++) begin
+      for (int lag = 0; lag <= LAG_MAX; lag++) base_history[e][lag] = totals[e];
+    end
+  endfunction
+
+  task automatic measure_start();
+    measuring        = 1'b1;
+    measure_header   = 1'b0;
+    measure_in_stall = 0;
+    peak_occupancy   = 0;
+  endtask
+
+  // ==========================================================================
+  // On-chip reference snapshot
+  // ==========================================================================
+  typedef struct {
+    longint due;
+    int     frame_number;
+    int     width_blocks;
+    int     height_blocks;
+  } snapshot_t;
+
+  snapshot_t snapshots[$];
+  bit        snapshot_enable = 1'b0;
+  int        snapshots_taken = 0;
+
+  function automatic bit [79:0] ref_word(input int y, input int xblk);
+    int address;
+    address = (y >> 1) * 32 + xblk;
+    if (y % 2 == 0) return u_dut.u_refstore.u_bank0.mem[address][79:0];
+    return u_dut.u_refstore.u_bank1.mem[address][79:0];
+  endfunction
+
+  function automatic void take_snapshot(input snapshot_t s);
+    for (int y = 0; y < 8 * s.height_blocks; y++) begin
+      for (int xblk = 0; xblk < s.width_blocks; xblk++) begin
+        pm_chip_ref_word(s.frame_number, y, xblk, ref_word(y, xblk));
+      end
+    end
+    snapshots_taken++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshots.delete();
+    end else if (snapshot_enable) begin
+      while (snapshots.size() > 0 && snapshots[0].due <= cycle) begin
+        take_snapshot(snapshots[0]);
+        void'(snapshots.pop_front());
+      end
+      if (u_dut.mode_bcode_hdr_valid === 1'b1 && u_dut.mode_bcode_hdr.kind == pag_pkg::REC_FRAME_END) begin
+        snapshot_t s;
+        s.due           = cycle + 2;
+        s.frame_number  = int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].frame_number);
+        s.width_blocks  = int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].hdr.cfg.roi_w_blocks);
+        s.height_blocks = int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].hdr.cfg.roi_h_blocks);
+        snapshots.push_back(s);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Upset injection
+  // ==========================================================================
+  // Uncorrectable is two flipped bits under SECDED and one under parity.
+  task automatic ref_flip(input int y, input int xblk, input int first_bit, input int second_bit = -1);
+    int address;
+    address = (y >> 1) * 32 + xblk;
+    if (y % 2 == 0) begin
+      u_dut.u_refstore.u_bank0.mem[address][first_bit] = ~u_dut.u_refstore.u_bank0.mem[address][first_bit];
+      if (second_bit >= 0)
+        u_dut.u_refstore.u_bank0.mem[address][second_bit] = ~u_dut.u_refstore.u_bank0.mem[address][second_bit];
+    end else begin
+      u_dut.u_refstore.u_bank1.mem[address][first_bit] = ~u_dut.u_refstore.u_bank1.mem[address][first_bit];
+      if (second_bit >= 0)
+        u_dut.u_refstore.u_bank1.mem[address][second_bit] = ~u_dut.u_refstore.u_bank1.mem[address][second_bit];
+    end
+  endtask
+
+  task automatic ref_uncorrectable(input int y, input int xblk);
+    ref_flip(y, xblk, 3, RAD_HARD ? 47 : -1);
+  endtask
+
+  task automatic lb_flip(input int half, input int row, input int col, input int first_bit,
+                         input int second_bit = -1);
+    int address;
+    address = half * 256 + row * 32 + col;
+    u_dut.u_blockscan.u_lb_ram.mem[address][first_bit] = ~u_dut.u_blockscan.u_lb_ram.mem[address][first_bit];
+    if (second_bit >= 0)
+      u_dut.u_blockscan.u_lb_ram.mem[address][second_bit] = ~u_dut.u_blockscan.u_lb_ram.mem[address][second_bit];
+  endtask
+
+  function automatic logic [63:0] ob_word(input int address);
+    int bank;
+    int index;
+    bank  = address % 4;
+    index = address / 4;
+    case (bank)
+      0:       return 64'(u_dut.u_link.g_bank[0].u_ram.mem[index]);
+      1:       return 64'(u_dut.u_link.g_bank[1].u_ram.mem[index]);
+      2:       return 64'(u_dut.u_link.g_bank[2].u_ram.mem[index]);
+      default: return 64'(u_dut.u_link.g_bank[3].u_ram.mem[index]);
+    endcase
+  endfunction
+
+  task automatic ob_fill(input int address);
+    case (address % 4)
+      0:       u_dut.u_link.g_bank[0].u_ram.mem[address / 4] = '1;
+      1:       u_dut.u_link.g_bank[1].u_ram.mem[address / 4] = '1;
+      2:       u_dut.u_link.g_bank[2].u_ram.mem[address / 4] = '1;
+      default: u_dut.u_link.g_bank[3].u_ram.mem[address / 4] = '1;
+    endcase
+  endtask
+
+  task automatic ob_flip(input int address, input int first_bit, input int second_bit = -1);
+    int bank;
+    int index;
+    bank  = address % 4;
+    index = address / 4;
+    for (int n = 0; n < 2; n++) begin
+      int b;
+      b = (n == 0) ? first_bit : second_bit;
+      if (b < 0) continue;
+      case (bank)
+        0:       u_dut.u_link.g_bank[0].u_ram.mem[index][b] = ~u_dut.u_link.g_bank[0].u_ram.mem[index][b];
+        1:       u_dut.u_link.g_bank[1].u_ram.mem[index][b] = ~u_dut.u_link.g_bank[1].u_ram.mem[index][b];
+        2:       u_dut.u_link.g_bank[2].u_ram.mem[index][b] = ~u_dut.u_link.g_bank[2].u_ram.mem[index][b];
+        default: u_dut.u_link.g_bank[3].u_ram.mem[index][b] = ~u_dut.u_link.g_bank[3].u_ram.mem[index][b];
+      endcase
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+  // rst_n falls between clock edges and rises at a falling edge, so the next
+  // rising edge is edge 1 of section 10.1.
+  task automatic assert_reset();
+    @(posedge clk);
+    #3000;
+    rst_n = 1'b0;
+    snapshot_enable = 1'b0;
+    snapshots_taken = 0;
+    header_beats.delete();
+    base_from_totals();
+    pm_init(int'(LATENT), int'(RAD_HARD));
+  endtask
+
+  task automatic release_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    snapshot_enable = 1'b1;
+  endtask
+
+  task automatic reset_dut(input int low_cycles = 8);
+    u_source.abort = 1'b1;
+    assert_reset();
+    u_source.idle(1);
+    u_source.abort = 1'b0;
+    u_sink.clear_stats();
+    repeat (low_cycles) @(posedge clk);
+    release_reset();
+    wait_cycles(4);
+    next_number = 0;
+  endtask
+
+  task automatic set_roi(input int width, input int height);
+    reg_write(A_SH_ROI, (32'(height) << 16) | 32'(width));
+    reg_write(A_COMMAND, 32'h2);
+  endtask
+
+  task automatic setup(input int width = 256, input int height = 256, input int flush = 64,
+                       input int idle_timeout = 16384);
+    reset_dut();
+    flush_cycles = flush;
+    reg_write(A_FLUSH_TIMEOUT, 32'(flush));
+    if (idle_timeout != 16384) reg_write(A_IDLE_TIMEOUT, 32'(idle_timeout));
+    if (width != 256 || height != 256) set_roi(width, height);
+  endtask
+
+  function automatic frame_c workload_frame(input int kind, input int index, input int width,
+                                            input int height);
+    frame_c f;
+    f       = new(width, height, next_number);
+    f.kind  = kind;
+    f.seed  = seed;
+    f.index = index;
+    next_number++;
+    return f;
+  endfunction
+
+  function automatic frame_c flat_frame(input int value, input int width, input int height);
+    frame_c f;
+    f            = new(width, height, next_number);
+    f.content    = CONTENT_FLAT;
+    f.flat_value = value;
+    next_number++;
+    return f;
+  endfunction
+
+  task automatic send_workload(input int kind, input int first_index, input int frames,
+                               input int width, input int height);
+    for (int i = 0; i < frames; i++) begin
+      frame_c f;
+      f = workload_frame(kind, first_index + i, width, height);
+      u_source.send_frame(f);
+    end
+  endtask
+
+  // Waits until the link has sent every packet: nothing in the output buffer
+  // and no packet for longer than the flush timeout and the pipeline.
+  task automatic drain(input int frames_expected = -1, input bit keep_ready = 1'b0);
+    int quiet;
+    if (!keep_ready) u_sink.mode = READY_ALWAYS;
+    quiet = 0;
+    while (quiet < flush_cycles + 600 || (frames_expected >= 0 && pm_frames_decoded() < frames_expected)) begin
+      @(posedge clk);
+      if (int'(u_dut.link_core_occupancy) == 0 && !u_sink.in_packet) quiet++;
+      else quiet = 0;
+    end
+    #1;
+  endtask
+
+  function automatic void check_sequence(input int first, input int count = -1);
+    int n;
+    n = u_sink.sequence_numbers.size();
+    if (count >= 0 && n != count) fail($sformatf("%0d packets seen, expected %0d", n, count));
+    foreach (u_sink.sequence_numbers[i]) begin
+      if (u_sink.sequence_numbers[i] != ((first + i) & 16'hFFFF)) begin
+        fail($sformatf("packet %0d has sequence number %0d, expected %0d",
+                       i, u_sink.sequence_numbers[i], (first + i) & 16'hFFFF));
+        break;
+      end
+    end
+  endfunction
+
+  task automatic check_frames_decoded(input int expected);
+    check_value("frames decoded by the model", pm_frames_decoded(), expected);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  `include "tb_tests_stream.svh"
+  `include "tb_tests_errors.svh"
+  `include "tb_tests_reset.svh"
+  `include "tb_tests_regs.svh"
+
+  // Each test runs in a branch of its own, which a simulator that inlines
+  // tasks can compile as a function of its own.
+  task automatic run_test();
+    case (base_name)
+      "smoke":                        fork test_smoke(); join
+      "workload_200":                 fork test_workload(200); join
+      "workload_20":                  fork test_workload(20); join
+      "flush_single_frame":           fork test_flush_single_frame(); join
+      "roi_one_block":                fork test_roi_one_block(); join
+      "roi_odd":                      fork test_roi_odd(); join
+      "roi_change":                   fork test_roi_change(); join
+      "refresh_rows":                 fork test_refresh_rows(); join
+      "rate_control":                 fork test_rate_control(); join
+      "noise_intra_backpressure":     fork test_noise_intra_backpressure(); join
+      "saturated_beam_off":           fork test_saturated_beam_off(); join
+      "roi_tall_missing":             fork test_roi_tall_missing(); join
+      "refresh_missing_slice":        fork test_refresh_missing_slice(); join
+      "packet_drop":                  fork test_packet_drop(); join
+      "err_bad_crc":                  fork test_err_bad_crc(); join
+      "err_short_row":                fork test_err_short_row(); join
+      "err_long_row":                 fork test_err_long_row(); join
+      "err_wrong_index":              fork test_err_wrong_index(); join
+      "err_missing_rows":             fork test_err_missing_rows(); join
+      "err_missing_trailer":          fork test_err_missing_trailer(); join
+      "err_idle_timeout":             fork test_err_idle_timeout(); join
+      "err_early_header":             fork test_err_early_header(); join
+      "err_out_of_frame":             fork test_err_out_of_frame(); join
+      "err_crc_then_missing_trailer": fork test_err_crc_then_missing_trailer(); join
+      "err_ref_double_skip":          fork test_err_ref_double_skip(); join
+      "err_lb_double":                fork test_err_lb_double(); join
+      "err_single_corrected":         fork test_err_single_corrected(); join
+      "err_ob_double":                fork test_err_ob_double(); join
+      "reset_mid_frame":              fork test_reset_mid_frame(); join
+      "restart_mid_frame":            fork test_restart_mid_frame(); join
+      "registers":                    fork test_registers(); join
+      "swap_lock":                    fork test_swap_lock(); join
+      "counters_irq":                 fork test_counters_irq(); join
+      "bank_count_empty_frame":       fork test_bank_count_empty_frame(); join
+      default:                        fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
+
+  function automatic longint cycle_budget(input string name);
+    case (name)
+      "workload_200":          return 2_000_000;
+      "workload_20":           return 250_000;
+      "refresh_missing_slice": return 400_000;
+      "saturated_beam_off":    return 200_000;
+      "noise_intra_backpressure": return 300_000;
+      "rate_control":          return 300_000;
+      "err_single_corrected":  return 300_000;
+      default:                 return 150_000;
+    endcase
+  endfunction
+
+  task automatic finish_test();
+    int model_errors;
+    finished = 1'b1;
+    model_errors = pm_errors();
+    $display("summary %s: cycles %0d, beats in %0d, packets %0d, idle words %0d, frames decoded %0d",
+             test_name, cycle, input_beats, u_sink.packets, u_sink.idle_words, pm_frames_decoded());
+    if (model_errors != 0) begin
+      fail($sformatf("the model found %0d mismatches", model_errors));
+      for (int n = 0; n < model_errors && n < 10; n++) $display("  model: %s", pm_error_text(n));
+    end
+    if (u_sink.protocol_errors != 0) fail($sformatf("%0d output protocol errors", u_sink.protocol_errors));
+    if (u_sink.model_rejects != 0) fail($sformatf("the model rejected %0d output words", u_sink.model_rejects));
+    if (failures == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s", test_name);
+`ifdef VERILATOR
+      $error("%0d checks failed", failures);
+`endif
+    end
+    $finish;
+  endtask
+
+  always @(posedge clk) begin
+    if (!finished && cycle > max_cycles) begin
+      fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+      $display("state: s_axis valid %b ready %b, source jobs %0d of %0d, frame row %0d, m_axis valid %b ready %b, occupancy %0d, APB requests %0d of %0d",
+               s_axis_tvalid, s_axis_tready, u_source.jobs_done, u_source.jobs_submitted, u_source.frame_row,
+               m_axis_tvalid, m_axis_tready, u_dut.link_core_occupancy, u_apb.responses, u_apb.requests);
+      finish_test();
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    // NAME_rh0 is test NAME on the RAD_HARD=0 build
+    base_name = test_name;
+    if (test_name.len() > 4 && test_name.substr(test_name.len() - 4, test_name.len() - 1) == "_rh0") begin
+      base_name = test_name.substr(0, test_name.len() - 5);
+      if (RAD_HARD) fail($sformatf("%s needs the RAD_HARD=0 build", test_name));
+    end
+    max_cycles = cycle_budget(base_name);
+
+    // A falling edge before the first clock edge, so that every flop with an
+    // asynchronous reset is reset from its random start state
+    #1000;
+    rst_n = 1'b0;
+    pm_init(int'(LATENT), int'(RAD_HARD));
+    $display("test %s seed %0d RAD_HARD %0d", test_name, seed, RAD_HARD);
+    run_test();
+    finish_test();
+  end
+
+endmodule
