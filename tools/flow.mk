@@ -120,6 +120,9 @@ SIMULATORS       := poppy verilator
 MUTANT_SIMULATOR := poppy
 POPPY_THREADS    ?= 1
 VERILATOR_JOBS   ?= 2
+# Split C++ at -O1 builds the top-level testbench in under two minutes; at the
+# default -Os one unsplit file took gcc over ten.
+VERILATOR_OPT    ?= -O1
 BUILD_TIMEOUT    ?= 900
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
@@ -137,7 +140,7 @@ test_seed    = $(or $($1.seed),$(SEED))
 test_timeout = $(or $($1.timeout),$(TEST_TIMEOUT))
 test_args    = +test=$1 +seed=$(call test_seed,$1) $($1.plusargs)
 pass_names   = $1 $(if $(call is_top,$1),,$(call test_top,$1))
-test_options = $(addprefix -D,$($1.defines)) $($1.options)
+test_options = $(strip $(addprefix -D,$($1.defines)) $($1.options))
 
 # Top-level tests share one compiled testbench unless they change its inputs.
 test_own_image = $(or $(if $(call is_top,$1),,1),$($1.files),$($1.top),$($1.c),$($1.params),$(call test_options,$1))
@@ -198,6 +201,7 @@ $(VL_IMAGES): vl-image-%:
 	  $(VERILATOR) --binary --assert --timing \
 	  --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
+	  --output-split 5000 --output-split-cfuncs 500 -CFLAGS $(VERILATOR_OPT) \
 	  --top-module $(call image_top,$*) \
 	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
 	  -Mdir $(VL_DIR)/$*/obj -o sim \
