@@ -122,17 +122,51 @@ task automatic test_err_missing_rows();
   check_input_alarm();
 endtask
 
-// Every row arrives, the trailer does not. The event table closes the frame
-// as truncated when the next header arrives.
+// Frame 1 sends every row and no trailer, so the next header closes it
+// complete and not truncated. Frame 2 stops after row 59 without a trailer,
+// so frame 3's header closes it truncated with rows 60 to 63 missing.
 task automatic test_err_missing_trailer();
   frame_c f;
-  f = fault_template(1);
+  int     waited;
+  setup(ERR_WIDTH, ERR_HEIGHT);
+  u_source.send_frame(error_frame(0));
+  f         = error_frame(1);
   f.trailer = 1'b0;
-  run_faulty_frame(f);
+  u_source.send_frame(f);
+  f         = error_frame(2);
+  f.rows    = 60;
+  f.trailer = 1'b0;
+  u_source.send_frame(f);
+
+  // frame 1 is closed and coded while frame 2 is still open
+  waited = 0;
+  while (pm_frames_decoded() < 2 && waited < 6000) begin
+    next_cycle();
+    waited++;
+  end
+  check_frames_decoded(2);
+  check_value("end words with the truncated bit after frame 1", model_stat(PM_STAT_TRUNCATED), 0);
+  check_value("idle timeouts seen by the testbench", timeouts_seen, 0);
+  counter_check(C_TRUNCATED_FRAMES, 0);
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h00);
+  check(irq === 1'b0, "irq is high after a complete frame without its trailer");
+
+  u_source.send_frame(error_frame(3));
+  drain(4);
+  report_stats();
+  check_frames_decoded(4);
+  check_sequence(0);
+  counter_check(C_FRAMES_IN, 4);
+  counter_check(C_FRAMES_OUT, 4);
+  check_value("end words with the truncated bit", model_stat(PM_STAT_TRUNCATED), 1);
+  check_value("bad or missing rows in the stream", model_stat(PM_STAT_BAD_ROWS), 4);
   counter_check(C_TRUNCATED_FRAMES, 1);
-  error_counters_zero(32'(1) << C_TRUNCATED_FRAMES);
+  counter_check(C_MISSING_ROWS, 4);
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS));
   log_count_check(1);
-  log_check_truncated_by_header(0, 64, 1);
+  log_check_truncated_by_header(0, 60, 2);
   check_input_alarm();
 endtask
 
@@ -226,18 +260,21 @@ task automatic test_err_out_of_frame();
   irq_status_check(7'h00);
 endtask
 
+// Every row arrives, row 60 with a bad CRC, and no trailer. The next header
+// closes the frame complete, so only the bad row is reported.
 task automatic test_err_crc_then_missing_trailer();
   frame_c f;
   f = fault_template(1);
   f.row_fault[60] = ROW_BAD_CRC;
   f.trailer       = 1'b0;
   run_faulty_frame(f);
+  check_value("end words with the truncated bit", model_stat(PM_STAT_TRUNCATED), 0);
+  check_value("bad or missing rows in the stream", model_stat(PM_STAT_BAD_ROWS), 1);
   counter_check(C_ROW_CRC_ERRORS, 1);
-  counter_check(C_TRUNCATED_FRAMES, 1);
-  error_counters_zero((32'(1) << C_ROW_CRC_ERRORS) | (32'(1) << C_TRUNCATED_FRAMES));
-  log_count_check(2);
+  counter_check(C_TRUNCATED_FRAMES, 0);
+  error_counters_zero(32'(1) << C_ROW_CRC_ERRORS);
+  log_count_check(1);
   log_check(0, LOG_ROW_CRC, 60, 1);
-  log_check_truncated_by_header(1, 64, 1);
   check_input_alarm();
 endtask
 
@@ -444,6 +481,11 @@ task automatic test_err_single_corrected();
     return;
   end
   single_error_run(1'b0, clean);
+  // the second run's reset clears the model, so take its findings first
+  if (pm_errors() != 0) begin
+    fail($sformatf("the model found %0d mismatches in the run without upsets", pm_errors()));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+  end
   single_error_run(1'b1, upset);
   check_value("packet words with upsets against without", upset.size(), clean.size());
   foreach (clean[i]) begin

@@ -32,6 +32,7 @@ task automatic test_registers();
   bit [31:0] pattern;
   bit [31:0] expected;
   bit [31:0] words[260];
+  bit [31:0] shadow_words[260];
   bit [11:0] unmapped[$];
   bit        err;
 
@@ -131,6 +132,7 @@ task automatic test_registers();
   wait_cycles(600);
   reg_check(A_SH_WEIGHT + 12'(4 * 77), words[77], "SH_WEIGHT[77]");
   reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC after shadow writes");
+  shadow_words = words;
   default_set(words);
   reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC after shadow writes");
 
@@ -144,26 +146,64 @@ task automatic test_registers();
   reg_write(A_IRQ_STATUS, 32'h7F);
   irq_status_check(7'h00);
 
-  // swap: pending until a header, a second request adds nothing, and shadow
-  // configuration written meanwhile is part of it
+  // swap: the shadow set is complete before the request, a second request
+  // adds nothing, and every shadow write is refused until a header takes it
   reg_write(A_SH_ROI, (32'd32 << 16) | 32'd64);
+  reg_write(A_SH_RC_T7, 32'h0000_0123);
   reg_write(A_COMMAND, 32'h2);
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending");
   reg_check(A_STATUS, 32'h8, "STATUS with a swap pending");
   reg_write(A_COMMAND, 32'h2);
-  reg_write(A_SH_RC_T7, 32'h0000_0123);
+
+  // both ends of every shadow range, and a register outside them
+  reg_write(A_SH_ROI, (32'd64 << 16) | 32'd128, 1'b1);
+  reg_write(A_SH_RC_T7, 32'h0000_0456, 1'b1);
+  reg_write(A_SH_W_SHIFT0, 32'h1111_1111, 1'b1);
+  reg_write(A_SH_W_SET_ID, 32'h0000_00B3, 1'b1);
+  reg_write(A_SH_WEIGHT, 32'h0102_0304, 1'b1);
+  reg_write(A_SH_WEIGHT + 12'(4 * 77), 32'h0506_0708, 1'b1, 4'b0010);
+  reg_write(A_SH_WEIGHT + 12'(4 * 255), 32'h0000_0000, 1'b1);
+  reg_write(A_IRQ_MASK, 32'h0000_0007);
+  reg_check(A_SH_ROI, (32'd32 << 16) | 32'd64, "SH_ROI after a write refused with the swap pending");
+  reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after a write refused with the swap pending");
+  reg_check(A_SH_W_SHIFT0, shadow_words[256], "SH_W_SHIFT0 after a write refused with the swap pending");
+  reg_check(A_SH_W_SET_ID, shadow_words[259], "SH_W_SET_ID after a write refused with the swap pending");
+  reg_check(A_SH_WEIGHT, shadow_words[0], "SH_WEIGHT[0] after a write refused with the swap pending");
+  reg_check(A_SH_WEIGHT + 12'(4 * 77), shadow_words[77],
+            "SH_WEIGHT[77] after a write refused with the swap pending");
+  reg_check(A_SH_WEIGHT + 12'(4 * 255), shadow_words[255],
+            "SH_WEIGHT[255] after a write refused with the swap pending");
+  wait_cycles(600);
+  reg_check(A_SH_W_CRC, set_crc(shadow_words), "SH_W_CRC after writes refused with the swap pending");
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP still pending");
+
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 32));
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 1, 64, 32));
   drain(2);
   reg_check(A_COMMAND, 32'h0, "COMMAND after the swap");
   reg_check(A_STATUS, 32'h1, "STATUS with bank 1 active");
   reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd64, "ACT_ROI after the swap");
-  reg_check(A_ACT_RC_T7, 32'h0000_0123, "ACT_RC_T7 written while the swap was pending");
+  reg_check(A_ACT_RC_T7, 32'h0000_0123, "ACT_RC_T7 after the swap");
+  reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after the swap copied it");
   reg_check(A_ACT_W_SET_ID, 32'hA7, "ACT_W_SET_ID after the swap");
+  reg_check(A_ACT_W_SHIFT0, shadow_words[256], "ACT_W_SHIFT0 after the swap");
   reg_check(A_ACT_W_SHIFT1, 32'h1234_5678, "ACT_W_SHIFT1 after the swap");
+  reg_check(A_ACT_WEIGHT, shadow_words[0], "ACT_WEIGHT[0] after the swap");
+  reg_check(A_ACT_WEIGHT + 12'(4 * 77), shadow_words[77], "ACT_WEIGHT[77] after the swap");
+  reg_check(A_ACT_WEIGHT + 12'(4 * 255), shadow_words[255], "ACT_WEIGHT[255] after the swap");
+  reg_check(A_ACT_W_CRC, set_crc(shadow_words), "ACT_W_CRC after the swap");
   reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after the swap");
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the frames");
   counter_check(C_FRAMES_IN, 2);
+
+  // the swap has been taken, so shadow writes are accepted again
+  reg_write(A_SH_RC_T7, 32'h0000_0456);
+  reg_check(A_SH_RC_T7, 32'h0000_0456, "SH_RC_T7 written after the swap");
+  reg_write(A_SH_W_SET_ID, 32'h0000_00B3);
+  reg_check(A_SH_W_SET_ID, 32'h0000_00B3, "SH_W_SET_ID written after the swap");
+  reg_write(A_SH_WEIGHT + 12'(4 * 77), 32'h0506_0708, 1'b0, 4'b0010);
+  reg_check(A_SH_WEIGHT + 12'(4 * 77), (words[77] & 32'hFFFF_00FF) | 32'h0000_0700,
+            "SH_WEIGHT[77] written after the swap with strobes 0010");
 
   // restart with nothing in flight completes at once
   reg_write(A_COMMAND, 32'h1);
@@ -180,19 +220,28 @@ endtask
 // swap_lock
 // ----------------------------------------------------------------------------
 // The swap request lands in the cycle of frame 1's trailer with the link
-// held. Frame 2's header takes it together with a shadow write of the same
-// cycle. While frame 1 is still coded, its bank is the shadow bank and
-// refuses writes. Once frame 1 has ended the writes are accepted.
-task automatic test_swap_lock();
+// held. Shadow writes are refused while it is pending, up to and including
+// the cycle in which frame 2's header takes it. Frame 1 then holds bank 1,
+// now the shadow bank, which refuses writes until frame 1 has ended. The run
+// is made twice from reset, the second time with an upset in one copy of two
+// registers of the new shadow set, and both runs must send the same packets.
+task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   frame_c    f;
   bit        err;
   bit [31:0] value;
   bit [31:0] words[260];
+  bit [31:0] shadow_crc;
   longint    write_edge;
   longint    beat_edge;
+  longint    corrections;
+  longint    corrections_later;
   int        polls;
+  int        crc_misses;
 
   setup(64, 64);
+  u_sink.recorded.delete();
+  u_sink.record = 1'b1;
+  shadow_upsets = 0;
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
   drain(1);
   reg_check(A_STATUS, 32'h1, "STATUS.active bank after the first swap", 32'h1);
@@ -200,11 +249,47 @@ task automatic test_swap_lock();
 
   // new shadow set in bank 0
   default_set(words);
-  words[5]   = 32'h1122_3344;
-  words[259] = 32'h5A;
-  reg_write(A_SH_WEIGHT + 12'(4 * 5), words[5]);
-  pm_weight_word(32'h5A, 5, words[5]);
+  words[UPSET_WEIGHT_WORD] = 32'h1122_3344;
+  words[259]               = 32'h5A;
+  reg_write(A_SH_WEIGHT + 12'(4 * UPSET_WEIGHT_WORD), words[UPSET_WEIGHT_WORD]);
+  pm_weight_word(32'h5A, UPSET_WEIGHT_WORD, words[UPSET_WEIGHT_WORD]);
   reg_write(A_SH_W_SET_ID, 32'h5A);
+  shadow_crc = set_crc(words);
+  wait_cycles(600);
+  reg_check(A_SH_W_CRC, shadow_crc, "SH_W_CRC of the new shadow set");
+
+  // upset in one copy, then the same reads in both runs to keep their timing
+  if (upset) begin
+    if (!RAD_HARD) fail("the register upset needs the RAD_HARD=1 build");
+    shadow_upset_bank = 0;
+    -> shadow_upset;
+  end
+  reg_check(A_SH_W_SET_ID, 32'h5A, "SH_W_SET_ID after the upset window");
+  reg_check(A_SH_WEIGHT + 12'(4 * UPSET_WEIGHT_WORD), words[UPSET_WEIGHT_WORD],
+            $sformatf("SH_WEIGHT[%0d] after the upset window", UPSET_WEIGHT_WORD));
+  crc_misses = 0;
+  for (int n = 0; n < 350; n++) begin
+    reg_read(A_SH_W_CRC, value);
+    if (value != shadow_crc) begin
+      if (crc_misses == 0) fail($sformatf("SH_W_CRC reads %08h in read %0d after the upset window, expected %08h",
+                                          value, n, shadow_crc));
+      crc_misses++;
+    end
+  end
+  read_counter(C_TMR_CORRECTIONS, corrections);
+  wait_cycles(100);
+  read_counter(C_TMR_CORRECTIONS, corrections_later);
+  if (upset) begin
+    $display("TMR_CORRECTIONS %0d after the upset", corrections);
+    check_value("upsets deposited", shadow_upsets, 1);
+    check(corrections >= 1, "TMR_CORRECTIONS did not count the upset");
+    check_value("TMR_CORRECTIONS 100 cycles later, with the copy rewritten", corrections_later, corrections);
+    irq_status_check(7'h40);
+  end else begin
+    check_value("TMR_CORRECTIONS without an upset", corrections, 0);
+    check_value("TMR_CORRECTIONS 100 cycles later without an upset", corrections_later, 0);
+    irq_status_check(7'h00);
+  end
 
   // swap request in the trailer's cycle
   u_sink.mode = READY_HOLD;
@@ -224,9 +309,17 @@ task automatic test_swap_lock();
   join
   check(!err, "COMMAND.SWAP write returned pslverr");
   check_value("cycle of the trailer against the swap request", beat_edge, write_edge);
-  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending after the trailer");
 
-  // header takes the swap in the cycle of a shadow write to bank 0
+  // every shadow range refuses writes while the swap is pending
+  reg_write(A_SH_W_SET_ID, 32'h66, 1'b1);
+  reg_write(A_SH_WEIGHT + 12'(4 * 9), 32'hCAFE_F00D, 1'b1);
+  reg_write(A_SH_RC_T7, 32'h0000_0456, 1'b1);
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending after the trailer");
+  reg_check(A_SH_W_SET_ID, 32'h5A, "SH_W_SET_ID after a write refused with the swap pending");
+  reg_check(A_SH_WEIGHT + 12'(4 * 9), words[9], "SH_WEIGHT[9] after a write refused with the swap pending");
+  reg_check(A_SH_RC_T7, 32'h0000_07D0, "SH_RC_T7 after a write refused with the swap pending");
+
+  // header takes the swap in the cycle of a shadow write, which is refused
   f = workload_frame(PM_WL_BEAMLINE, 2, 64, 64);
   fork
     begin
@@ -239,9 +332,9 @@ task automatic test_swap_lock();
       beat_edge = u_source.last_accept_cycle;
     end
   join
-  check(!err, "shadow write in the cycle of the swap returned pslverr");
-  pm_weight_word(32'h77, 5, words[5]);
+  check(err, "shadow write in the cycle the header took the swap returned no pslverr");
   check_value("cycle of the header against the shadow write", beat_edge, write_edge);
+  reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after frame 2's header");
 
   // bank 1 holds frame 1 and is now the shadow bank
   reg_read(A_BANK_COUNT, value);
@@ -251,8 +344,13 @@ task automatic test_swap_lock();
   reg_write(A_SH_WEIGHT + 12'(4 * 9), 32'hCAFE_F00D, 1'b1);
   reg_write(A_SH_W_SET_ID, 32'h33, 1'b1);
   reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after a refused write");
-  reg_check(A_ACT_W_SET_ID, 32'h77, "ACT_W_SET_ID after the swap");
+  reg_check(A_ACT_W_SET_ID, 32'h5A, "ACT_W_SET_ID after the swap");
+  reg_check(A_ACT_RC_T7, 32'h0000_07D0, "ACT_RC_T7 after the swap");
   reg_check(A_STATUS, 32'h0, "STATUS.active bank after the second swap", 32'h9);
+
+  // shadow configuration is not under the bank lock
+  reg_write(A_SH_RC_T7, 32'h0000_0456);
+  reg_check(A_SH_RC_T7, 32'h0000_0456, "SH_RC_T7 written after the swap was taken");
 
   // release the link and let frame 1 end
   u_sink.mode = READY_ALWAYS;
@@ -272,9 +370,40 @@ task automatic test_swap_lock();
   report_stats();
   check_clean_run(4);
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the run");
-  words[259] = 32'h77;
-  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC of the new active set");
-  error_counters_zero();
+  reg_check(A_ACT_W_CRC, shadow_crc, "ACT_W_CRC of the new active set");
+  if (upset) begin
+    counter_check(C_TMR_CORRECTIONS, corrections);
+    error_counters_zero(32'(1) << C_TMR_CORRECTIONS);
+    irq_status_check(7'h40);
+  end else begin
+    error_counters_zero();
+    irq_status_check(7'h00);
+  end
+  u_sink.record = 1'b0;
+  stream = u_sink.recorded;
+endtask
+
+task automatic test_swap_lock();
+  int unsigned clean[$];
+  int unsigned upset[$];
+  swap_lock_run(1'b0, clean);
+
+  // the next reset starts the model afresh, so its findings are taken now
+  if (pm_errors() != 0) begin
+    fail($sformatf("the model found %0d mismatches in the run without the upset", pm_errors()));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+  end
+
+  swap_lock_run(1'b1, upset);
+  check(clean.size() > 0, "no packet words were recorded");
+  check_value("packet words with the upset against without", upset.size(), clean.size());
+  foreach (clean[i]) begin
+    if (i >= upset.size()) break;
+    if (upset[i] != clean[i]) begin
+      fail($sformatf("packet word %0d is %08h with the upset, %08h without", i, upset[i], clean[i]));
+      break;
+    end
+  end
 endtask
 
 // ----------------------------------------------------------------------------
