@@ -1,0 +1,151 @@
+.. ============================================================================
+.. architecture.rst : Pagosa-AE microarchitecture
+.. ============================================================================
+
+==================================
+Pagosa-AE Microarchitecture
+==================================
+
+1. Design
+=========
+
+Pagosa-AE is built as eleven units under ``pag_top``, one clock domain and
+one synchronized reset. Frames enter ``pag_ingest``, are companded and
+buffered by ``pag_blockscan``, and are coded block by block in a fixed-latency
+pipeline started by ``pag_seq``. ``pag_mode`` decides each block and writes its
+reconstruction back to ``pag_refstore``, ``pag_bcode`` turns the decisions into
+B-Code words, and ``pag_link`` sends them in packets. ``pag_wstore`` holds the
+registers, configuration and weight banks, and ``pag_mon`` the counters, log,
+watchdog and alarm.
+
+::
+
+   s_axis ──► pag_ingest ──► pag_blockscan (line buffer, 2 halves) ──┐
+                  │ slice queue                                     │ lines
+                  ▼                                                 ▼
+               pag_seq ── record ──► pag_refstore ── ref ──► pag_mode ──► pag_bcode ──► pag_link ──► m_axis
+                  ▲                       ▲                     │                            │
+                  └── credit ─────────────┼──── write-back ─────┘        occupancy ◄─────────┘
+   APB ──► pag_wstore (registers, config, weight banks) ◄──► pag_mon (counters, log, watchdog) ──► irq
+
+The LATENT=0 build is the one built in this release. ``pag_enc`` and
+``pag_dec`` are not yet written, and their cycles are kept as idle stages in
+the pipeline so that the reference schedule does not change when they land.
+
+2. Units
+========
+
+The units and their files are listed in the following table.
+
+================ ============== ===============================================
+Unit             Directory      Contents
+================ ============== ===============================================
+pag_ingest       rtl/ingest     parser, 128-bit row CRC, row and frame checks,
+                                slice queue, descriptor capture
+pag_blockscan    rtl/blockscan  compander, 512 x 88 line buffer, column release
+pag_seq          rtl/seq        descriptor table, admission, refresh and owed
+                                rows, restart
+pag_refstore     rtl/refstore   two reference banks, SECDED, poison map
+pag_mode         rtl/mode       bit counts, decision, rate control,
+                                reconstruction
+pag_bcode        rtl/bcode      record FIFO, B-Code coder, bit packer
+pag_link         rtl/link       output buffer, packetizer, idle fill, flush
+pag_wstore       rtl/wstore     APB slave, configuration, weight banks, CRCs
+pag_mon          rtl/mon        counters, error log, watchdog, alarm
+shared           rtl/common     SECDED, TMR register and voter, RAM wrappers,
+                                reset synchronizer, CRC-32 step
+================ ============== ===============================================
+
+3. Block-slot Pipeline
+======================
+
+3.1 Admission
+-------------
+
+``pag_seq`` runs a free-running 8-cycle phase. At phase 0 it may issue one
+record, either a block or a control record (frame start, missing slice, frame
+end). It issues the next record of the slice queue when ``pag_bcode`` grants
+credit and, for a block, when no block with the same coordinates was issued in
+the three previous slots. A present slice reaches the queue only when its
+line-buffer half is complete, so that condition is implicit. Otherwise the
+slot is a bubble. Once issued, a record moves through the pipeline without
+stalling, so every stall in the core is a bubble at admission.
+
+The three-slot window is the read-to-write distance of a block: a block
+issued 32 cycles after another with the same coordinates reads each line one
+cycle after the earlier block wrote it. This replaces the in-flight limit of
+the plan, which let a block of the next frame overtake the write-back of a
+block of the same coordinates when most slices of a frame were missing.
+
+3.2 Latencies
+-------------
+
+The cycles of a block admitted in cycle A are listed in the following table.
+
+==================== ===================================================
+Cycle                Step
+==================== ===================================================
+A                    record issued, coordinates and flags registered
+A+1+r                line r read from the line buffer and the reference
+A+3+r                line r corrected and presented to ``pag_mode``
+A+3 to A+30          residuals, bit counts, decision (LATENT stages idle)
+A+31                 coder header pushed
+A+31+r               write-back request and coder push of line r
+A+32+r               reference SRAM write of line r
+==================== ===================================================
+
+The read and the write of a line are 31 cycles apart, an odd number, and the
+reference is banked by picture-row parity, so a read and a write never address
+the same bank in one cycle. An assertion in ``pag_refstore`` checks it.
+
+3.3 Credit
+----------
+
+A record is pushed into the coder FIFO 31 to 38 cycles after admission, so at
+most five records are between admission and the end of their push. The FIFO
+holds eight, and ``pag_bcode`` grants credit while fewer than eight records are
+admitted and not yet taken from the FIFO. Credit is registered. At steady state
+a record is admitted in every slot.
+
+4. Memories
+===========
+
+Arrays above 4,096 bits go through ``pag_ram_sp`` and ``pag_ram_tp``, which
+hold a behavioral model for simulation and, with ``PAG_SRAM_MACROS`` defined,
+tile the IHP SG13G2 SRAM macros. The memories are listed in the following
+table.
+
+============== ============= ================ ===================================
+Memory         Words x bits  Wrapper          Protection
+============== ============= ================ ===================================
+line buffer    512 x 88      two-port         SECDED 80 + 8, parity in RAD_HARD=0
+reference      2 x 4096 x 88 single-port      SECDED 80 + 8, parity in RAD_HARD=0
+output buffer  4 x 512 x 39  two-port         SECDED 32 + 7, parity in RAD_HARD=0
+poison map     1,024 bits    flops            TMR
+weights        2 banks       flops            TMR
+============== ============= ================ ===================================
+
+5. Flow Control
+===============
+
+The input is stalled only by the line buffer (a column of a half not yet read
+by the core), by a full slice queue, by a full descriptor table (four frames)
+and during a restart. Inside the core nothing stalls. The coder is stalled by
+a full output buffer, which fills the coder FIFO, withdraws credit and turns
+admission slots into bubbles. Rate control raises the quantization level of
+new slices as the output buffer fills, so that at the stated link rate this
+chain is not reached.
+
+6. Hardening
+============
+
+In RAD_HARD builds every control state that outlives a slice is held in
+``pag_tmr_reg``: three copies, each reset by its own synchronizer, rewritten
+from their majority every cycle, with the copies marked so that synthesis
+keeps them. This covers configuration, weights, descriptors, the poison map,
+owed and fresh row bits, the state machines of the parser, sequencer, coder
+and packetizer, credit counts and FIFO and buffer pointers. Voter mismatches
+are counted. SRAM words carry SECDED, and corrected reference words are
+rewritten by the block's own write-back in the same slot. In RAD_HARD=0
+builds the same registers are single copies with one parity bit, and a parity
+error is handled like an uncorrectable memory word.
