@@ -188,11 +188,11 @@ module pag_bcode_assert
   assert property (@(posedge clk) disable iff (!rst_n) bcode_link_wr.count <= 3'(OB_WR_PORTS))
   else $error("more than four words written");
 
-  // space drops by a write one cycle after it, so the previous write counts
+  // The space register already counts every earlier write and read, so it
+  // is the free room for the write on the port now.
   a_write_space :
-  assert property (@(posedge clk) disable iff (!rst_n) OCC_W'(bcode_link_wr.count) + OCC_W'($past(
-      bcode_link_wr.count
-  )) <= link_bcode_space)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OCC_W'(bcode_link_wr.count) <= link_bcode_space)
   else $error("write beyond the output-buffer space");
 
   for (genvar port = 0; port < OB_WR_PORTS; port++) begin : g_port
@@ -235,9 +235,11 @@ module pag_bcode_assert
   assert property (@(posedge clk) disable iff (!rst_n) bits_in_q == bits_accounted)
   else $error("packer dropped or duplicated bits");
 
-  // same invariant as an immediate assertion for the formal flow
+  // Same invariant as an immediate assertion for the formal flow. It is
+  // gated by rst_n as well, because started_q and the counters are not yet
+  // reset at the first edge of a run that starts in reset.
   always @(posedge clk) begin
-    if (started_q) begin
+    if (rst_n && started_q) begin
       a_pack_conserves_now : assert (bits_in_q == bits_accounted);
     end
   end

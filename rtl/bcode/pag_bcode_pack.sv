@@ -47,16 +47,16 @@ module pag_bcode_pack
   // ==========================================================================
   // Words out this cycle
   // ==========================================================================
-  // The link's space register drops by a write two cycles after the write
-  // is decided here, so the words of the last two decisions are held back.
+  // The link's space register takes in a write in the cycle after it is on
+  // the port, which is the cycle the next write goes out. Only the write on
+  // the port now is missing from it, so only its words are held back.
   logic [        FILL_W-1:0] fill_q;
-  logic [   OUT_COUNT_W-1:0] last_count_q;
   logic [         OCC_W-1:0] unseen;
   logic [         OCC_W-1:0] allowed;
   logic [ACC_WORD_IDX_W-1:0] held_words;
   logic [   OUT_COUNT_W-1:0] out_count;
 
-  assign unseen     = OCC_W'(bcode_link_wr.count) + OCC_W'(last_count_q);
+  assign unseen     = OCC_W'(bcode_link_wr.count);
   assign held_words = ACC_WORD_IDX_W'(fill_q >> WordBits);
 
   always_comb begin
@@ -140,11 +140,9 @@ module pag_bcode_pack
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_q         <= '0;
-      last_count_q <= '0;
+      wr_q <= '0;
     end else begin
-      wr_q         <= wr_d;
-      last_count_q <= wr_q.count;
+      wr_q <= wr_d;
     end
   end
 

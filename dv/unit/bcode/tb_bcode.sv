@@ -136,6 +136,7 @@ module tb_bcode;
   typedef enum int {
     PHASE_RANDOM,
     PHASE_SMALL_LINK,
+    PHASE_BACKPRESSURE,
     PHASE_FLUSH,
     PHASE_THROUGHPUT
   } phase_e;
@@ -454,13 +455,20 @@ module tb_bcode;
   // ==========================================================================
   // Output-buffer stand-in and collection
   // ==========================================================================
+  // The space register is timed as in the link: a write on the port and a
+  // packetizer read in one cycle both show in the space of the next cycle.
   int link_occupancy;
+  bit link_stall;
+  int full_cycles;
+  int low_space_cycles;
+  int filling_writes;
 
   always @(posedge clk or negedge rst_n) begin
     int drained;
+    int occupancy_next;
     if (!rst_n) begin
       link_occupancy   <= 0;
-      link_bcode_space <= '0;
+      link_bcode_space <= OCC_W'(link_depth);
     end else begin
       if (bcode_link_wr.count != '0 && link_occupancy + int'(bcode_link_wr.count) > link_depth) begin
         fail($sformatf(
@@ -470,13 +478,22 @@ module tb_bcode;
              link_depth
              ));
       end
+
+      // how close the writes come to the buffer end
+      if (link_occupancy == link_depth) full_cycles++;
+      if (link_depth - link_occupancy inside {[1 : OB_WR_PORTS - 1]}) low_space_cycles++;
+      if (bcode_link_wr.count != '0 && link_occupancy + int'(bcode_link_wr.count) == link_depth)
+        filling_writes++;
+
       drained = 0;
-      for (int i = 0; i < drain_per_cycle; i++) begin
-        if (link_occupancy > drained && chance(drain_percent)) drained++;
+      if (!link_stall) begin
+        for (int i = 0; i < drain_per_cycle; i++) begin
+          if (link_occupancy > drained && chance(drain_percent)) drained++;
+        end
       end
-      // the space register follows the occupancy one cycle late
-      link_occupancy   <= link_occupancy + int'(bcode_link_wr.count) - drained;
-      link_bcode_space <= (link_occupancy < link_depth) ? OCC_W'(link_depth - link_occupancy) : '0;
+      occupancy_next = link_occupancy + int'(bcode_link_wr.count) - drained;
+      link_occupancy   <= occupancy_next;
+      link_bcode_space <= (occupancy_next < link_depth) ? OCC_W'(link_depth - occupancy_next) : '0;
 
       for (int port = 0; port < int'(bcode_link_wr.count); port++) begin
         got_words.push_back(bcode_link_wr.word[port]);
@@ -511,6 +528,23 @@ module tb_bcode;
       if (bcode_mon_evt.missing_slice) missing_events++;
       if (bcode_mon_evt.degraded_slice) degraded_events++;
       if (bcode_mon_evt.tmr_error) tmr_events++;
+    end
+  end
+
+  // Link held back in long stretches while stall_percent is set, as by a
+  // link partner that keeps tready low
+  int stall_percent;
+
+  initial begin
+    link_stall = 1'b0;
+    forever begin
+      if (stall_percent != 0 && chance(stall_percent)) begin
+        link_stall <= 1'b1;
+        repeat (rand_range(20, 600)) @(posedge clk);
+      end else begin
+        link_stall <= 1'b0;
+        repeat (rand_range(1, 150)) @(posedge clk);
+      end
     end
   end
 
@@ -923,6 +957,7 @@ module tb_bcode;
     drain_per_cycle = 1;
     drain_percent   = 90;
     link_depth      = LinkDepth;
+    stall_percent   = 0;
     seq_core_desc   = '0;
     clear_model();
 
@@ -974,6 +1009,24 @@ module tb_bcode;
     link_depth    = 6;
     drain_percent = 70;
     run_frames(20, 400_000);
+
+    // long stalls with the space at or near zero, then one read a cycle
+    phase            = PHASE_BACKPRESSURE;
+    stall_percent    = 50;
+    drain_percent    = 85;
+    full_cycles      = 0;
+    low_space_cycles = 0;
+    filling_writes   = 0;
+    link_depth       = 64;
+    run_frames(30, 400_000);
+    link_depth = 13;
+    run_frames(30, 400_000);
+    stall_percent = 0;
+    while (link_stall) @(posedge clk);
+    $display("%s: backpressure: %0d cycles full, %0d nearly full, %0d writes into the last word",
+             Name, full_cycles, low_space_cycles, filling_writes);
+    if (full_cycles == 0 || low_space_cycles == 0 || filling_writes == 0)
+      fail("backpressure did not bring the space to zero");
     link_depth      = LinkDepth;
     phase           = PHASE_FLUSH;
     drain_per_cycle = 4;
