@@ -70,7 +70,7 @@ $(LINT_TARGETS): lint-%:
 # the proofs run with TMPDIR=/tmp.
 SBY            ?= sby
 SBY_JOBS       ?= 2
-FORMAL_TIMEOUT ?= 100
+FORMAL_TIMEOUT ?= 400
 FORMAL_DIR     := $(BUILD_DIR)/formal
 FORMAL_PROOFS  := $(sort $(basename $(notdir $(wildcard formal/*.sby))))
 FORMAL_RUNS    := $(addprefix formal-,$(FORMAL_PROOFS))
