@@ -172,12 +172,11 @@ Each known issue is listed with its reason in the following table.
        uncorrectable line as read. Neither case reaches a counter or the log,
        and the receiver's reference for that block stays wrong until the
        row's next refresh.
-   * - Packer path negative with ideal clocks
-     - Timed as an unbuffered netlist with ideal clocks, the coder's packer
-       path from its write register to the bit accumulator misses 64 MHz by
-       0.78 ns through a chain of single-strength inverters. The synthesis
-       estimate with wires and buffering meets the clock by 0.02 ns. Place
-       and route has not been run to settle it.
+   * - Thin synthesis timing margin
+     - The synthesis estimate meets 64 MHz at the slow corner by 0.05 ns, on
+       the path from the reference SRAM through SECDED to the poison index.
+       Place and route has not been run, so the margin after layout is not
+       known.
    * - Watchdog expiry not driven at the top level
      - No top-level stimulus stalls the core while the link is ready, so the
        watchdog and its restart are checked only in the ``mon`` unit test.
