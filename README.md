@@ -55,7 +55,7 @@ list of `doc/verification.rst`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make -j"$(nproc)" lint elab test formal mutants
+make -k -j"$(nproc)" lint elab test formal mutants
 ```
 
 | Target    | What it does |
