@@ -83,6 +83,20 @@ package pag_pkg;
   localparam int CODER_FIFO     = 8;   // records, pipeline (5) plus margin
 
   // --------------------------------------------------------------------------
+  // LATENT path
+  // --------------------------------------------------------------------------
+  // Line r of a block reaches pag_enc and pag_dec in cycle A+LAT_ENC_IN+r.
+  // pag_enc hands the latents to pag_dec in cycle A+LAT_LATENTS, and pag_dec
+  // returns the block result in cycle A+LAT_LATENT_OK and reconstructed line
+  // r in cycle A+LAT_LATENT_REC+r, each valid for one cycle.
+  localparam int LAT_ENC_IN     = 4;
+  localparam int LAT_LATENTS    = 15;
+  localparam int LAT_LATENT_OK  = 27;
+  localparam int LAT_LATENT_REC = LAT_WB - 2;
+  localparam int LATENT_W       = 8;
+  localparam int BOUND_W        = 7;   // slice bound, at most 64
+
+  // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
   localparam int WORD_W         = 32;
@@ -337,6 +351,43 @@ package pag_pkg;
     line_t                 pix;
     logic                  intra;  // INTRA or substituted INTRA, clears poison
   } wb_t;
+
+  // --------------------------------------------------------------------------
+  // LATENT path, pag_mode to pag_enc and pag_dec and back
+  // --------------------------------------------------------------------------
+  typedef logic [NUM_LATENTS-1:0][LATENT_W-1:0] latent_vec_t;  // signed, [k]
+
+  // one block line, every line of every block record
+  typedef struct packed {
+    logic                  valid;
+    logic [LINE_IDX_W-1:0] line;
+    logic                  bank;   // weight bank of the block's frame
+    logic [BOUND_W-1:0]    bound;  // slice bound of the block
+    value_line_t           diff;   // d = x - ref, signed
+    line_t                 cur;    // x, zero on a zero-filled line
+    line_t                 ref_pix;
+  } latent_line_t;
+
+  // latents of one block, pag_enc to pag_dec
+  typedef struct packed {
+    logic        valid;
+    logic        bank;
+    latent_vec_t latent;
+  } latent_set_t;
+
+  // block result, pag_dec to pag_mode
+  typedef struct packed {
+    logic        valid;
+    logic        ok;      // reconstruction within the bound at every pixel
+    latent_vec_t latent;
+  } latent_result_t;
+
+  // reconstructed line, pag_dec to pag_mode
+  typedef struct packed {
+    logic                  valid;
+    logic [LINE_IDX_W-1:0] line;
+    line_t                 pix;
+  } latent_rec_t;
 
   // --------------------------------------------------------------------------
   // Coder input, pag_mode to pag_bcode

@@ -17,7 +17,6 @@ package pag_mode_pkg;
   localparam int MODE_WORD_BITS = 2;  // ub_len of mode 0 (INTRA) and 1 (RAW)
   localparam int INTRA_WEIGHT = 128;
   localparam int RAW_WEIGHT = 134;
-  localparam int BOUND_W = 7;  // slice bound, at most 64
 
   // --------------------------------------------------------------------------
   // Slot schedule, in cycles after the record (cycle A)
