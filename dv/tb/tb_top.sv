@@ -6,13 +6,12 @@ module tb_top
   import tb_pkg::*;
   import pag_model_dpi::*;
 #(
+    parameter bit LATENT   = 1'b0,
     parameter bit RAD_HARD = 1'b1
 ) ();
 
   timeunit 1ps;
   timeprecision 1ps;
-
-  localparam bit LATENT = 1'b0;
 
   // ==========================================================================
   // Clock, reset and ports
@@ -680,6 +679,9 @@ module tb_top
   `include "tb_tests_errors.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_regs.svh"
+  `include "tb_tests_latent.svh"
+  `include "tb_tests_upset.svh"
+  `include "tb_tests_monitor.svh"
 
   // Each test runs in a branch of its own, which a simulator that inlines
   // tasks can compile as a function of its own.
@@ -719,7 +721,13 @@ module tb_top
       "swap_lock":                    fork test_swap_lock(); join
       "counters_irq":                 fork test_counters_irq(); join
       "bank_count_empty_frame":       fork test_bank_count_empty_frame(); join
-      default:                        fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found;
+        run_tests_latent(found);
+        if (!found) run_tests_upset(found);
+        if (!found) run_tests_monitor(found);
+        if (!found) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
   endtask
 
@@ -774,11 +782,16 @@ module tb_top
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    // NAME_rh0 is test NAME on the RAD_HARD=0 build
+    // NAME_rh0 is test NAME on a RAD_HARD=0 build, NAME_lite on a LATENT=0
+    // build, and NAME_lite_rh0 on both
     base_name = test_name;
-    if (test_name.len() > 4 && test_name.substr(test_name.len() - 4, test_name.len() - 1) == "_rh0") begin
-      base_name = test_name.substr(0, test_name.len() - 5);
-      if (RAD_HARD) fail($sformatf("%s needs the RAD_HARD=0 build", test_name));
+    if (base_name.len() > 4 && base_name.substr(base_name.len() - 4, base_name.len() - 1) == "_rh0") begin
+      base_name = base_name.substr(0, base_name.len() - 5);
+      if (RAD_HARD) fail($sformatf("%s needs a RAD_HARD=0 build", test_name));
+    end
+    if (base_name.len() > 5 && base_name.substr(base_name.len() - 5, base_name.len() - 1) == "_lite") begin
+      base_name = base_name.substr(0, base_name.len() - 6);
+      if (LATENT) fail($sformatf("%s needs a LATENT=0 build", test_name));
     end
     max_cycles = cycle_budget(base_name);
 
@@ -787,7 +800,7 @@ module tb_top
     #1000;
     rst_n = 1'b0;
     pm_init(int'(LATENT), int'(RAD_HARD));
-    $display("test %s seed %0d RAD_HARD %0d", test_name, seed, RAD_HARD);
+    $display("test %s seed %0d LATENT %0d RAD_HARD %0d", test_name, seed, LATENT, RAD_HARD);
     run_test();
     finish_test();
   end
