@@ -117,6 +117,11 @@ int pm_frames_decoded(void) {
   return (int)pmi.stat[PM_STAT_FRAMES];
 }
 
+int pm_frame_decoded(int frame_number) {
+  if (frame_number < 0 || frame_number >= 64) return -1;
+  return (int)((pmi.decoded_numbers >> frame_number) & 1u);
+}
+
 int pm_stat(int which, long long* value) {
   if (which < 0 || which >= PM_STAT_COUNT) return -1;
   *value = pmi.stat[which];

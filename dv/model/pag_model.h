@@ -114,6 +114,10 @@ int  pm_ref_pixel(int y, int x);
 int         pm_errors(void);
 const char* pm_error_text(int n);
 int         pm_frames_decoded(void);
+
+// 1 when a frame with this number (0 to 63) has been decoded since pm_init,
+// else 0; -1 for a number outside that range.
+int         pm_frame_decoded(int frame_number);
 int         pm_stat(int which, long long* value);
 
 // ----------------------------------------------------------------------------

@@ -266,6 +266,9 @@ typedef struct {
   int           nlb;
   int           cap_lb;
   int           ob_ded;
+
+  // frame numbers below 64 decoded since pm_init
+  uint64_t      decoded_numbers;
 } pmi_state;
 
 extern pmi_state pmi;

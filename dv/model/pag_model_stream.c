@@ -568,6 +568,7 @@ static void end_frame(uint32_t w) {
       pmi.stat[PM_STAT_DROPPED_BEATS] += f->in->dropped;
     }
     pmi.stat[PM_STAT_FRAMES]++;
+    if (f->fn < 64) pmi.decoded_numbers |= 1ull << f->fn;
     pmi.stat[PM_STAT_ROI_PIXELS] += 64LL * f->wb * f->hb;
     owed_frame_end(f->hb);
     snapshot_compare(f->fn, f->wb, f->hb);

@@ -75,6 +75,7 @@ package pag_model_dpi;
   import "DPI-C" function int pm_errors();
   import "DPI-C" function string pm_error_text(input int n);
   import "DPI-C" function int pm_frames_decoded();
+  import "DPI-C" function int pm_frame_decoded(input int frame_number);
   import "DPI-C" function int pm_stat(input int which, output longint value);
 
   // --------------------------------------------------------------------------
