@@ -268,6 +268,27 @@ err_ob_double_rh0.timeout               := 120
 # -----------------------------------------------------------------------------
 # Upset campaign
 # -----------------------------------------------------------------------------
+# 1,000 upsets in four shares of 250, each run by a test of its own
+
+TOP_TESTS                               += upset_campaign_0
+upset_campaign_0.plusargs               := +upset_first=0 +upset_count=250
+upset_campaign_0.timeout                := 900
+
+TOP_TESTS                               += upset_campaign_1
+upset_campaign_1.plusargs               := +upset_first=250 +upset_count=250
+upset_campaign_1.timeout                := 900
+
+TOP_TESTS                               += upset_campaign_2
+upset_campaign_2.plusargs               := +upset_first=500 +upset_count=250
+upset_campaign_2.timeout                := 900
+
+TOP_TESTS                               += upset_campaign_3
+upset_campaign_3.plusargs               := +upset_first=750 +upset_count=250
+upset_campaign_3.timeout                := 900
+
+# one upset in each of 50 runs into unprotected flip-flops
+TOP_TESTS                               += upset_unprotected
+upset_unprotected.timeout               := 900
 
 # -----------------------------------------------------------------------------
 # Error containment and monitor

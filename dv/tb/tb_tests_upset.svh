@@ -3,11 +3,841 @@
 // ============================================================================
 
 // ----------------------------------------------------------------------------
+// Campaign settings
+// ----------------------------------------------------------------------------
+localparam int UPSET_TOTAL         = 1000;
+localparam int UPSET_ALLOWED       = 10;   // upsets of the total that may change the output
+localparam int UPSET_ROI           = 32;
+localparam int UPSET_FRAMES        = 3;
+localparam int UPSET_FLUSH         = 64;
+localparam int UPSET_READY_PERCENT = 80;
+localparam int UPSET_QUIET         = 200;  // quiet cycles past the flush timeout that end a run
+
+// ----------------------------------------------------------------------------
+// Classes
+// ----------------------------------------------------------------------------
+// Classes up to UC_OUTPUT_RAM must exist and be hit. The others take what no
+// named class holds.
+localparam int UC_WEIGHTS     = 0;
+localparam int UC_CONFIG      = 1;
+localparam int UC_SEQ         = 2;
+localparam int UC_PARSER      = 3;
+localparam int UC_PACKER      = 4;
+localparam int UC_PACKETIZER  = 5;
+localparam int UC_CREDITS     = 6;
+localparam int UC_POINTERS    = 7;
+localparam int UC_POISON      = 8;
+localparam int UC_OWED_FRESH  = 9;
+localparam int UC_RESET_SYNC  = 10;
+localparam int UC_LINE_RAM    = 11;
+localparam int UC_REF_RAM     = 12;
+localparam int UC_CODER_RAM   = 13;
+localparam int UC_OUTPUT_RAM  = 14;
+localparam int UC_MONITOR     = 15;
+localparam int UC_MODE        = 16;
+localparam int UC_OTHER       = 17;
+localparam int UPSET_CLASSES  = 18;
+localparam int UPSET_REQUIRED = 15;
+
+localparam string UPSET_CLASS_NAMES[UPSET_CLASSES] = '{
+    "weight copies",
+    "configuration copies",
+    "sequencer state",
+    "parser state",
+    "packer state",
+    "packetizer state",
+    "credit counts",
+    "FIFO and buffer pointers",
+    "poison map",
+    "owed and fresh row bits",
+    "reset synchronizer chains",
+    "line-buffer words",
+    "reference words",
+    "coder-FIFO words",
+    "output-buffer words",
+    "monitor state",
+    "mode state",
+    "other triplicated state"
+};
+
+// One class's share of a site: a bit range of a register, or a whole RAM
+typedef struct {
+  int     site;
+  int     lsb;
+  int     width;
+  int     klass;
+  longint bits;
+} upset_segment_t;
+
+typedef struct {
+  int     klass;
+  int     segment;
+  int     copy;
+  int     bit_index;
+  longint pick;
+  longint at;      // cycle after the run start
+} upset_t;
+
+upset_segment_t upset_segments[$];
+string          upset_site_names[$];
+longint         upset_class_bits[UPSET_CLASSES];
+int             upset_class_drawn[UPSET_CLASSES];
+upset_t         upset_plan[$];
+
+// ----------------------------------------------------------------------------
+// Random numbers
+// ----------------------------------------------------------------------------
+// Own generator, so that both simulators draw the same campaign
+longint unsigned upset_rng_state = 0;
+
+function automatic longint unsigned upset_mix(input longint unsigned value);
+  longint unsigned z;
+  z = value + 64'h9E37_79B9_7F4A_7C15;
+  z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+  z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+  return z ^ (z >> 31);
+endfunction
+
+function automatic longint upset_below(input longint limit);
+  upset_rng_state = upset_mix(upset_rng_state);
+  return longint'(upset_rng_state % 64'(limit));
+endfunction
+
+// ----------------------------------------------------------------------------
+// Site classes
+// ----------------------------------------------------------------------------
+function automatic bit path_has(input string path, input string part);
+  for (int i = 0; i + part.len() <= path.len(); i++) begin
+    if (path.substr(i, i + part.len() - 1) == part) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Register path without the injector's own scopes
+function automatic string site_name(input string path);
+  for (int i = 0; i + 8 <= path.len(); i++) begin
+    if (path.substr(i, i + 7) == ".u_upset") return path.substr(0, i - 1);
+  end
+  return path;
+endfunction
+
+function automatic int upset_ram_class(input string path);
+  if (path_has(path, "u_blockscan")) return UC_LINE_RAM;
+  if (path_has(path, "u_refstore")) return UC_REF_RAM;
+  if (path_has(path, "u_bcode")) return UC_CODER_RAM;
+  if (path_has(path, "u_link")) return UC_OUTPUT_RAM;
+  return UC_OTHER;
+endfunction
+
+function automatic int upset_register_class(input string path);
+  if (path_has(path, "u_rst_sync")) return UC_RESET_SYNC;
+  if (path_has(path, "u_wstore.g_bank")) return UC_WEIGHTS;
+  if (path_has(path, "u_wstore")) return UC_CONFIG;
+  if (path_has(path, "u_refstore")) return UC_POISON;
+  if (path_has(path, "u_mon")) return UC_MONITOR;
+  if (path_has(path, "_ptr") || path_has(path, "pointers") || path_has(path, "u_bcode.u_fifo.u_line_reg"))
+    return UC_POINTERS;
+  if (path_has(path, "credit") || path_has(path, "u_occupancy") || path_has(path, "u_space") ||
+      path_has(path, "u_level") || path_has(path, "col_free"))
+    return UC_CREDITS;
+  if (path_has(path, "u_seq")) return UC_SEQ;
+  if (path_has(path, "u_ingest")) return UC_PARSER;
+  if (path_has(path, "u_bcode")) return UC_PACKER;
+  if (path_has(path, "u_link")) return UC_PACKETIZER;
+  if (path_has(path, "u_mode")) return UC_MODE;
+  return UC_OTHER;
+endfunction
+
+function automatic void add_segment(input int site, input int lsb, input int width, input int klass);
+  upset_segment_t segment;
+  tb_upset_pkg::site_t s;
+  s               = tb_upset_pkg::sites[site];
+  segment.site    = site;
+  segment.lsb     = lsb;
+  segment.width   = width;
+  segment.klass   = klass;
+  segment.bits    = longint'(width) * longint'(s.copies) * longint'(s.depth);
+  upset_class_bits[klass] += segment.bits;
+  upset_segments.push_back(segment);
+endfunction
+
+// Segments in path order, so that the draw does not depend on the order in
+// which a simulator started the injectors
+function automatic void build_segments();
+  string paths[$];
+  int    site_of[string];
+  int    history_bits;
+  int    owed_fresh_bits;
+  history_bits    = $bits(u_dut.u_seq.state_q.history);
+  owed_fresh_bits = 2 * pag_pkg::MAX_BLOCKS;
+  foreach (tb_upset_pkg::sites[i]) begin
+    paths.push_back(tb_upset_pkg::sites[i].path);
+    site_of[tb_upset_pkg::sites[i].path] = i;
+  end
+  paths.sort();
+  foreach (upset_class_bits[k]) upset_class_bits[k] = 0;
+  foreach (paths[n]) begin
+    int    site;
+    string name;
+    tb_upset_pkg::site_t s;
+    site = site_of[paths[n]];
+    s    = tb_upset_pkg::sites[site];
+    name = site_name(s.path);
+    upset_site_names.push_back(name);
+    if (s.kind == tb_upset_pkg::SITE_RAM) begin
+      add_segment(site, 0, s.width, upset_ram_class(name));
+    end else if (path_has(name, "u_seq.u_state")) begin
+      // fresh and owed sit just above the history, the last field
+      add_segment(site, 0, history_bits, UC_SEQ);
+      add_segment(site, history_bits, owed_fresh_bits, UC_OWED_FRESH);
+      add_segment(site, history_bits + owed_fresh_bits, s.width - history_bits - owed_fresh_bits, UC_SEQ);
+    end else begin
+      add_segment(site, 0, s.width, upset_register_class(name));
+    end
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Draw
+// ----------------------------------------------------------------------------
+// Each class gets upsets in proportion to its bits, at least one, by largest
+// remainder. Every upset falls at a cycle between the first input beat and
+// the last packet word of the upset-free run.
+function automatic void draw_campaign(input longint first_cycle, input longint last_cycle);
+  longint total_bits;
+  real    remainder[UPSET_CLASSES];
+  int     drawn;
+  upset_rng_state = upset_mix(64'(seed) ^ 64'h5550_5345_5400_0000);
+  total_bits = 0;
+  foreach (upset_class_bits[k]) total_bits += upset_class_bits[k];
+  drawn = 0;
+  foreach (upset_class_drawn[k]) begin
+    real exact;
+    exact = real'(upset_class_bits[k]) * real'(UPSET_TOTAL) / real'(total_bits);
+    upset_class_drawn[k] = int'($floor(exact));
+    remainder[k] = exact - real'(upset_class_drawn[k]);
+    if (upset_class_bits[k] > 0 && upset_class_drawn[k] == 0) begin
+      upset_class_drawn[k] = 1;
+      remainder[k]         = -1.0;
+    end
+    drawn += upset_class_drawn[k];
+  end
+  while (drawn < UPSET_TOTAL) begin
+    int best;
+    best = 0;
+    foreach (remainder[k]) if (remainder[k] > remainder[best]) best = k;
+    upset_class_drawn[best]++;
+    remainder[best] -= 1.0;
+    drawn++;
+  end
+  while (drawn > UPSET_TOTAL) begin
+    int best;
+    best = 0;
+    foreach (upset_class_drawn[k]) if (upset_class_drawn[k] > upset_class_drawn[best]) best = k;
+    upset_class_drawn[best]--;
+    drawn--;
+  end
+
+  upset_plan.delete();
+  foreach (upset_class_drawn[k]) begin
+    for (int n = 0; n < upset_class_drawn[k]; n++) begin
+      upset_t u;
+      longint offset;
+      offset = upset_below(upset_class_bits[k]);
+      foreach (upset_segments[s]) begin
+        if (upset_segments[s].klass != k) continue;
+        if (offset < upset_segments[s].bits) begin
+          tb_upset_pkg::site_t site;
+          site      = tb_upset_pkg::sites[upset_segments[s].site];
+          u.klass   = k;
+          u.segment = s;
+          if (site.kind == tb_upset_pkg::SITE_RAM) begin
+            u.copy      = 0;
+            u.bit_index = int'(offset % longint'(site.width));
+          end else begin
+            u.copy      = int'(offset % 3);
+            u.bit_index = upset_segments[s].lsb + int'((offset / 3) % longint'(upset_segments[s].width));
+          end
+          break;
+        end
+        offset -= upset_segments[s].bits;
+      end
+      u.pick = upset_below(64'h7FFF_FFFF_FFFF_FFFF);
+      u.at   = first_cycle + upset_below(last_cycle - first_cycle + 1);
+      upset_plan.push_back(u);
+    end
+  end
+
+  // classes mixed across the shares
+  for (int i = UPSET_TOTAL - 1; i > 0; i--) begin
+    int     j;
+    upset_t swap;
+    j             = int'(upset_below(i + 1));
+    swap          = upset_plan[i];
+    upset_plan[i] = upset_plan[j];
+    upset_plan[j] = swap;
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Runs
+// ----------------------------------------------------------------------------
+bit       upset_running     = 1'b0;
+bit       upset_sender_done = 1'b0;
+longint   upset_run_start   = 0;
+longint   upset_first_beat  = -1;
+longint   upset_run_cycles  = 0;
+logic [32:0] upset_words[$];
+longint      upset_word_cycles[$];
+logic [32:0] upset_golden_words[$];
+longint      upset_golden_cycles[$];
+
+// accepted output words, idle fill included
+always @(posedge clk) begin
+  if (upset_running) begin
+    if (m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) begin
+      upset_words.push_back({m_axis_tlast, m_axis_tdata});
+      upset_word_cycles.push_back(cycle - upset_run_start);
+    end
+    if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && upset_first_beat < 0)
+      upset_first_beat = cycle - upset_run_start;
+  end
+end
+
+// Ready for the cycle after the present one, from the seed and the cycle
+// alone, so that every replay sees the same backpressure
+task automatic upset_backpressure();
+  while (upset_running) begin
+    longint unsigned draw;
+    draw        = upset_mix((64'(seed) << 32) ^ 64'(cycle - upset_run_start));
+    u_sink.mode = (draw % 100 < UPSET_READY_PERCENT) ? READY_ALWAYS : READY_HOLD;
+    next_cycle();
+  end
+  u_sink.mode = READY_ALWAYS;
+endtask
+
+// Reset as in every test, with the RAMs scrubbed while it is held, so that
+// no run reads what an earlier one left behind
+task automatic upset_reset();
+  u_source.abort = 1'b1;
+  assert_reset();
+  ->tb_upset_pkg::scrub;
+  u_source.idle(1);
+  u_source.abort = 1'b0;
+  u_sink.clear_stats();
+  repeat (8) @(posedge clk);
+  release_reset();
+  wait_cycles(4);
+  next_number = 0;
+endtask
+
+task automatic upset_strike(input int index);
+  upset_t         u;
+  upset_segment_t segment;
+  u       = upset_plan[index];
+  segment = upset_segments[u.segment];
+  while (cycle - upset_run_start < u.at) next_cycle();
+  tb_upset_pkg::strike_site = segment.site;
+  tb_upset_pkg::strike_copy = u.copy;
+  tb_upset_pkg::strike_bit  = u.bit_index;
+  tb_upset_pkg::strike_pick = u.pick;
+  tb_upset_pkg::struck_word = -1;
+  ->tb_upset_pkg::strike;
+endtask
+
+// One run from reset, with upset index when it is not negative. The run
+// without a length is the upset-free run, checked by the model, which ends
+// once the link has been quiet and sets the length of every replay.
+task automatic upset_run(input int index, input longint run_cycles);
+  upset_reset();
+  u_sink.deliver  = (run_cycles < 0);
+  snapshot_enable = (run_cycles < 0);
+  flush_cycles    = UPSET_FLUSH;
+  reg_write(A_FLUSH_TIMEOUT, 32'(UPSET_FLUSH));
+  set_roi(UPSET_ROI, UPSET_ROI);
+  upset_words.delete();
+  upset_word_cycles.delete();
+  upset_first_beat  = -1;
+  upset_sender_done = 1'b0;
+  upset_run_start   = cycle;
+  upset_running     = 1'b1;
+  fork
+    begin
+      for (int f = 0; f < UPSET_FRAMES; f++)
+        u_source.send_frame(workload_frame(PM_WL_BEAMLINE, f, UPSET_ROI, UPSET_ROI));
+      upset_sender_done = 1'b1;
+    end
+    upset_backpressure();
+  join_none
+  if (index >= 0) begin
+    fork
+      upset_strike(index);
+    join_none
+  end
+  if (run_cycles < 0) begin
+    int quiet;
+    wait (upset_sender_done);
+    quiet = 0;
+    while (quiet < UPSET_FLUSH + UPSET_QUIET && cycle - upset_run_start < 100_000) begin
+      @(posedge clk);
+      if (int'(u_dut.link_core_occupancy) == 0 && !u_sink.in_packet) quiet++;
+      else quiet = 0;
+    end
+    #1;
+  end else begin
+    while (cycle - upset_run_start < run_cycles) next_cycle();
+  end
+  upset_run_cycles = cycle - upset_run_start;
+  upset_running    = 1'b0;
+  u_source.abort = 1'b1;
+  wait (upset_sender_done);
+  next_cycle();
+endtask
+
+function automatic bit upset_is_idle(input logic [32:0] word, input bit in_packet);
+  return !in_packet && word[31:0] === IDLE_WORD && word[32] === 1'b0;
+endfunction
+
+// Packet words alone, without the idle fill
+function automatic void packet_words(input logic [32:0] words[$], output logic [32:0] packets[$]);
+  bit in_packet;
+  in_packet = 1'b0;
+  packets.delete();
+  foreach (words[i]) begin
+    if (upset_is_idle(words[i], in_packet)) continue;
+    packets.push_back(words[i]);
+    in_packet = (words[i][32] !== 1'b1);
+  end
+endfunction
+
+function automatic bit same_words(input logic [32:0] a[$], input logic [32:0] b[$]);
+  if (a.size() != b.size()) return 1'b0;
+  foreach (a[i]) if (a[i] !== b[i]) return 1'b0;
+  return 1'b1;
+endfunction
+
+// Describes the first difference from the upset-free run; empty when none
+function automatic string upset_difference();
+  logic [32:0] golden_packets[$];
+  logic [32:0] packets[$];
+  int          n;
+  string       kind;
+  n = (upset_words.size() < upset_golden_words.size()) ? upset_words.size() : upset_golden_words.size();
+  for (int i = 0; i <= n; i++) begin
+    if (i == n && upset_words.size() == upset_golden_words.size()) return "";
+    if (i < n && upset_words[i] === upset_golden_words[i]) continue;
+    packet_words(upset_golden_words, golden_packets);
+    packet_words(upset_words, packets);
+    if (packets.size() < golden_packets.size()) kind = "packet words lost";
+    else if (packets.size() > golden_packets.size()) kind = "packet words added";
+    else if (!same_words(packets, golden_packets)) kind = "packet contents";
+    else kind = "idle fill only";
+    if (i == n) begin
+      return $sformatf("%0d words accepted, expected %0d (%s)", upset_words.size(),
+                       upset_golden_words.size(), kind);
+    end
+    return $sformatf("word %0d at cycle %0d is %09h, expected %09h (%s)", i, upset_word_cycles[i],
+                     upset_words[i], upset_golden_words[i], kind);
+  end
+  return "";
+endfunction
+
+function automatic string upset_target(input int index);
+  upset_t              u;
+  upset_segment_t      segment;
+  tb_upset_pkg::site_t site;
+  string               text;
+  u       = upset_plan[index];
+  segment = upset_segments[u.segment];
+  site    = tb_upset_pkg::sites[segment.site];
+  text    = site_name(site.path);
+  case (site.kind)
+    tb_upset_pkg::SITE_TMR:   text = $sformatf("%s copy %0d bit %0d", text, u.copy, u.bit_index);
+    tb_upset_pkg::SITE_CHAIN: text = $sformatf("%s chain %0d stage %0d", text, u.copy, u.bit_index);
+    default: text = $sformatf("%s word %0d bit %0d", text, tb_upset_pkg::struck_word, u.bit_index);
+  endcase
+  return text;
+endfunction
+
+// ----------------------------------------------------------------------------
+// upset_campaign_N
+// ----------------------------------------------------------------------------
+// Upsets +upset_first to +upset_first + +upset_count - 1 of the campaign.
+// Each is compared word for word with the upset-free run of the same
+// stimulus and backpressure. A share may change the output in no more upsets
+// than its part of UPSET_ALLOWED, rounded down, so that shares that pass
+// together meet the campaign's limit.
+task automatic test_upset_campaign();
+  int      first;
+  int      count;
+  int      allowed;
+  int      unchanged;
+  int      changed;
+  int      share_drawn[UPSET_CLASSES];
+  int      share_changed[UPSET_CLASSES];
+  longint  golden_cycles;
+  longint  last_packet;
+  longint  live_total;
+  int      ram_strikes;
+  string   difference;
+  logic [32:0] golden_packets[$];
+
+  if (!RAD_HARD) begin
+    fail("the upset campaign needs the RAD_HARD build");
+    return;
+  end
+  if (!$value$plusargs("upset_first=%d", first)) first = 0;
+  if (!$value$plusargs("upset_count=%d", count)) count = UPSET_TOTAL;
+  if (first < 0 || count <= 0 || first + count > UPSET_TOTAL) begin
+    fail($sformatf("upsets %0d to %0d are outside the campaign of %0d", first, first + count - 1, UPSET_TOTAL));
+    return;
+  end
+  allowed = UPSET_ALLOWED * count / UPSET_TOTAL;
+
+  build_segments();
+  for (int k = 0; k < UPSET_REQUIRED; k++)
+    check(upset_class_bits[k] > 0, $sformatf("no site found for class %s", UPSET_CLASS_NAMES[k]));
+
+  // upset-free run, checked by the model, and a replay that must match it
+  upset_run(-1, -1);
+  check_frames_decoded(UPSET_FRAMES);
+  check_value("model mismatches in the upset-free run", pm_errors(), 0);
+  upset_golden_words  = upset_words;
+  upset_golden_cycles = upset_word_cycles;
+  golden_cycles       = upset_run_cycles;
+  packet_words(upset_golden_words, golden_packets);
+  last_packet = -1;
+  begin
+    bit in_packet;
+    in_packet = 1'b0;
+    foreach (upset_golden_words[i]) begin
+      if (upset_is_idle(upset_golden_words[i], in_packet)) continue;
+      last_packet = upset_golden_cycles[i];
+      in_packet   = (upset_golden_words[i][32] !== 1'b1);
+    end
+  end
+  $display("upset-free run: %0d cycles, %0d words, %0d packet words, first input beat at cycle %0d, last packet word at cycle %0d",
+           golden_cycles, upset_golden_words.size(), golden_packets.size(), upset_first_beat, last_packet);
+  if (golden_packets.size() == 0 || upset_first_beat < 0) begin
+    fail("the upset-free run sent no packet");
+    return;
+  end
+  draw_campaign(upset_first_beat, last_packet);
+  max_cycles = cycle + longint'(count + 2) * (golden_cycles + 1000);
+
+  upset_run(-1, golden_cycles);
+  difference = upset_difference();
+  if (difference != "") begin
+    fail($sformatf("a replay without an upset differs from the upset-free run: %s", difference));
+    return;
+  end
+
+  // the share
+  foreach (share_drawn[k]) begin
+    share_drawn[k]   = 0;
+    share_changed[k] = 0;
+  end
+  unchanged   = 0;
+  changed     = 0;
+  live_total  = 0;
+  ram_strikes = 0;
+  for (int index = first; index < first + count; index++) begin
+    int strikes_before;
+    tb_upset_pkg::site_t site;
+    site = tb_upset_pkg::sites[upset_segments[upset_plan[index].segment].site];
+    strikes_before = tb_upset_pkg::strikes;
+    upset_run(index, golden_cycles);
+    share_drawn[upset_plan[index].klass]++;
+    if (tb_upset_pkg::strikes != strikes_before + 1) begin
+      fail($sformatf("upset %0d reached %0d injectors: %s", index, tb_upset_pkg::strikes - strikes_before,
+                     upset_target(index)));
+      continue;
+    end
+    if (site.kind == tb_upset_pkg::SITE_RAM) begin
+      ram_strikes++;
+      live_total += tb_upset_pkg::live_words;
+    end
+    difference = upset_difference();
+    if (difference == "") begin
+      unchanged++;
+    end else begin
+      changed++;
+      share_changed[upset_plan[index].klass]++;
+      $display("upset %0d changed the output: %s (%s) at cycle %0d; %s", index, upset_target(index),
+               UPSET_CLASS_NAMES[upset_plan[index].klass], upset_plan[index].at, difference);
+    end
+  end
+
+  // report
+  $display("upset classes (bits, upsets drawn of %0d, in this share, changing the output):", UPSET_TOTAL);
+  foreach (upset_class_bits[k]) begin
+    if (upset_class_bits[k] == 0) continue;
+    $display("  %-28s %9d %5d %5d %5d", UPSET_CLASS_NAMES[k], upset_class_bits[k], upset_class_drawn[k],
+             share_drawn[k], share_changed[k]);
+  end
+  if (ram_strikes > 0)
+    $display("RAM upsets: %0d, each among %0.1f words written in its run on average", ram_strikes,
+             real'(live_total) / real'(ram_strikes));
+  $display("upset share %0d to %0d: %0d injected, %0d changed no output bit, %0d changed the output (at most %0d allowed)",
+           first, first + count - 1, count, unchanged, changed, allowed);
+  if (changed > allowed)
+    fail($sformatf("%0d upsets of %0d changed the output, more than the %0d allowed", changed, count, allowed));
+endtask
+
+// ----------------------------------------------------------------------------
+// Unprotected flip-flops
+// ----------------------------------------------------------------------------
+localparam int SOFT_UPSETS    = 50;
+localparam int SOFT_FRAMES    = 12;
+localparam int SOFT_ROI       = 32;
+localparam int SOFT_REFRESH   = SOFT_ROI / 8;  // frames, one block row each
+localparam int SOFT_MASK_W    = 4096;
+localparam int SOFT_RUN_LIMIT = 40_000;
+
+// Pipeline and datapath registers with no protection. A call returns the
+// width of register target, with its name, and flips one bit when asked.
+`define SOFT_TARGET(N, SIGNAL) \
+  N: begin \
+    name = `"SIGNAL`"; \
+    if (flip) begin \
+      logic [SOFT_MASK_W-1:0] mask; \
+      mask   = SOFT_MASK_W'(1) << bit_index; \
+      SIGNAL = SIGNAL ^ mask[$bits(SIGNAL)-1:0]; \
+    end \
+    return $bits(SIGNAL); \
+  end
+
+localparam int SOFT_TARGETS = 49;
+
+function automatic int soft_target(input int target, input bit flip, input int bit_index,
+                                   output string name);
+  name = "";
+  case (target)
+    `SOFT_TARGET(0, u_dut.u_mode.ctx_s3)
+    `SOFT_TARGET(1, u_dut.u_mode.ctx_s11)
+    `SOFT_TARGET(2, u_dut.u_mode.ctx_s19)
+    `SOFT_TARGET(3, u_dut.u_mode.ctx_s27)
+    `SOFT_TARGET(4, u_dut.u_mode.ctx_s30)
+    `SOFT_TARGET(5, u_dut.u_mode.e_s3)
+    `SOFT_TARGET(6, u_dut.u_mode.bound_s4)
+    `SOFT_TARGET(7, u_dut.u_mode.block_q)
+    `SOFT_TARGET(8, u_dut.u_mode.out_line_s30)
+    `SOFT_TARGET(9, u_dut.u_mode.out_raw_s30)
+    `SOFT_TARGET(10, u_dut.u_mode.out_intra_s30)
+    `SOFT_TARGET(11, u_dut.u_mode.out_rec_raw_s30)
+    `SOFT_TARGET(12, u_dut.u_mode.out_rec_intra_s30)
+    `SOFT_TARGET(13, u_dut.u_mode.u_count.raw_len_s1)
+    `SOFT_TARGET(14, u_dut.u_mode.u_count.intra_len_s1)
+    `SOFT_TARGET(15, u_dut.u_mode.u_count.tag_s2)
+    `SOFT_TARGET(16, u_dut.u_mode.u_count.raw_line_s2)
+    `SOFT_TARGET(17, u_dut.u_mode.u_count.intra_line_s2)
+    `SOFT_TARGET(18, u_dut.u_mode.u_count.raw_bits_s3)
+    `SOFT_TARGET(19, u_dut.u_mode.u_count.intra_bits_s3)
+    `SOFT_TARGET(20, u_dut.u_mode.u_count.skip_ok_s3)
+    `SOFT_TARGET(21, u_dut.u_mode.u_count.zeroed_s3)
+    `SOFT_TARGET(22, u_dut.u_mode.u_decide.raw_bits_s1)
+    `SOFT_TARGET(23, u_dut.u_mode.u_decide.intra_bits_s1)
+    `SOFT_TARGET(24, u_dut.u_mode.u_decide.raw_scaled_s2)
+    `SOFT_TARGET(25, u_dut.u_mode.u_decide.intra_scaled_s2)
+    `SOFT_TARGET(26, u_dut.u_mode.u_decide.intra_wins_s3)
+    `SOFT_TARGET(27, u_dut.u_mode.u_decide.skip_ok_s3)
+    `SOFT_TARGET(28, u_dut.u_mode.u_decide.zeroed_s3)
+    `SOFT_TARGET(29, u_dut.u_mode.u_decide.subst_lines_s4)
+    `SOFT_TARGET(30, u_dut.u_mode.u_decide.forced_s4)
+    `SOFT_TARGET(31, u_dut.u_mode.u_count_values.diff_s1)
+    `SOFT_TARGET(32, u_dut.u_mode.u_count_values.ref_s1)
+    `SOFT_TARGET(33, u_dut.u_mode.u_count_values.quant_s2)
+    `SOFT_TARGET(34, u_dut.u_mode.u_count_values.ref_s2)
+    `SOFT_TARGET(35, u_dut.u_mode.u_count_values.quant_s3)
+    `SOFT_TARGET(36, u_dut.u_mode.u_count_values.raw_s3)
+    `SOFT_TARGET(37, u_dut.u_mode.u_out_values.diff_s1)
+    `SOFT_TARGET(38, u_dut.u_mode.u_out_values.ref_s1)
+    `SOFT_TARGET(39, u_dut.u_mode.u_out_values.quant_s2)
+    `SOFT_TARGET(40, u_dut.u_mode.u_out_values.quant_s3)
+    `SOFT_TARGET(41, u_dut.u_mode.u_out_values.raw_s3)
+    `SOFT_TARGET(42, u_dut.u_mode.u_out_values.intra_s3)
+    `SOFT_TARGET(43, u_dut.u_bcode.u_words.words_q)
+    `SOFT_TARGET(44, u_dut.u_bcode.u_words.parts_q)
+    `SOFT_TARGET(45, u_dut.u_bcode.u_concat.body_q)
+    `SOFT_TARGET(46, u_dut.u_bcode.u_pack.acc_q)
+    `SOFT_TARGET(47, u_dut.u_bcode.u_pack.fill_q)
+    `SOFT_TARGET(48, u_dut.u_bcode.u_pack.hdr_flags_q)
+    default: return 0;
+  endcase
+endfunction
+
+`undef SOFT_TARGET
+
+// Frames the model did not decode, and those it found wrong, by the frame
+// number its error text begins with. An error that names no frame of the run
+// (a packet error, or a frame number the upset garbled) is charged to the
+// frame named last before it, or to the frame before the upset.
+int soft_wrong_frames[$];
+
+function automatic void soft_collect_wrong_frames(input int upset_frame);
+  int frame_number;
+  int last_frame;
+  bit wrong[int];
+  soft_wrong_frames.delete();
+  last_frame = (upset_frame > 0) ? upset_frame - 1 : 0;
+  for (int n = 0; n < pm_errors(); n++) begin
+    string text;
+    text = pm_error_text(n);
+    if (text.len() > 6 && text.substr(0, 5) == "frame " && $sscanf(text.substr(6, text.len() - 1), "%d",
+                                                                 frame_number) == 1 &&
+        frame_number >= 0 && frame_number < SOFT_FRAMES) begin
+      last_frame = frame_number;
+    end
+    wrong[last_frame] = 1'b1;
+  end
+  for (int f = 0; f < SOFT_FRAMES; f++) if (pm_frame_decoded(f) != 1) wrong[f] = 1'b1;
+  foreach (wrong[f]) soft_wrong_frames.push_back(f);
+  soft_wrong_frames.sort();
+endfunction
+
+// ----------------------------------------------------------------------------
+// upset_unprotected
+// ----------------------------------------------------------------------------
+// One upset per run into a pipeline or datapath flip-flop, drawn bit by bit
+// over the registers above, in the three frames after the first. The model
+// decodes every frame. Frames with a model mismatch must lie within the
+// refresh period plus one frame, every frame must be decoded with no reset
+// or register write, and the last frames must be clean.
+task automatic test_upset_unprotected();
+  int     widths[SOFT_TARGETS];
+  int     total_bits;
+  int     clean;
+  int     recovered;
+  int     failed;
+  int     count;
+  string  name;
+
+  if (!RAD_HARD) begin
+    fail("the unprotected upsets need the RAD_HARD build");
+    return;
+  end
+  if (!$value$plusargs("upset_count=%d", count)) count = SOFT_UPSETS;
+  total_bits = 0;
+  for (int t = 0; t < SOFT_TARGETS; t++) begin
+    widths[t] = soft_target(t, 1'b0, 0, name);
+    check(widths[t] > 0 && widths[t] <= SOFT_MASK_W, $sformatf("register %s is %0d bits wide", name, widths[t]));
+    total_bits += widths[t];
+  end
+  $display("unprotected upsets: %0d registers, %0d bits", SOFT_TARGETS, total_bits);
+  upset_rng_state = upset_mix(64'(seed) ^ 64'h534F_4654_0000_0000);
+
+  // The checkers of the struck units state fault-free behaviour and would
+  // fire on the upsets themselves. The testbench's own protocol checks and
+  // the model stay on.
+  $assertoff(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  max_cycles      = cycle + longint'(count + 1) * (SOFT_RUN_LIMIT + 1000);
+
+  clean     = 0;
+  recovered = 0;
+  failed    = 0;
+  for (int n = 0; n < count; n++) begin
+    int     offset;
+    int     target;
+    int     bit_index;
+    int     delay;
+    int     upset_frame;
+    int     first_header;
+    int     last_wrong;
+    longint struck;
+    string  verdict;
+    offset    = int'(upset_below(total_bits));
+    target    = 0;
+    while (offset >= widths[target]) begin
+      offset -= widths[target];
+      target++;
+    end
+    bit_index = offset;
+    delay     = int'(upset_below(3 * SOFT_ROI * SOFT_ROI / 8));
+
+    upset_reset();
+    u_sink.deliver       = 1'b1;
+    u_sink.model_rejects = 0;
+    u_sink.mode          = READY_RANDOM;
+    u_sink.ready_percent = UPSET_READY_PERCENT;
+    flush_cycles         = UPSET_FLUSH;
+    reg_write(A_FLUSH_TIMEOUT, 32'(UPSET_FLUSH));
+    set_roi(SOFT_ROI, SOFT_ROI);
+    upset_run_start   = cycle;
+    upset_sender_done = 1'b0;
+    upset_frame       = -1;
+    first_header      = int'(headers_accepted);
+    fork
+      begin
+        for (int f = 0; f < SOFT_FRAMES; f++)
+          u_source.send_frame(workload_frame(PM_WL_BEAMLINE, f, SOFT_ROI, SOFT_ROI));
+        upset_sender_done = 1'b1;
+      end
+      begin
+        wait (headers_accepted >= first_header + 2);
+        wait_cycles(delay);
+        upset_frame = int'(headers_accepted) - first_header - 1;
+        struck      = cycle - upset_run_start;
+        void'(soft_target(target, 1'b1, bit_index, name));
+      end
+    join_none
+    while (pm_frame_decoded(SOFT_FRAMES - 1) != 1 && cycle - upset_run_start < SOFT_RUN_LIMIT) next_cycle();
+    u_source.abort = 1'b1;
+    wait (upset_sender_done);
+    u_sink.mode = READY_ALWAYS;
+    drain(-1, 1'b1);
+    if (upset_frame < 0) begin
+      fail($sformatf("unprotected upset %0d was never injected", n));
+      continue;
+    end
+
+    soft_collect_wrong_frames(upset_frame);
+    last_wrong = soft_wrong_frames.size() > 0 ? soft_wrong_frames[soft_wrong_frames.size()-1] : -1;
+    if (pm_errors() > 100) begin
+      verdict = $sformatf("%0d model mismatches, more than the model records", pm_errors());
+    end else if (soft_wrong_frames.size() == 0) begin
+      verdict = "";
+    end else if (last_wrong - soft_wrong_frames[0] + 1 > SOFT_REFRESH + 1) begin
+      verdict = $sformatf("frames %0d to %0d wrong or lost, more than %0d", soft_wrong_frames[0], last_wrong,
+                          SOFT_REFRESH + 1);
+    end else if (last_wrong >= SOFT_FRAMES - 2) begin
+      verdict = $sformatf("frame %0d wrong or lost, too late to see recovery", last_wrong);
+    end else begin
+      verdict = "recovered";
+    end
+
+    if (verdict == "") begin
+      clean++;
+    end else if (verdict == "recovered") begin
+      recovered++;
+      $display("unprotected upset %0d: %s bit %0d at cycle %0d in frame %0d, frames %0d to %0d wrong or lost (%0d decoded), first mismatch: %s",
+               n, name, bit_index, struck, upset_frame, soft_wrong_frames[0], last_wrong, pm_frames_decoded(),
+               pm_error_text(0));
+    end else begin
+      failed++;
+      fail($sformatf("unprotected upset %0d: %s bit %0d at cycle %0d in frame %0d: %s; first mismatch: %s",
+                     n, name, bit_index, struck, upset_frame, verdict, pm_error_text(0)));
+    end
+  end
+
+  // leave a clean model behind for the end-of-test checks
+  upset_reset();
+  $asserton(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  u_sink.model_rejects = 0;
+  $display("unprotected upsets: %0d injected, %0d changed no decoded frame, %0d recovered within %0d frames, %0d did not",
+           count, clean, recovered, SOFT_REFRESH + 1, failed);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_upset(output bit found);
   found = 1'b1;
+  if (base_name.len() > 15 && base_name.substr(0, 14) == "upset_campaign_") begin
+    fork test_upset_campaign(); join
+    return;
+  end
   case (base_name)
+    "upset_unprotected": fork test_upset_unprotected(); join
     default: found = 1'b0;
   endcase
 endtask
