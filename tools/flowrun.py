@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import fcntl
 import os
 import re
 import shlex
@@ -102,6 +103,31 @@ def elab(args):
 # -----------------------------------------------------------------------------
 # build
 # -----------------------------------------------------------------------------
+# A C++ build of the top-level testbench peaks at several GB, and make -j with
+# one build per core ran the compiler out of memory. Builds take one of a few
+# slots, one per 6 GB of memory, and wait for a free one.
+BUILD_SLOT_GB = 6
+
+
+def build_slot(folder):
+    try:
+        with open("/proc/meminfo") as meminfo:
+            total_kb = int(meminfo.readline().split()[1])
+    except (OSError, ValueError, IndexError):
+        total_kb = 0
+    slots = max(1, total_kb // (BUILD_SLOT_GB * 1024 * 1024))
+    folder.mkdir(parents=True, exist_ok=True)
+    while True:
+        for n in range(slots):
+            handle = open(folder / f".build-slot-{n}", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except OSError:
+                handle.close()
+        time.sleep(2)
+
+
 def build(args):
     folder = Path(args.dir)
     log = folder / "build.log"
@@ -121,12 +147,15 @@ def build(args):
 
     started = time.monotonic()
     steps = [shlex.split(step) for step in args.compile] + [args.command]
+    slot = None if problem else build_slot(folder.parent)
     for step in steps if not problem else []:
         remaining = max(1, args.timeout - (time.monotonic() - started))
         code, timed_out, note = run_command(step, log, remaining, append=True)
         if code != 0:
             problem = note or f"{Path(step[0]).name} exit code {code}"
             break
+    if slot is not None:
+        slot.close()
 
     if problem:
         write_status(status, "error", problem)
