@@ -145,9 +145,9 @@ def build(args):
         with open(log, "a") as out:
             out.write(problem + "\n")
 
-    started = time.monotonic()
     steps = [shlex.split(step) for step in args.compile] + [args.command]
     slot = None if problem else build_slot(folder.parent)
+    started = time.monotonic()
     for step in steps if not problem else []:
         remaining = max(1, args.timeout - (time.monotonic() - started))
         code, timed_out, note = run_command(step, log, remaining, append=True)
