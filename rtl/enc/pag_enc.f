@@ -1,0 +1,1 @@
+rtl/enc/pag_enc.sv
