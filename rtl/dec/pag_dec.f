@@ -1,0 +1,2 @@
+rtl/dec/pag_dec_delay.sv
+rtl/dec/pag_dec.sv
