@@ -7,4 +7,6 @@ rtl/bcode/pag_bcode_assert.sv
 rtl/link/pag_link_assert.sv
 rtl/wstore/pag_wstore_assert.sv
 rtl/mon/pag_mon_assert.sv
+rtl/enc/pag_enc_assert.sv
+rtl/dec/pag_dec_assert.sv
 dv/tb/pag_binds.sv
