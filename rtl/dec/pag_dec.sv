@@ -84,11 +84,9 @@ module pag_dec
   held_line_t held_in;
   held_line_t held;
 
-  assign held_in = '{
-          bound: mode_dec_line.bound,
-          cur: mode_dec_line.cur,
-          ref_pix: mode_dec_line.ref_pix
-      };
+  assign held_in.bound   = mode_dec_line.bound;
+  assign held_in.cur     = mode_dec_line.cur;
+  assign held_in.ref_pix = mode_dec_line.ref_pix;
 
   pag_dec_delay #(
       .WIDTH($bits(held_line_t)),
@@ -355,7 +353,8 @@ module pag_dec
   rec_line_t rec_in;
   rec_line_t rec_out;
 
-  assign rec_in = '{line: line_s4, pix: rec_s4};
+  assign rec_in.line = line_s4;
+  assign rec_in.pix  = rec_s4;
 
   pag_dec_delay #(
       .WIDTH($bits(rec_line_t)),
@@ -374,10 +373,11 @@ module pag_dec
   assign dec_mode_rec.pix   = rec_out.pix;
 
   // ==========================================================================
-  // Unused inputs
+  // Unused signals
   // ==========================================================================
-  logic unused_inputs;
-  assign unused_inputs = ^{
+  // held_valid is read only by the checker
+  logic unused_signals;
+  assign unused_signals = ^{
     held_valid,
     mode_dec_line.line,
     mode_dec_line.bank,
