@@ -21,7 +21,7 @@ module pag_dec_delay #(
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[DEPTH-2:0], valid_i};
+      valid_q <= DEPTH'({valid_q, valid_i});
     end
   end
 
