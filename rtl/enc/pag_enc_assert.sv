@@ -58,7 +58,12 @@ module pag_enc_assert
   end
 
   logic unused_data;
-  assign unused_data = ^{mode_enc_line.diff, mode_enc_line.cur, mode_enc_line.ref_pix, enc_dec_set.latent};
+  assign unused_data = ^{
+    mode_enc_line.diff,
+    mode_enc_line.cur,
+    mode_enc_line.ref_pix,
+    enc_dec_set.latent
+  };
 
   // ==========================================================================
   // Lines
