@@ -60,7 +60,7 @@ SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
 # The units stay modules, so that area and paths are reported by unit.
 SYNTH_KEEP := pag_rst_sync pag_ingest pag_blockscan pag_seq pag_refstore \
-              pag_mode pag_bcode pag_link pag_wstore pag_mon
+              pag_mode pag_enc pag_dec pag_bcode pag_link pag_wstore pag_mon
 
 # XOR networks (CRC, SECDED) are rebuilt as trees. Left to sharing, the row
 # CRC of 128 bits a cycle became a chain of 45 gates.
