@@ -188,3 +188,144 @@ Each known issue is listed with its reason in the following table.
      - A parity error in a register written only by software stays until
        the register is written again, so it is counted and logged in every
        cycle and fills the error log.
+
+8. Upset Campaign
+=================
+
+The campaign injects 1,000 single upsets into triplicated and ECC-protected
+state and compares the output of every run, word for word, with the run of
+the same stimulus without an upset. The target is that at least 990 of them
+change no output bit.
+
+8.1 Injection
+-------------
+
+An injector module is bound into every ``pag_tmr_reg``, ``pag_rst_sync``,
+``pag_ram_sp`` and ``pag_ram_tp`` instance of the RAD_HARD build
+(``dv/tb/tb_upset_binds.sv``). At time zero it enters its path, width and depth
+in a table of the testbench, and it inverts one bit when the test names it. A
+register upset inverts one bit of one copy, or of one reset synchronizer
+chain, one time unit after a clock edge. The design rewrites the copy at the
+next edge. An SRAM upset inverts one bit of a word that the run has already
+written, because a word never written holds nothing of the run. Every RAM is
+cleared to zero while reset is held, so that no run reads what an earlier run
+left behind.
+
+Every run starts with the same reset and the same register writes, sends the
+same frames and sees the same backpressure. The settings are listed in the
+following table.
+
+=================== ===========================================================
+Setting             Value
+=================== ===========================================================
+ROI                 32 x 32 pixels
+Frames              3 beamline frames from the test seed
+Flush timeout       64 cycles
+Link ready          in 80 % of cycles, drawn from the seed and the cycle number
+Upset cycle         uniform between the first input beat and the last packet
+                    word of the run without an upset
+Run length          that of the run without an upset, which ends once the
+                    link has been quiet for 264 cycles
+Compared            every accepted output word with its last flag, idle fill
+                    included
+=================== ===========================================================
+
+Two runs check the comparison before the upsets. A second run without an
+upset must match the first, and a run that upsets two copies of one bit of
+the packet sequence number must differ from it. The run without an upset is
+also decoded and checked by the model.
+
+8.2 Classes
+-----------
+
+Upsets are drawn over the classes in proportion to their bits, with at least
+one for every class, by largest remainder, and every bit of a class is equally
+likely. The testbench counts the bits of the elaborated design, so the draw
+follows the build. A register copy counts its width three times and an SRAM
+its depth times its width. The classes of the RAD_HARD=1, LATENT=0 build at
+seed 1 are listed in the following table.
+
+========================== ==================================== ========= ======
+Class                      Registers or RAM                     Bits      Upsets
+========================== ==================================== ========= ======
+weight copies              both weight banks of ``pag_wstore``  50,046    54
+configuration copies       the rest of ``pag_wstore``           792       1
+sequencer state            ``pag_seq`` state and descriptors    2,583     2
+parser state               ``pag_ingest`` parser and row        330       1
+packer state               ``pag_bcode`` walker and packer      48        1
+packetizer state           ``pag_link`` packetizer and          396       1
+                           header offsets
+credit counts              coder credit, link occupancy and     288       1
+                           space, rate level, column flags
+FIFO and buffer pointers   input queue, coder FIFO, output      189       1
+                           buffer, offset ring, mode ring
+poison map                 ``pag_refstore``                     3,072     3
+owed and fresh row bits    ``pag_seq`` state                    192       1
+reset synchronizer chains  ``pag_rst_sync``                     6         1
+line-buffer words          ``pag_blockscan``                    45,056    49
+reference words            ``pag_refstore``                     720,896   790
+coder-FIFO words           ``pag_bcode``                        6,144     6
+output-buffer words        ``pag_link``                         79,872    87
+monitor state              ``pag_mon``                          135       1
+Total                                                           910,045   1,000
+========================== ==================================== ========= ======
+
+Note that the weight copies feed only the MAC arrays, so they are exercised
+by LATENT blocks on the full build alone.
+
+8.3 Shares
+----------
+
+The 1,000 upsets are drawn once from the seed and mixed, and four tests run a
+quarter each, as the following table gives. A share fails when more of its
+upsets change the output than its part of the 10 allowed, rounded down, so
+the four pass together only if the campaign meets its target.
+
+================== ========== =================================
+Test               Upsets     Upsets allowed to change output
+================== ========== =================================
+upset_campaign_0   0 to 249   2
+upset_campaign_1   250 to 499 2
+upset_campaign_2   500 to 749 2
+upset_campaign_3   750 to 999 2
+================== ========== =================================
+
+Every upset that changes the output is printed with its register or word, bit
+and cycle, and with the first word that differs.
+
+8.4 Unprotected Registers
+-------------------------
+
+The test ``upset_unprotected`` checks the third invariant of the requirements
+on registers without protection. Each of its 50 runs sends 12 frames of
+32 x 32 pixels, so the refresh period is four frames, and inverts one bit of a
+pipeline or datapath register of ``pag_mode`` or ``pag_bcode`` in the three
+frames after the first. The bit is drawn uniformly over 49 registers of 3,183
+bits. The model decodes every frame, with no reset and no register write
+after the upset. A frame is wrong when the model reports a mismatch in it or
+never decodes it. The run passes when the wrong frames span at most the
+refresh period plus one frame and the last two frames are right. The
+checkers bound into ``pag_mode`` and ``pag_bcode`` state fault-free behaviour
+and are switched off in this test. Verilator ignores the scope of
+``$assertoff``, so there every checker is off.
+
+8.5 Results
+-----------
+
+The results on the RAD_HARD=1, LATENT=0 build at seed 1, on the team's
+simulator, are listed in the following table.
+
+================== ============================================== =========
+Test               Result                                         Run time
+================== ============================================== =========
+upset_campaign_0   250 of 250 changed no output bit               83 s
+upset_campaign_1   250 of 250 changed no output bit               73 s
+upset_campaign_2   250 of 250 changed no output bit               88 s
+upset_campaign_3   250 of 250 changed no output bit               81 s
+upset_unprotected  38 runs left every frame right, 12 recovered   67 s
+                   within five frames, none failed
+================== ============================================== =========
+
+The campaign is 1,000 of 1,000 upsets with no output bit changed. Of the 12
+unprotected upsets that changed the output, the longest spans four frames,
+when a stream error made the receiver skip to the next packet.

@@ -331,23 +331,39 @@ task automatic upset_reset();
   next_number = 0;
 endtask
 
-task automatic upset_strike(input int index);
-  upset_t         u;
-  upset_segment_t segment;
-  u       = upset_plan[index];
-  segment = upset_segments[u.segment];
-  while (cycle - upset_run_start < u.at) next_cycle();
-  tb_upset_pkg::strike_site = segment.site;
-  tb_upset_pkg::strike_copy = u.copy;
-  tb_upset_pkg::strike_bit  = u.bit_index;
-  tb_upset_pkg::strike_pick = u.pick;
+task automatic upset_strike_site(input int site, input int copy, input int bit_index, input longint pick);
+  tb_upset_pkg::strike_site = site;
+  tb_upset_pkg::strike_copy = copy;
+  tb_upset_pkg::strike_bit  = bit_index;
+  tb_upset_pkg::strike_pick = pick;
   tb_upset_pkg::struck_word = -1;
   ->tb_upset_pkg::strike;
+  #0;
 endtask
 
-// One run from reset, with upset index when it is not negative. The run
-// without a length is the upset-free run, checked by the model, which ends
-// once the link has been quiet and sets the length of every replay.
+task automatic upset_strike(input int index);
+  upset_t u;
+  u = upset_plan[index];
+  while (cycle - upset_run_start < u.at) next_cycle();
+  upset_strike_site(upset_segments[u.segment].site, u.copy, u.bit_index, u.pick);
+endtask
+
+// Two copies of bit 0 of the packet sequence number, before the first packet
+int upset_control_site = -1;
+
+task automatic upset_strike_control();
+  while (cycle - upset_run_start < 1) next_cycle();
+  upset_strike_site(upset_control_site, 0, 0, 0);
+  upset_strike_site(upset_control_site, 1, 0, 0);
+endtask
+
+// One run from reset, with upset index when it is not negative and the
+// double upset of the control run when it is UPSET_CONTROL. The run without
+// a length is the upset-free run, checked by the model, which ends once the
+// link has been quiet and sets the length of every replay.
+localparam int UPSET_NONE    = -1;
+localparam int UPSET_CONTROL = -2;
+
 task automatic upset_run(input int index, input longint run_cycles);
   upset_reset();
   u_sink.deliver  = (run_cycles < 0);
@@ -372,6 +388,10 @@ task automatic upset_run(input int index, input longint run_cycles);
   if (index >= 0) begin
     fork
       upset_strike(index);
+    join_none
+  end else if (index == UPSET_CONTROL) begin
+    fork
+      upset_strike_control();
     join_none
   end
   if (run_cycles < 0) begin
@@ -499,7 +519,7 @@ task automatic test_upset_campaign();
     check(upset_class_bits[k] > 0, $sformatf("no site found for class %s", UPSET_CLASS_NAMES[k]));
 
   // upset-free run, checked by the model, and a replay that must match it
-  upset_run(-1, -1);
+  upset_run(UPSET_NONE, -1);
   check_frames_decoded(UPSET_FRAMES);
   check_value("model mismatches in the upset-free run", pm_errors(), 0);
   upset_golden_words  = upset_words;
@@ -525,12 +545,29 @@ task automatic test_upset_campaign();
   draw_campaign(upset_first_beat, last_packet);
   max_cycles = cycle + longint'(count + 2) * (golden_cycles + 1000);
 
-  upset_run(-1, golden_cycles);
+  upset_run(UPSET_NONE, golden_cycles);
   difference = upset_difference();
   if (difference != "") begin
     fail($sformatf("a replay without an upset differs from the upset-free run: %s", difference));
     return;
   end
+
+  // a double upset that the comparison must see
+  foreach (upset_segments[s]) begin
+    if (path_has(site_name(tb_upset_pkg::sites[upset_segments[s].site].path), "u_link.u_pack.u_seq"))
+      upset_control_site = upset_segments[s].site;
+  end
+  if (upset_control_site < 0) begin
+    fail("the packet sequence-number register of the control run is not found");
+    return;
+  end
+  upset_run(UPSET_CONTROL, golden_cycles);
+  difference = upset_difference();
+  if (difference == "") begin
+    fail("two upset copies of the packet sequence number left the output unchanged");
+    return;
+  end
+  $display("control run, two copies of a sequence-number bit upset: %s", difference);
 
   // the share
   foreach (share_drawn[k]) begin
