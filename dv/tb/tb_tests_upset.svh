@@ -79,7 +79,6 @@ typedef struct {
 } upset_t;
 
 upset_segment_t upset_segments[$];
-string          upset_site_names[$];
 longint         upset_class_bits[UPSET_CLASSES];
 int             upset_class_drawn[UPSET_CLASSES];
 upset_t         upset_plan[$];
@@ -183,7 +182,6 @@ function automatic void build_segments();
     site = site_of[paths[n]];
     s    = tb_upset_pkg::sites[site];
     name = site_name(s.path);
-    upset_site_names.push_back(name);
     if (s.kind == tb_upset_pkg::SITE_RAM) begin
       add_segment(site, 0, s.width, upset_ram_class(name));
     end else if (path_has(name, "u_seq.u_state")) begin
