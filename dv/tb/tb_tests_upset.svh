@@ -339,9 +339,13 @@ task automatic upset_strike_site(input int site, input int copy, input int bit_i
   #0;
 endtask
 
-task automatic upset_strike(input int index);
+// Forked processes take their arguments from module variables, because
+// Verilator loses the automatic variables that a fork captures in a loop.
+int upset_strike_index = 0;
+
+task automatic upset_strike();
   upset_t u;
-  u = upset_plan[index];
+  u = upset_plan[upset_strike_index];
   while (cycle - upset_run_start < u.at) next_cycle();
   upset_strike_site(upset_segments[u.segment].site, u.copy, u.bit_index, u.pick);
 endtask
@@ -384,8 +388,9 @@ task automatic upset_run(input int index, input longint run_cycles);
     upset_backpressure();
   join_none
   if (index >= 0) begin
+    upset_strike_index = index;
     fork
-      upset_strike(index);
+      upset_strike();
     join_none
   end else if (index == UPSET_CONTROL) begin
     fork
@@ -730,6 +735,22 @@ function automatic void soft_collect_wrong_frames(input int upset_frame);
   soft_wrong_frames.sort();
 endfunction
 
+int     soft_target_index = 0;
+int     soft_bit          = 0;
+int     soft_delay        = 0;
+int     soft_first_header = 0;
+int     soft_frame        = -1;
+longint soft_struck       = 0;
+
+task automatic soft_strike();
+  string name;
+  wait (headers_accepted >= soft_first_header + 2);
+  wait_cycles(soft_delay);
+  soft_frame  = int'(headers_accepted) - soft_first_header - 1;
+  soft_struck = cycle - upset_run_start;
+  void'(soft_target(soft_target_index, 1'b1, soft_bit, name));
+endtask
+
 // ----------------------------------------------------------------------------
 // upset_unprotected
 // ----------------------------------------------------------------------------
@@ -776,7 +797,6 @@ task automatic test_upset_unprotected();
     int     bit_index;
     int     delay;
     int     upset_frame;
-    int     first_header;
     int     last_wrong;
     longint struck;
     string  verdict;
@@ -787,6 +807,7 @@ task automatic test_upset_unprotected();
       target++;
     end
     bit_index = offset;
+    void'(soft_target(target, 1'b0, 0, name));
     delay     = int'(upset_below(3 * SOFT_ROI * SOFT_ROI / 8));
 
     upset_reset();
@@ -799,27 +820,26 @@ task automatic test_upset_unprotected();
     set_roi(SOFT_ROI, SOFT_ROI);
     upset_run_start   = cycle;
     upset_sender_done = 1'b0;
-    upset_frame       = -1;
-    first_header      = int'(headers_accepted);
+    soft_target_index = target;
+    soft_bit          = bit_index;
+    soft_delay        = delay;
+    soft_first_header = int'(headers_accepted);
+    soft_frame        = -1;
     fork
       begin
         for (int f = 0; f < SOFT_FRAMES; f++)
           u_source.send_frame(workload_frame(PM_WL_BEAMLINE, f, SOFT_ROI, SOFT_ROI));
         upset_sender_done = 1'b1;
       end
-      begin
-        wait (headers_accepted >= first_header + 2);
-        wait_cycles(delay);
-        upset_frame = int'(headers_accepted) - first_header - 1;
-        struck      = cycle - upset_run_start;
-        void'(soft_target(target, 1'b1, bit_index, name));
-      end
+      soft_strike();
     join_none
     while (pm_frame_decoded(SOFT_FRAMES - 1) != 1 && cycle - upset_run_start < SOFT_RUN_LIMIT) next_cycle();
     u_source.abort = 1'b1;
     wait (upset_sender_done);
     u_sink.mode = READY_ALWAYS;
     drain(-1, 1'b1);
+    upset_frame = soft_frame;
+    struck      = soft_struck;
     if (upset_frame < 0) begin
       fail($sformatf("unprotected upset %0d was never injected", n));
       continue;
