@@ -339,8 +339,8 @@ task automatic upset_strike_site(input int site, input int copy, input int bit_i
   #0;
 endtask
 
-// Forked processes take their arguments from module variables, because
-// Verilator loses the automatic variables that a fork captures in a loop.
+// Forked processes take their arguments from module variables, because in
+// Verilator a fork inside a loop loses the automatic variables it captures.
 int upset_strike_index = 0;
 
 task automatic upset_strike();
