@@ -339,8 +339,9 @@ task automatic upset_strike_site(input int site, input int copy, input int bit_i
   #0;
 endtask
 
-// Forked processes take their arguments from module variables, because in
-// Verilator a fork inside a loop loses the automatic variables it captures.
+// Forked processes take their arguments from module variables, because a
+// fork inside a loop loses the automatic variables it captures in one of the
+// simulators.
 int upset_strike_index = 0;
 
 task automatic upset_strike();
