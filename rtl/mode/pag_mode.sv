@@ -9,38 +9,36 @@ module pag_mode
     parameter bit LATENT   = 1'b1,
     parameter bit RAD_HARD = 1'b1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic        [         2:0] rst_tmr_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic           [         2:0] rst_tmr_n,
     // records and descriptors
-    input  rec_t                       seq_core_rec,
-    input  frame_desc_t [NUM_TAGS-1:0] seq_core_desc,
+    input  rec_t                          seq_core_rec,
+    input  frame_desc_t    [NUM_TAGS-1:0] seq_core_desc,
     // block lines
-    input  logic                       blockscan_mode_line_valid,
-    input  line_t                      blockscan_mode_line,
-    input  logic                       blockscan_mode_line_zeroed,
-    input  logic                       refstore_mode_line_valid,
-    input  line_t                      refstore_mode_line,
-    input  logic                       refstore_mode_ded,
-    input  logic                       refstore_mode_poison,
+    input  logic                          blockscan_mode_line_valid,
+    input  line_t                         blockscan_mode_line,
+    input  logic                          blockscan_mode_line_zeroed,
+    input  logic                          refstore_mode_line_valid,
+    input  line_t                         refstore_mode_line,
+    input  logic                          refstore_mode_ded,
+    input  logic                          refstore_mode_poison,
     // rate control
-    input  logic        [   OCC_W-1:0] link_mode_occupancy,
+    input  logic           [   OCC_W-1:0] link_mode_occupancy,
+    // LATENT path
+    output latent_line_t                  mode_latent_line,
+    input  latent_result_t                dec_mode_result,
+    input  latent_rec_t                   dec_mode_rec,
     // reconstruction
-    output wb_t                        mode_refstore_wb,
+    output wb_t                           mode_refstore_wb,
     // coder
-    output logic                       mode_bcode_hdr_valid,
-    output sym_hdr_t                   mode_bcode_hdr,
-    output logic                       mode_bcode_line_valid,
-    output value_line_t                mode_bcode_line,
+    output logic                          mode_bcode_hdr_valid,
+    output sym_hdr_t                      mode_bcode_hdr,
+    output logic                          mode_bcode_line_valid,
+    output value_line_t                   mode_bcode_line,
     // monitor
-    output mode_evt_t                  mode_mon_evt
+    output mode_evt_t                     mode_mon_evt
 );
-
-  if (LATENT) begin : g_latent_check
-    $fatal(
-        1, "pag_mode: the LATENT=1 build needs the latent bit count and validity ports of pag_dec"
-    );
-  end
 
   // slot cycles, counted from the record (cycle A)
   localparam int LevelCycle = 2;
@@ -126,19 +124,22 @@ module pag_mode
   // ==========================================================================
   // Records are at least a slot apart, so each context register is read for
   // at most the eight cycles after it loads and hands on before it is reused.
-  // The decision is ready from cycle A+20. The last hand-on, in cycle A+29,
-  // leaves room for a LATENT comparison on inputs that arrive by A+28.
-  slot_ctx_t               ctx_d3;
-  slot_ctx_t               ctx_s3;
-  slot_ctx_t               ctx_s11;
-  slot_ctx_t               ctx_s19;
-  slot_ctx_t               ctx_d27;
-  slot_ctx_t               ctx_s27;
-  slot_ctx_t               ctx_s30;
-  logic      [    E_W-1:0] e_s3;
-  mode_e                   decide_mode;
-  logic      [BLK_DIM-1:0] decide_subst_lines;
-  logic                    decide_forced;
+  // The decision is ready from cycle A+20. The LATENT comparison, taken in
+  // cycles A+27 and A+28, enters in the last hand-on in cycle A+29.
+  slot_ctx_t                    ctx_d3;
+  slot_ctx_t                    ctx_s3;
+  slot_ctx_t                    ctx_s11;
+  slot_ctx_t                    ctx_s19;
+  slot_ctx_t                    ctx_d27;
+  slot_ctx_t                    ctx_s27;
+  slot_ctx_t                    ctx_d30;
+  slot_ctx_t                    ctx_s30;
+  logic      [         E_W-1:0] e_s3;
+  mode_e                        decide_mode;
+  logic      [     BLK_DIM-1:0] decide_subst_lines;
+  logic                         decide_forced;
+  logic      [BLOCK_BITS_W-1:0] decide_bits;
+  logic                         latent_wins;
 
   always_comb begin
     ctx_d3               = '0;
@@ -168,6 +169,13 @@ module pag_mode
     end
   end
 
+  always_comb begin
+    ctx_d30 = ctx_s27;
+    if (latent_wins) begin
+      ctx_d30.hdr.mode = MODE_LATENT;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_s3  <= '0;
@@ -191,7 +199,7 @@ module pag_mode
         ctx_s27 <= ctx_d27;
       end
       if (slot_q[FinalCycle]) begin
-        ctx_s30 <= ctx_s27;
+        ctx_s30 <= ctx_d30;
       end
     end
   end
@@ -319,7 +327,9 @@ module pag_mode
   // ==========================================================================
   // Decision (cycles A+16 to A+19)
   // ==========================================================================
-  pag_mode_decide u_decide (
+  pag_mode_decide #(
+      .LATENT(LATENT)
+  ) u_decide (
       .clk          (clk),
       .rst_n        (rst_n),
       .capture_i    (count_done),
@@ -334,7 +344,8 @@ module pag_mode
       .bad_rows_i   (ctx_s11.hdr.bad_rows),
       .mode_o       (decide_mode),
       .subst_lines_o(decide_subst_lines),
-      .forced_o     (decide_forced)
+      .forced_o     (decide_forced),
+      .bits_o       (decide_bits)
   );
 
   // ==========================================================================
@@ -451,6 +462,165 @@ module pag_mode
   end
 
   // ==========================================================================
+  // LATENT path
+  // ==========================================================================
+  // pag_enc and pag_dec take every line of every block record in cycle
+  // A+4+r. pag_dec returns the block result in cycle A+27 and reconstructed
+  // line r in cycle A+29+r, and step 5 of the decision is taken in A+27 and
+  // A+28 so that it enters the context in the hand-on of A+29.
+  value_line_t latent_values_s30;
+  line_t       latent_rec_s30;
+
+  if (LATENT) begin : g_latent
+    localparam int Quads = NUM_LATENTS / 4;
+    localparam int QuadBitsW = 7;  // four latent words, at most 64 bits
+
+    typedef logic [BLOCK_BITS_W-1:0] block_bits_t;
+    typedef logic [QuadBitsW-1:0] quad_bits_t;
+
+    // weight bank of the block's frame
+    logic bank_s1;
+    logic bank_s3;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_s1 <= 1'b0;
+        bank_s3 <= 1'b0;
+      end else begin
+        if (seq_core_rec.valid) begin
+          bank_s1 <= seq_core_desc[seq_core_rec.tag].hdr.bank;
+        end
+        if (slot_q[LevelCycle]) begin
+          bank_s3 <= bank_s1;
+        end
+      end
+    end
+
+    // lines to the MAC arrays, beside the SKIP bound stage
+    line_t cur_s4;
+    line_t ref_s4;
+
+    always_ff @(posedge clk) begin
+      if (line_valid_s3) begin
+        cur_s4 <= cur_s3;
+        ref_s4 <= refstore_mode_line;
+      end
+    end
+
+    logic bank_s4;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_s4 <= 1'b0;
+      end else if (line_valid_s3) begin
+        bank_s4 <= bank_s3;
+      end
+    end
+
+    always_comb begin
+      mode_latent_line.valid   = tag_s4.valid;
+      mode_latent_line.line    = tag_s4.line;
+      mode_latent_line.bank    = bank_s4;
+      mode_latent_line.bound   = bound_s4;
+      mode_latent_line.cur     = cur_s4;
+      mode_latent_line.ref_pix = ref_s4;
+      for (int c = 0; c < LINE_PIX; c++) begin
+        mode_latent_line.diff[c] = diff_s4[c];
+      end
+    end
+
+    // winner's bits of step 4, held beside the context
+    block_bits_t winner_bits_s27;
+
+    always_ff @(posedge clk) begin
+      if (slot_q[DecisionCycle]) begin
+        winner_bits_s27 <= decide_bits;
+      end
+    end
+
+    // latent word lengths (cycle A+27)
+    logic                    result_ok_s28;
+    quad_bits_t  [Quads-1:0] quad_bits_s28;
+    latent_vec_t             latents_q;
+    quad_bits_t  [Quads-1:0] quad_bits_d;
+
+    always_comb begin
+      for (int q = 0; q < Quads; q++) begin
+        quad_bits_d[q] = '0;
+        for (int k = 4 * q; k < 4 * q + 4; k++) begin
+          quad_bits_d[q] += quad_bits_t'(sb_len(value_t'(signed'(dec_mode_result.latent[k]))));
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        result_ok_s28 <= 1'b0;
+      end else begin
+        result_ok_s28 <= dec_mode_result.valid && dec_mode_result.ok;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (dec_mode_result.valid) begin
+        quad_bits_s28 <= quad_bits_d;
+        latents_q     <= dec_mode_result.latent;
+      end
+    end
+
+    // step 5, strictly fewer bits than the winner of step 4 (cycle A+28)
+    block_bits_t latent_bits;
+    logic        step4_reached;
+    logic        latent_wins_s29;
+
+    assign latent_bits = block_bits_t'(LATENT_MODE_BITS) + block_bits_t'(quad_bits_s28[0])
+                       + block_bits_t'(quad_bits_s28[1]) + block_bits_t'(quad_bits_s28[2])
+                       + block_bits_t'(quad_bits_s28[3]);
+    assign step4_reached = (ctx_s27.hdr.kind == REC_BLOCK) && !ctx_s27.forced
+                        && (ctx_s27.hdr.mode inside {MODE_INTRA, MODE_RAW});
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        latent_wins_s29 <= 1'b0;
+      end else begin
+        latent_wins_s29 <= result_ok_s28 && step4_reached && (latent_bits < winner_bits_s27);
+      end
+    end
+
+    assign latent_wins = latent_wins_s29;
+
+    // coder lines 0 and 1 carry the latents, the rest are zero
+    always_comb begin
+      latent_values_s30 = '0;
+      for (int c = 0; c < LINE_PIX; c++) begin
+        if (out_line_s30 == LINE_IDX_W'(0)) begin
+          latent_values_s30[c] = value_t'(signed'(latents_q[c]));
+        end else if (out_line_s30 == LINE_IDX_W'(1)) begin
+          latent_values_s30[c] = value_t'(signed'(latents_q[LINE_PIX+c]));
+        end
+      end
+    end
+
+    // reconstruction of line r, A+29+r
+    always_ff @(posedge clk) begin
+      if (dec_mode_rec.valid) begin
+        latent_rec_s30 <= dec_mode_rec.pix;
+      end
+    end
+
+    logic unused_rec;
+    assign unused_rec = ^{dec_mode_rec.line};
+  end else begin : g_no_latent
+    assign mode_latent_line  = '0;
+    assign latent_wins       = 1'b0;
+    assign latent_values_s30 = '0;
+    assign latent_rec_s30    = '0;
+
+    logic unused_latent;
+    assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits};
+  end
+
+  // ==========================================================================
   // Outputs (cycle A+30, seen from A+31)
   // ==========================================================================
   mode_e       out_mode;
@@ -470,6 +640,10 @@ module pag_mode
       MODE_INTRA, MODE_SUBST: begin
         out_values = out_intra_s30;
         out_pix    = out_rec_intra_s30;
+      end
+      MODE_LATENT: begin
+        out_values = latent_values_s30;
+        out_pix    = latent_rec_s30;
       end
       default: begin
         out_values = '0;

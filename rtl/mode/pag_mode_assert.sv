@@ -6,23 +6,26 @@ module pag_mode_assert
   import pag_pkg::*;
   import pag_mode_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input rec_t                           seq_core_rec,
-    input logic                           blockscan_mode_line_valid,
-    input logic                           refstore_mode_line_valid,
-    input logic                           line_valid_s3,
-    input slot_ctx_t                      ctx_s3,
-    input logic                           count_done,
-    input logic        [BLOCK_BITS_W-1:0] count_raw_pairs,
-    input logic        [BLOCK_BITS_W-1:0] count_intra_pairs,
-    input logic                           ring_valid_out,
-    input wb_t                            mode_refstore_wb,
-    input logic                           mode_bcode_hdr_valid,
-    input sym_hdr_t                       mode_bcode_hdr,
-    input logic                           mode_bcode_line_valid,
-    input value_line_t                    mode_bcode_line,
-    input mode_evt_t                      mode_mon_evt
+    input logic                              clk,
+    input logic                              rst_n,
+    input rec_t                              seq_core_rec,
+    input logic                              blockscan_mode_line_valid,
+    input logic                              refstore_mode_line_valid,
+    input logic                              line_valid_s3,
+    input latent_line_t                      mode_latent_line,
+    input latent_result_t                    dec_mode_result,
+    input latent_rec_t                       dec_mode_rec,
+    input slot_ctx_t                         ctx_s3,
+    input logic                              count_done,
+    input logic           [BLOCK_BITS_W-1:0] count_raw_pairs,
+    input logic           [BLOCK_BITS_W-1:0] count_intra_pairs,
+    input logic                              ring_valid_out,
+    input wb_t                               mode_refstore_wb,
+    input logic                              mode_bcode_hdr_valid,
+    input sym_hdr_t                          mode_bcode_hdr,
+    input logic                              mode_bcode_line_valid,
+    input value_line_t                       mode_bcode_line,
+    input mode_evt_t                         mode_mon_evt
 );
 
   default clocking cb @(posedge clk);
@@ -141,7 +144,8 @@ module pag_mode_assert
 
   a_mode_legal :
   assert property (mode_bcode_hdr_valid
-                   |-> mode_bcode_hdr.mode inside {MODE_INTRA, MODE_RAW, MODE_SKIP, MODE_SUBST});
+                   |-> mode_bcode_hdr.mode
+                       inside {MODE_INTRA, MODE_RAW, MODE_SKIP, MODE_LATENT, MODE_SUBST});
 
   a_subst_mask :
   assert property (mode_bcode_hdr_valid
@@ -210,6 +214,44 @@ module pag_mode_assert
                        && (mode_refstore_wb.pix[7] <= IDX_W'(IDX_MAX)));
 
   // ==========================================================================
+  // LATENT path
+  // ==========================================================================
+  // Both builds pass these: the LATENT=0 build ties the results to zero, so
+  // no LATENT block may appear there.
+  localparam int ResultToHeader = LAT_WB - LAT_LATENT_OK;
+  localparam int RecToWb = LAT_WB - LAT_LATENT_REC;
+
+  a_latent_line_in_slot :
+  assert property (mode_latent_line.valid |-> $past(line_valid_s3));
+
+  a_latent_line_order :
+  assert property (mode_latent_line.valid && (mode_latent_line.line != LINE_IDX_W'(BLK_DIM - 1))
+                   |=> mode_latent_line.valid && (mode_latent_line.line == $past(
+      mode_latent_line.line
+  ) + 1'b1));
+
+  a_latent_needs_result :
+  assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT) |-> $past(
+      dec_mode_result.valid && dec_mode_result.ok, ResultToHeader
+  ));
+
+  a_latent_not_forced :
+  assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT)
+                   |-> !mode_mon_evt.forced_intra_block && !mode_bcode_hdr.owed
+                       && (mode_bcode_hdr.bad_rows == '0));
+
+  a_latent_rec_line :
+  assert property (mode_refstore_wb.valid && (line_mode == MODE_LATENT) |-> $past(
+      dec_mode_rec.valid, RecToWb
+  ) && ($past(
+      dec_mode_rec.line, RecToWb
+  ) == mode_refstore_wb.line));
+
+  a_latent_lines_zero :
+  assert property (mode_bcode_line_valid && (line_mode == MODE_LATENT) && !mode_bcode_hdr_valid
+                   && !block_hdr_hist_q[0] |-> mode_bcode_line == '0);
+
+  // ==========================================================================
   // Monitor events
   // ==========================================================================
   a_forced_event :
@@ -261,6 +303,7 @@ module pag_mode_assert
   logic cov_abort_skip;
   logic cov_level_max;
   logic cov_back_to_back;
+  logic cov_mode_latent;
 
   assign cov_tie_to_intra      = mode_bcode_hdr_valid && tie_hist_q[CountToHeader-1]
                               && (mode_bcode_hdr.mode == MODE_INTRA);
@@ -274,6 +317,7 @@ module pag_mode_assert
   assign cov_abort_skip = mode_bcode_hdr_valid && abort_hist_q[LAT_WB-1];
   assign cov_level_max = mode_bcode_hdr_valid && (mode_bcode_hdr.level == LEVEL_W'(NUM_THRESH));
   assign cov_back_to_back = rec_block && block_hist_q[SLOT_CYCLES-1];
+  assign cov_mode_latent = mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT);
 
   c_tie_to_intra :
   cover property (cov_tie_to_intra);
@@ -291,6 +335,8 @@ module pag_mode_assert
   cover property (cov_level_max);
   c_back_to_back :
   cover property (cov_back_to_back);
+  c_mode_latent :
+  cover property (cov_mode_latent);
 
   int unsigned hits_tie_to_intra;
   int unsigned hits_intra_by_one_step;
@@ -300,6 +346,7 @@ module pag_mode_assert
   int unsigned hits_abort_skip;
   int unsigned hits_level_max;
   int unsigned hits_back_to_back;
+  int unsigned hits_mode_latent;
 
   // Counts run on through resets, so a testbench sees every hit of the run
   initial begin
@@ -311,6 +358,7 @@ module pag_mode_assert
     hits_abort_skip        = 0;
     hits_level_max         = 0;
     hits_back_to_back      = 0;
+    hits_mode_latent       = 0;
   end
 
   always @(posedge clk) begin
@@ -323,6 +371,7 @@ module pag_mode_assert
       hits_abort_skip        <= hits_abort_skip + cov_abort_skip;
       hits_level_max         <= hits_level_max + cov_level_max;
       hits_back_to_back      <= hits_back_to_back + cov_back_to_back;
+      hits_mode_latent       <= hits_mode_latent + cov_mode_latent;
     end
   end
 

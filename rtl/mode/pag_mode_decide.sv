@@ -5,7 +5,9 @@
 module pag_mode_decide
   import pag_pkg::*;
   import pag_mode_pkg::*;
-(
+#(
+    parameter bit LATENT = 1'b1
+) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     capture_i,
@@ -20,7 +22,8 @@ module pag_mode_decide
     input  logic  [     BLK_DIM-1:0] bad_rows_i,
     output mode_e                    mode_o,
     output logic  [     BLK_DIM-1:0] subst_lines_o,
-    output logic                     forced_o
+    output logic                     forced_o,
+    output logic  [BLOCK_BITS_W-1:0] bits_o
 );
 
   typedef logic [BLOCK_BITS_W-1:0] block_bits_t;
@@ -152,5 +155,34 @@ module pag_mode_decide
   assign mode_o        = mode_s4;
   assign subst_lines_o = subst_lines_s4;
   assign forced_o      = forced_s4;
+
+  // ==========================================================================
+  // Winner's bit count, for the LATENT comparison
+  // ==========================================================================
+  if (LATENT) begin : g_bits
+    block_bits_t raw_bits_s2;
+    block_bits_t intra_bits_s2;
+    block_bits_t raw_bits_s3;
+    block_bits_t intra_bits_s3;
+    block_bits_t bits_s4;
+
+    always_ff @(posedge clk) begin
+      if (capture_s1) begin
+        raw_bits_s2   <= raw_bits_s1;
+        intra_bits_s2 <= intra_bits_s1;
+      end
+      if (capture_s2) begin
+        raw_bits_s3   <= raw_bits_s2;
+        intra_bits_s3 <= intra_bits_s2;
+      end
+      if (capture_s3) begin
+        bits_s4 <= intra_wins_s3 ? intra_bits_s3 : raw_bits_s3;
+      end
+    end
+
+    assign bits_o = bits_s4;
+  end else begin : g_no_bits
+    assign bits_o = '0;
+  end
 
 endmodule

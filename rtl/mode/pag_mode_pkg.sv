@@ -15,6 +15,7 @@ package pag_mode_pkg;
   localparam int BLOCK_BITS_W = 11;  // mode word and 32 pairs, at most 1,538
   localparam int SCALED_W = 18;  // 134 x 1,538
   localparam int MODE_WORD_BITS = 2;  // ub_len of mode 0 (INTRA) and 1 (RAW)
+  localparam int LATENT_MODE_BITS = 4;  // ub_len of mode 3
   localparam int INTRA_WEIGHT = 128;
   localparam int RAW_WEIGHT = 134;
 
