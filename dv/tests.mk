@@ -108,6 +108,17 @@ mode_rh0.files            := dv/unit/mode/tb_mode.f
 mode_rh0.top              := tb_mode
 mode_rh0.params           := RAD_HARD=0
 
+# step 5 of the decision against a model of the decoder's results
+UNIT_TESTS                += mode_latent
+mode_latent.files         := dv/unit/mode/tb_mode.f
+mode_latent.top           := tb_mode
+mode_latent.params        := LATENT=1
+
+UNIT_TESTS                += mode_latent_rh0
+mode_latent_rh0.files     := dv/unit/mode/tb_mode.f
+mode_latent_rh0.top       := tb_mode
+mode_latent_rh0.params    := LATENT=1 RAD_HARD=0
+
 UNIT_TESTS                += link
 link.files                := dv/unit/link/tb_link.f
 link.top                  := tb_link

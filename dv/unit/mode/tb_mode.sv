@@ -7,6 +7,7 @@ module tb_mode;
   import pag_pkg::*;
   import pag_mode_pkg::RING_PTR_W;
 
+  parameter bit LATENT = 1'b0;
   parameter bit RAD_HARD = 1'b1;
 
   localparam string Name = "tb_mode";
@@ -14,6 +15,9 @@ module tb_mode;
   localparam int WatchdogCycles = 200_000;
   localparam int Pixels = BLOCK_PIX;
   localparam int MaxIndex = IDX_MAX;
+  localparam int Latents = NUM_LATENTS;
+  localparam int LatentMin = -128;
+  localparam int LatentMax = 127;
 
   // ==========================================================================
   // Model types
@@ -24,6 +28,11 @@ module tb_mode;
     bit zeroed[BLK_DIM];
     bit ded[BLK_DIM];
     bit poison;
+    // what the decoder model returns for the block
+    bit latent_valid;
+    bit latent_ok;
+    int latent[Latents];
+    int latent_rec[Pixels];
   } block_in_t;
 
   typedef struct {
@@ -32,6 +41,7 @@ module tb_mode;
     int    rec[Pixels];
     int    raw_bits;
     int    intra_bits;
+    int    latent_bits;
     bit    skip_ok;
     bit    forced;
     logic [BLK_DIM-1:0] subst;
@@ -50,33 +60,43 @@ module tb_mode;
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     frame_cfg_t       cfg;
+    logic             bank;
   } desc_drive_t;
+
+  // expected line to the MAC arrays; abort blocks present no line data
+  typedef struct packed {
+    logic         data_known;
+    latent_line_t line;
+  } latent_exp_t;
 
   // ==========================================================================
   // DUT
   // ==========================================================================
-  logic                       clk;
-  logic                       rst_n;
-  logic        [         2:0] rst_tmr_n;
-  rec_t                       seq_core_rec;
-  frame_desc_t [NUM_TAGS-1:0] seq_core_desc;
-  logic                       blockscan_mode_line_valid;
-  line_t                      blockscan_mode_line;
-  logic                       blockscan_mode_line_zeroed;
-  logic                       refstore_mode_line_valid;
-  line_t                      refstore_mode_line;
-  logic                       refstore_mode_ded;
-  logic                       refstore_mode_poison;
-  logic        [   OCC_W-1:0] link_mode_occupancy;
-  wb_t                        mode_refstore_wb;
-  logic                       mode_bcode_hdr_valid;
-  sym_hdr_t                   mode_bcode_hdr;
-  logic                       mode_bcode_line_valid;
-  value_line_t                mode_bcode_line;
-  mode_evt_t                  mode_mon_evt;
+  logic                          clk;
+  logic                          rst_n;
+  logic           [         2:0] rst_tmr_n;
+  rec_t                          seq_core_rec;
+  frame_desc_t    [NUM_TAGS-1:0] seq_core_desc;
+  logic                          blockscan_mode_line_valid;
+  line_t                         blockscan_mode_line;
+  logic                          blockscan_mode_line_zeroed;
+  logic                          refstore_mode_line_valid;
+  line_t                         refstore_mode_line;
+  logic                          refstore_mode_ded;
+  logic                          refstore_mode_poison;
+  logic           [   OCC_W-1:0] link_mode_occupancy;
+  latent_line_t                  mode_latent_line;
+  latent_result_t                dec_mode_result;
+  latent_rec_t                   dec_mode_rec;
+  wb_t                           mode_refstore_wb;
+  logic                          mode_bcode_hdr_valid;
+  sym_hdr_t                      mode_bcode_hdr;
+  logic                          mode_bcode_line_valid;
+  value_line_t                   mode_bcode_line;
+  mode_evt_t                     mode_mon_evt;
 
   pag_mode #(
-      .LATENT  (1'b0),
+      .LATENT  (LATENT),
       .RAD_HARD(RAD_HARD)
   ) u_dut (
       .clk                       (clk),
@@ -92,6 +112,9 @@ module tb_mode;
       .refstore_mode_ded         (refstore_mode_ded),
       .refstore_mode_poison      (refstore_mode_poison),
       .link_mode_occupancy       (link_mode_occupancy),
+      .mode_latent_line          (mode_latent_line),
+      .dec_mode_result           (dec_mode_result),
+      .dec_mode_rec              (dec_mode_rec),
       .mode_refstore_wb          (mode_refstore_wb),
       .mode_bcode_hdr_valid      (mode_bcode_hdr_valid),
       .mode_bcode_hdr            (mode_bcode_hdr),
@@ -313,6 +336,16 @@ module tb_mode;
     if (abort_skip) out.forced = 1'b0;
     if (out.mode != MODE_SUBST) out.subst = '0;
 
+    // step 5, only where the comparison of step 4 was made
+    out.latent_bits = 4;
+    for (int k = 0; k < Latents; k++) out.latent_bits += model_sb_len(blk.latent[k]);
+    if (LATENT && blk.latent_valid && blk.latent_ok && !abort_skip && !out.forced
+        && !out.skip_ok) begin
+      if (out.latent_bits < ((out.mode == MODE_INTRA) ? out.intra_bits : out.raw_bits)) begin
+        out.mode = MODE_LATENT;
+      end
+    end
+
     for (int i = 0; i < Pixels; i++) begin
       int sum;
       case (out.mode)
@@ -326,6 +359,10 @@ module tb_mode;
           sum = y[i] * (1 << level);
           out.rec[i] = (sum > MaxIndex) ? MaxIndex : sum;
         end
+        MODE_LATENT: begin
+          out.values[i] = (i < Latents) ? blk.latent[i] : 0;
+          out.rec[i]    = blk.latent_rec[i];
+        end
         default: begin
           out.values[i] = 0;
           out.rec[i]    = blk.refv[i];
@@ -338,25 +375,30 @@ module tb_mode;
   // ==========================================================================
   // Schedules and expectations, keyed by cycle
   // ==========================================================================
-  rec_t                    rec_sched        [int];
-  desc_drive_t             desc_sched       [int];
-  logic        [OCC_W-1:0] occ_sched        [int];
-  line_drive_t             line_sched       [int];
-  sym_hdr_t                exp_hdr          [int];
-  value_line_t             exp_line         [int];
-  wb_t                     exp_wb           [int];
-  mode_evt_t               exp_evt          [int];
+  rec_t                       rec_sched            [int];
+  desc_drive_t                desc_sched           [int];
+  logic           [OCC_W-1:0] occ_sched            [int];
+  line_drive_t                line_sched           [int];
+  sym_hdr_t                   exp_hdr              [int];
+  value_line_t                exp_line             [int];
+  wb_t                        exp_wb               [int];
+  mode_evt_t                  exp_evt              [int];
+  latent_exp_t                exp_latent           [int];
+  latent_result_t             result_sched         [int];
+  latent_rec_t                dec_rec_sched        [int];
 
-  int                      next_cycle;
-  int                      slice_level;
-  int                      errors;
-  int                      checked_hdrs;
-  int                      checked_lines;
-  int                      checked_wbs;
-  int                      mode_count       [5];
-  int                      tie_count;
-  int                      intra_step_count;
-  int                      raw_step_count;
+  int                         next_cycle;
+  int                         slice_level;
+  int                         errors;
+  int                         checked_hdrs;
+  int                         checked_lines;
+  int                         checked_wbs;
+  int                         checked_latent_lines;
+  int                         latent_extremes;
+  int                         mode_count           [5];
+  int                         tie_count;
+  int                         intra_step_count;
+  int                         raw_step_count;
 
   function automatic int urand_range(input int low, input int high);
     return low + int'($urandom % unsigned'(high - low + 1));
@@ -401,7 +443,7 @@ module tb_mode;
     rec.valid         = 1'b1;
     rec.kind          = kind;
     rec_sched[a]      = rec;
-    desc_sched[a]     = '{tag: rec.tag, cfg: default_cfg(urand_range(0, 3))};
+    desc_sched[a]     = '{tag: rec.tag, cfg: default_cfg(urand_range(0, 3)), bank: 1'($urandom)};
 
     hdr               = '0;
     hdr.kind          = kind;
@@ -430,7 +472,9 @@ module tb_mode;
     mode_evt_t   evt;
     line_drive_t drive;
     block_out_t  out;
+    latent_exp_t latent_exp;
     int          a;
+    logic        bank;
 
     a              = take_slot(extra);
     rec            = rec_t'($bits(rec_t)'({$urandom, $urandom}));
@@ -442,7 +486,8 @@ module tb_mode;
     rec.bad_rows   = bad_rows;
     rec.abort_skip = abort_skip;
     rec_sched[a]   = rec;
-    desc_sched[a]  = '{tag: rec.tag, cfg: cfg};
+    bank           = 1'($urandom);
+    desc_sched[a]  = '{tag: rec.tag, cfg: cfg, bank: bank};
     if (first) begin
       occ_sched[a] = OCC_W'(occupancy);
       slice_level  = model_level(occupancy, cfg);
@@ -466,6 +511,49 @@ module tb_mode;
 
     out = model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows);
     mode_count[int'(out.mode)]++;
+
+    // the line to the MAC arrays, every line of every block record
+    if (LATENT) begin
+      for (int r = 0; r < BLK_DIM; r++) begin
+        latent_exp            = '0;
+        latent_exp.data_known = !abort_skip;
+        latent_exp.line.valid = 1'b1;
+        latent_exp.line.line  = LINE_IDX_W'(r);
+        latent_exp.line.bank  = bank;
+        latent_exp.line.bound = BOUND_W'(model_bound(slice_level, int'(cfg.e)));
+        if (!abort_skip) begin
+          for (int c = 0; c < LINE_PIX; c++) begin
+            int x;
+            x                          = blk.zeroed[r] ? 0 : blk.x[8*r+c];
+            latent_exp.line.diff[c]    = RES_W'(x - blk.refv[8*r+c]);
+            latent_exp.line.cur[c]     = IDX_W'(x);
+            latent_exp.line.ref_pix[c] = IDX_W'(blk.refv[8*r+c]);
+          end
+        end
+        exp_latent[a+LAT_ENC_IN+r] = latent_exp;
+      end
+    end
+
+    // decoder model: block result and reconstructed lines
+    if (blk.latent_valid) begin
+      latent_result_t result;
+      result.valid = 1'b1;
+      result.ok    = blk.latent_ok;
+      for (int k = 0; k < Latents; k++) result.latent[k] = LATENT_W'(blk.latent[k]);
+      result_sched[a+LAT_LATENT_OK] = result;
+      for (int r = 0; r < BLK_DIM; r++) begin
+        latent_rec_t rec_line;
+        rec_line.valid = 1'b1;
+        rec_line.line  = LINE_IDX_W'(r);
+        for (int c = 0; c < LINE_PIX; c++) rec_line.pix[c] = IDX_W'(blk.latent_rec[8*r+c]);
+        dec_rec_sched[a+LAT_LATENT_REC+r] = rec_line;
+      end
+    end
+    if (out.mode == MODE_LATENT) begin
+      for (int k = 0; k < Latents; k++) begin
+        if (blk.latent[k] == LatentMin || blk.latent[k] == LatentMax) latent_extremes++;
+      end
+    end
 
     hdr                    = '0;
     hdr.kind               = REC_BLOCK;
@@ -521,8 +609,46 @@ module tb_mode;
       blk.zeroed[r] = 1'b0;
       blk.ded[r]    = 1'b0;
     end
-    blk.poison = 1'b0;
+    blk.poison       = 1'b0;
+    blk.latent_valid = 1'b1;
+    blk.latent_ok    = 1'b0;
+    for (int k = 0; k < Latents; k++) blk.latent[k] = 0;
+    for (int i = 0; i < Pixels; i++) blk.latent_rec[i] = urand_range(0, MaxIndex);
     return blk;
+  endfunction
+
+  // Latents whose words total `bits` with the mode word, from 36 to 260
+  function automatic void set_latents(inout block_in_t blk, input int bits, input bit ok);
+    /* verilator no_inline_task */
+    int remaining;
+    if (bits < 4 + 2 * Latents || bits > 4 + 16 * Latents || bits % 2 != 0) begin
+      $fatal(1, "%s: LATENT bit count %0d not reachable", Name, bits);
+    end
+    remaining = bits - 4;
+    for (int k = 0; k < Latents; k++) begin
+      int left;
+      int low;
+      int high;
+      int length;
+      int value;
+      left   = Latents - 1 - k;
+      low    = remaining - 16 * left;
+      high   = remaining - 2 * left;
+      low    = (low < 2) ? 2 : low;
+      high   = (high > 16) ? 16 : high;
+      length = 2 * urand_range(low / 2, high / 2);
+      do value = urand_range(LatentMin, LatentMax); while (model_sb_len(value) != length);
+      blk.latent[k] = value;
+      remaining -= length;
+    end
+    if (remaining != 0) $fatal(1, "%s: LATENT bit target missed by %0d", Name, remaining);
+    blk.latent_valid = 1'b1;
+    blk.latent_ok    = ok;
+  endfunction
+
+  // a decoder result of any size, valid for half the blocks
+  function automatic void random_latents(inout block_in_t blk);
+    set_latents(blk, 2 * urand_range(18, 130), 1'($urandom));
   endfunction
 
   // residuals within +-bound (plus `over` at one pixel) around a random index
@@ -539,6 +665,7 @@ module tb_mode;
       if (i == edge_pixel) d = ($urandom % 2 == 1) ? bound + over : -(bound + over);
       blk.refv[i] = blk.x[i] - d;
     end
+    random_latents(blk);
     return blk;
   endfunction
 
@@ -581,6 +708,7 @@ module tb_mode;
       if (blk.x[i] < 0) blk.x[i] = 0;
       if (blk.x[i] > MaxIndex) blk.x[i] = MaxIndex;
     end
+    random_latents(blk);
     return blk;
   endfunction
 
@@ -707,6 +835,7 @@ module tb_mode;
       int         intra_scaled;
       int         raw_scaled;
       blk = bits_block(cases[n][0], cases[n][1]);
+      blk.latent_ok = 1'b0;
       out = model_block(blk, 0, 0, 1'b0, 1'b0, '0);
       if (out.intra_bits != cases[n][0] || out.raw_bits != cases[n][1] || out.skip_ok) begin
         $fatal(1, "%s: tie block %0d built with INTRA %0d RAW %0d", Name, n, out.intra_bits,
@@ -786,6 +915,101 @@ module tb_mode;
     end
   endtask
 
+  // LATENT against the winner of step 4 at equal bits, one step (two bits)
+  // below and one above, for INTRA and RAW winners of 66 to 256 bits
+  task automatic test_latent_step5();
+    int cases[6][3];
+    // INTRA bits, RAW bits, winner
+    cases = '{
+        '{90, 86, MODE_INTRA},
+        '{66, 66, MODE_INTRA},
+        '{134, 128, MODE_INTRA},
+        '{178, 170, MODE_RAW},
+        '{270, 256, MODE_RAW},
+        '{136, 128, MODE_RAW}
+    };
+    for (int n = 0; n < 6; n++) begin
+      for (int delta = -2; delta <= 2; delta += 2) begin
+        block_in_t  blk;
+        block_out_t out;
+        int         winner_bits;
+        mode_e      expected;
+        blk = bits_block(cases[n][0], cases[n][1]);
+        winner_bits = (cases[n][2] == MODE_INTRA) ? cases[n][0] : cases[n][1];
+        set_latents(blk, winner_bits + delta, 1'b1);
+        out = model_block(blk, 0, 0, 1'b0, 1'b0, '0);
+        expected = (LATENT && delta < 0) ? MODE_LATENT : mode_e'(cases[n][2]);
+        if (out.mode != expected || out.latent_bits != winner_bits + delta) begin
+          $fatal(1, "%s: step 5 block %0d/%0d built as %s with %0d LATENT bits", Name, n, delta,
+                 out.mode.name(), out.latent_bits);
+        end
+        add_block(blk, default_cfg(0), 0, 1'b1, 1'b1, 1'b0, '0, 1'b0, 0);
+      end
+    end
+  endtask
+
+  // a small LATENT that pag_dec rejects, or no result at all, never wins
+  task automatic test_latent_invalid();
+    for (int n = 0; n < 16; n++) begin
+      block_in_t blk;
+      blk = random_block(2);
+      set_latents(blk, 2 * urand_range(18, 20), 1'b0);
+      if (n % 2 == 1) begin
+        blk.latent_valid = 1'b0;
+        blk.latent_ok    = 1'b1;
+      end
+      add_block(blk, default_cfg(urand_range(0, 3)), occupancy_for(0), 1'b1, 1'b1, 1'b0, '0, 1'b0,
+                0);
+    end
+  endtask
+
+  // the smallest valid LATENT against forced, SKIP and abort blocks
+  task automatic test_latent_never();
+    for (int n = 0; n < 40; n++) begin
+      block_in_t               blk;
+      logic      [BLK_DIM-1:0] bad_rows;
+      bit                      owed;
+      bit                      abort_skip;
+      int                      e;
+      e          = urand_range(0, 3);
+      blk        = (n % 8 == 5) ? bound_block(e, 0) : random_block(2);
+      bad_rows   = '0;
+      owed       = 1'b0;
+      abort_skip = 1'b0;
+      case (n % 8)
+        0: owed = 1'b1;
+        1: bad_rows[urand_range(0, BLK_DIM-1)] = 1'b1;
+        2: blk.zeroed[urand_range(0, BLK_DIM-1)] = 1'b1;
+        3: blk.ded[urand_range(0, BLK_DIM-1)] = 1'b1;
+        4: blk.poison = 1'b1;
+        5: ;  // SKIP within the bound
+        6: abort_skip = 1'b1;
+        default: begin
+          abort_skip = 1'b1;
+          owed       = 1'b1;
+        end
+      endcase
+      set_latents(blk, 4 + 2 * Latents, 1'b1);
+      add_block(blk, default_cfg(e), occupancy_for(0), 1'b1, 1'b1, owed, bad_rows, abort_skip, 0);
+    end
+  endtask
+
+  // latents at both ends of the INT8 range in both coder lines
+  task automatic test_latent_extremes();
+    for (int n = 0; n < 8; n++) begin
+      block_in_t blk;
+      blk = random_block(2);
+      set_latents(blk, 2 * urand_range(18, 60), 1'b1);
+      for (int k = 0; k < Latents; k++) begin
+        if (n == 0 || k % 8 == 0 || k % 8 == 7 || urand_range(0, 3) == 0) begin
+          blk.latent[k] = ((k + n) % 2 == 0) ? LatentMin : LatentMax;
+        end
+      end
+      add_block(blk, default_cfg(urand_range(0, 3)), occupancy_for(0), 1'b1, 1'b1, 1'b0, '0, 1'b0,
+                0);
+    end
+  endtask
+
   // Reset in mid-traffic: the records still in flight are dropped, and the
   // next record comes in the first cycle after the reset. It continues a
   // slice, so it shows the reset value of the slice level.
@@ -816,6 +1040,15 @@ module tb_mode;
     foreach (exp_evt[c]) if (c >= reset_assert) drop.push_back(c);
     foreach (drop[n]) exp_evt.delete(drop[n]);
     drop.delete();
+    foreach (exp_latent[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) exp_latent.delete(drop[n]);
+    drop.delete();
+    foreach (result_sched[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) result_sched.delete(drop[n]);
+    drop.delete();
+    foreach (dec_rec_sched[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) dec_rec_sched.delete(drop[n]);
+    drop.delete();
     // the line sources are reset too
     foreach (line_sched[c]) if (c >= reset_assert) drop.push_back(c);
     foreach (drop[n]) line_sched.delete(drop[n]);
@@ -841,10 +1074,12 @@ module tb_mode;
   endfunction
 
   always @(posedge clk) begin
-    int          next;
-    rec_t        rec;
-    line_drive_t drive;
-    frame_desc_t desc  [NUM_TAGS];
+    int             next;
+    rec_t           rec;
+    line_drive_t    drive;
+    frame_desc_t    desc     [NUM_TAGS];
+    latent_result_t result;
+    latent_rec_t    rec_line;
 
     next = cycle + 1;
     cycle <= next;
@@ -864,7 +1099,10 @@ module tb_mode;
     seq_core_rec <= rec;
 
     for (int t = 0; t < NUM_TAGS; t++) desc[t] = random_desc();
-    if (desc_sched.exists(next)) desc[desc_sched[next].tag].hdr.cfg = desc_sched[next].cfg;
+    if (desc_sched.exists(next)) begin
+      desc[desc_sched[next].tag].hdr.cfg  = desc_sched[next].cfg;
+      desc[desc_sched[next].tag].hdr.bank = desc_sched[next].bank;
+    end
     for (int t = 0; t < NUM_TAGS; t++) seq_core_desc[t] <= desc[t];
 
     link_mode_occupancy <= occ_sched.exists(next) ? occ_sched[next] : OCC_W'($urandom % 2049);
@@ -881,6 +1119,17 @@ module tb_mode;
     refstore_mode_line         <= drive.ref_pix;
     refstore_mode_ded          <= drive.ded;
     refstore_mode_poison       <= drive.poison;
+
+    result = latent_result_t
+        '($bits(latent_result_t)'({$urandom, $urandom, $urandom, $urandom, $urandom}));
+    result.valid = 1'b0;
+    if (result_sched.exists(next)) result = result_sched[next];
+    dec_mode_result <= result;
+
+    rec_line = latent_rec_t'($bits(latent_rec_t)'({$urandom, $urandom, $urandom}));
+    rec_line.valid = 1'b0;
+    if (dec_rec_sched.exists(next)) rec_line = dec_rec_sched[next];
+    dec_mode_rec <= rec_line;
   end
 
   // ==========================================================================
@@ -966,7 +1215,8 @@ module tb_mode;
   always @(negedge clk) begin
     if (!rst_n) begin
       if (mode_bcode_hdr_valid !== 1'b0 || mode_bcode_line_valid !== 1'b0
-          || mode_refstore_wb.valid !== 1'b0 || mode_mon_evt !== '0) begin
+          || mode_refstore_wb.valid !== 1'b0 || mode_mon_evt !== '0
+          || mode_latent_line.valid !== 1'b0) begin
         fail("outputs active in reset");
       end
     end else begin
@@ -997,6 +1247,27 @@ module tb_mode;
         checked_wbs++;
         if (mode_refstore_wb !== exp_wb[cycle]) begin
           fail($sformatf("write-back %p, expected %p", mode_refstore_wb, exp_wb[cycle]));
+        end
+      end
+
+      if (!LATENT) begin
+        if (mode_latent_line !== '0) fail($sformatf("line to the MAC arrays %h", mode_latent_line));
+      end else if (mode_latent_line.valid !== exp_latent.exists(cycle)) begin
+        fail($sformatf(
+             "MAC line valid %b, expected %b", mode_latent_line.valid, exp_latent.exists(cycle)));
+      end else if (mode_latent_line.valid) begin
+        latent_exp_t  expected;
+        latent_line_t actual;
+        expected = exp_latent[cycle];
+        actual   = mode_latent_line;
+        if (!expected.data_known) begin
+          actual.diff    = '0;
+          actual.cur     = '0;
+          actual.ref_pix = '0;
+        end
+        checked_latent_lines++;
+        if (actual !== expected.line) begin
+          fail($sformatf("MAC line %p, expected %p", mode_latent_line, expected.line));
         end
       end
 
@@ -1052,13 +1323,15 @@ module tb_mode;
   // Sequence
   // ==========================================================================
   initial begin
-    errors           = 0;
-    cycle            = 0;
-    next_cycle       = 12;
-    slice_level      = 0;
-    tie_count        = 0;
-    intra_step_count = 0;
-    raw_step_count   = 0;
+    errors               = 0;
+    cycle                = 0;
+    next_cycle           = 12;
+    slice_level          = 0;
+    tie_count            = 0;
+    intra_step_count     = 0;
+    raw_step_count       = 0;
+    checked_latent_lines = 0;
+    latent_extremes      = 0;
     for (int m = 0; m < 5; m++) mode_count[m] = 0;
 
     reset_assert  = 0;
@@ -1073,6 +1346,10 @@ module tb_mode;
     test_forced();
     test_abort();
     test_control();
+    test_latent_step5();
+    test_latent_invalid();
+    test_latent_never();
+    test_latent_extremes();
     test_random(150);
     test_reset_in_traffic();
     last_cycle = next_cycle + LAT_WB + BLK_DIM + 4;
@@ -1080,15 +1357,22 @@ module tb_mode;
     while (cycle < last_cycle) @(posedge clk);
     @(negedge clk);
 
-    $display("%s: %0d headers, %0d value lines, %0d write-backs checked", Name, checked_hdrs,
-             checked_lines, checked_wbs);
+    $display("%s: %0d headers, %0d value lines, %0d write-backs, %0d MAC lines checked", Name,
+             checked_hdrs, checked_lines, checked_wbs, checked_latent_lines);
     $display("%s: reset in cycles %0d to %0d dropped %0d records in flight", Name, reset_assert,
              reset_release - 1, dropped_records);
     $display(
-        "%s: modes INTRA %0d RAW %0d SKIP %0d SUBST %0d, ties %0d, one step to INTRA %0d, to RAW %0d",
+        "%s: modes INTRA %0d RAW %0d SKIP %0d LATENT %0d SUBST %0d, ties %0d, one step to INTRA %0d, to RAW %0d",
         Name, mode_count[MODE_INTRA], mode_count[MODE_RAW], mode_count[MODE_SKIP],
-        mode_count[MODE_SUBST], tie_count, intra_step_count, raw_step_count);
+        mode_count[MODE_LATENT], mode_count[MODE_SUBST], tie_count, intra_step_count,
+        raw_step_count);
     check_covers();
+    if (LATENT) begin
+      $display("%s: cover LATENT: %0d, %0d extreme latents coded", Name,
+               u_dut.u_assert.hits_mode_latent, latent_extremes);
+      if (u_dut.u_assert.hits_mode_latent == 0) fail("cover point LATENT not reached");
+      if (latent_extremes == 0) fail("no latent of -128 or +127 coded");
+    end
     if (RAD_HARD && !upset_pointer_seen) fail("ring pointer upset not reported");
     if (RAD_HARD && !upset_level_seen) fail("slice level upset not reported");
     if (errors == 0 && checked_hdrs > 0) begin
