@@ -170,6 +170,7 @@ module tb_bcode;
   int                 tmr_events;
   int                 expected_missing;
   int                 expected_degraded;
+  int                 latent_extremes;
 
   // coder pushes scheduled by admission
   sym_hdr_t           push_hdr_at       [longint];
@@ -222,7 +223,9 @@ module tb_bcode;
       if (phase == PHASE_THROUGHPUT) begin
         block.values[i] = heavy_value(i);
       end else if (mode == ModeLatent && i < 16) begin
-        block.values[i] = rand_range(-128, 127);
+        // the longest latent words (-128 and +127) fill a heavy block and a quarter of others
+        block.values[i] = (profile == 3 || chance(25)) ? (chance(50) ? -128 : 127) :
+            rand_range(-128, 127);
       end else if (mode == ModeSkip || mode == ModeLatent) begin
         // lines the coder must ignore
         block.values[i] = rand_range(-1024, 1023);
@@ -721,6 +724,7 @@ module tb_bcode;
             for (int k = 0; k < 16; k++) begin
               expect_field($sformatf("%s block %0d latent %0d", where, block, k), read_sb(),
                            expected.values[k]);
+              if (expected.values[k] == -128 || expected.values[k] == 127) latent_extremes++;
             end
           end
           ModeSubst: begin
@@ -949,6 +953,7 @@ module tb_bcode;
     stimulus_on     = 1'b0;
     next_tag        = 0;
     upsets          = 0;
+    latent_extremes = 0;
     upsets_wanted   = 0;
     lines_corrected = 0;
     tmr_events      = 0;
@@ -1046,6 +1051,8 @@ module tb_bcode;
                tmr_events, lines_corrected);
     end
     check_epoch("random");
+    $display("%s: %0d latents of -128 or +127 read back", Name, latent_extremes);
+    if (latent_extremes == 0) fail("no latent of -128 or +127 read back");
 
     // throughput, with one free slot per slice as the input leaves it
     clear_model();
