@@ -28,9 +28,13 @@ watchdog and alarm.
                   └── credit ─────────────┼──── write-back ─────┘        occupancy ◄─────────┘
    APB ──► pag_wstore (registers, config, weight banks) ◄──► pag_mon (counters, log, watchdog) ──► irq
 
-The LATENT=0 build is the one built in this release. ``pag_enc`` and
-``pag_dec`` are not yet written, and their cycles are kept as idle stages in
-the pipeline so that the reference schedule does not change when they land.
+In the LATENT=1 build (the product), ``pag_mode`` also sends every block line
+to ``pag_enc`` and ``pag_dec``. ``pag_enc`` computes the 16 latents, and
+``pag_dec`` rebuilds the block from them, checks it against the slice bound
+and returns the result and the reconstruction to ``pag_mode``. The LATENT=0
+build leaves both units out, and ``pag_mode`` then has no LATENT logic. The
+two builds share one slot schedule, so the reference is written in the same
+cycles in both.
 
 2. Units
 ========
@@ -48,6 +52,10 @@ pag_seq          rtl/seq        descriptor table, admission, refresh and owed
 pag_refstore     rtl/refstore   two reference banks, SECDED, poison map
 pag_mode         rtl/mode       bit counts, decision, rate control,
                                 reconstruction
+pag_enc          rtl/enc        128 MACs, latents with rounding, saturation
+                                and shift (LATENT=1)
+pag_dec          rtl/dec        128 MACs, clamped reconstruction, bound check
+                                (LATENT=1)
 pag_bcode        rtl/bcode      record FIFO, B-Code coder, bit packer
 pag_link         rtl/link       output buffer, packetizer, idle fill, flush
 pag_wstore       rtl/wstore     APB slave, configuration, weight banks, CRCs
@@ -88,7 +96,13 @@ Cycle                Step
 A                    record issued, coordinates and flags registered
 A+1+r                line r read from the line buffer and the reference
 A+3+r                line r corrected and presented to ``pag_mode``
-A+3 to A+30          residuals, bit counts, decision (LATENT stages idle)
+A+3 to A+19          residuals, bit counts, decision steps 1 to 4
+A+4+r                line r sent to ``pag_enc`` and ``pag_dec``
+A+15                 latents passed from ``pag_enc`` to ``pag_dec``
+A+27                 LATENT result returned by ``pag_dec``
+A+27 to A+28         LATENT bit count and step 5
+A+29                 decision handed to the output stage
+A+29+r               reconstructed line r returned by ``pag_dec``
 A+31                 coder header pushed
 A+31+r               write-back request and coder push of line r
 A+32+r               reference SRAM write of line r
@@ -97,6 +111,11 @@ A+32+r               reference SRAM write of line r
 The read and the write of a line are 31 cycles apart, an odd number, and the
 reference is banked by picture-row parity, so a read and a write never address
 the same bank in one cycle. An assertion in ``pag_refstore`` checks it.
+
+The LATENT rows apply to the LATENT=1 build only. A block that ends as LATENT
+is written back with the lines returned by ``pag_dec``, and its coder lines 0
+and 1 carry latents 0 to 7 and 8 to 15, sign-extended. The other six coder
+lines of the block are zero, and the coder skips them.
 
 3.3 Credit
 ----------
