@@ -461,6 +461,77 @@ module pag_mode
     end
   end
 
+  // LATENT candidates, from the LATENT path below
+  value_line_t latent_values_s30;
+  line_t       latent_rec_s30;
+
+  // ==========================================================================
+  // Outputs (cycle A+30, seen from A+31)
+  // ==========================================================================
+  mode_e       out_mode;
+  logic        out_intra;
+  value_line_t out_values;
+  line_t       out_pix;
+
+  assign out_mode  = ctx_s30.hdr.mode;
+  assign out_intra = (out_mode == MODE_INTRA) || (out_mode == MODE_SUBST);
+
+  always_comb begin
+    case (out_mode)
+      MODE_RAW: begin
+        out_values = out_raw_s30;
+        out_pix    = out_rec_raw_s30;
+      end
+      MODE_INTRA, MODE_SUBST: begin
+        out_values = out_intra_s30;
+        out_pix    = out_rec_intra_s30;
+      end
+      MODE_LATENT: begin
+        out_values = latent_values_s30;
+        out_pix    = latent_rec_s30;
+      end
+      default: begin
+        out_values = '0;
+        out_pix    = out_ref_s30;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_bcode_hdr_valid  <= 1'b0;
+      mode_bcode_hdr        <= '0;
+      mode_bcode_line_valid <= 1'b0;
+      mode_bcode_line       <= '0;
+      mode_refstore_wb      <= '0;
+      mode_mon_evt          <= '0;
+    end else begin
+      mode_bcode_hdr_valid <= slot_q[HeaderCycle];
+      if (slot_q[HeaderCycle]) begin
+        mode_bcode_hdr <= ctx_s30.hdr;
+      end
+
+      mode_bcode_line_valid <= out_valid_s30;
+      if (out_valid_s30) begin
+        mode_bcode_line <= out_values;
+      end
+
+      mode_refstore_wb.valid <= out_valid_s30 && !ctx_s30.abort_skip;
+      if (out_valid_s30) begin
+        mode_refstore_wb.brow  <= ctx_s30.hdr.brow;
+        mode_refstore_wb.bcol  <= ctx_s30.hdr.bcol;
+        mode_refstore_wb.line  <= out_line_s30;
+        mode_refstore_wb.pix   <= out_pix;
+        mode_refstore_wb.intra <= out_intra;
+      end
+
+      mode_mon_evt.forced_intra_block <= slot_q[HeaderCycle] && ctx_s30.forced;
+      mode_mon_evt.substituted_block  <= slot_q[HeaderCycle] && (ctx_s30.hdr.kind == REC_BLOCK)
+                                      && (out_mode == MODE_SUBST);
+      mode_mon_evt.tmr_error <= level_err || ring_err;
+    end
+  end
+
   // ==========================================================================
   // LATENT path
   // ==========================================================================
@@ -468,8 +539,6 @@ module pag_mode
   // A+4+r. pag_dec returns the block result in cycle A+27 and reconstructed
   // line r in cycle A+29+r, and step 5 of the decision is taken in A+27 and
   // A+28 so that it enters the context in the hand-on of A+29.
-  value_line_t latent_values_s30;
-  line_t       latent_rec_s30;
 
   if (LATENT) begin : g_latent
     localparam int Quads = NUM_LATENTS / 4;
@@ -618,73 +687,6 @@ module pag_mode
 
     logic unused_latent;
     assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits};
-  end
-
-  // ==========================================================================
-  // Outputs (cycle A+30, seen from A+31)
-  // ==========================================================================
-  mode_e       out_mode;
-  logic        out_intra;
-  value_line_t out_values;
-  line_t       out_pix;
-
-  assign out_mode  = ctx_s30.hdr.mode;
-  assign out_intra = (out_mode == MODE_INTRA) || (out_mode == MODE_SUBST);
-
-  always_comb begin
-    case (out_mode)
-      MODE_RAW: begin
-        out_values = out_raw_s30;
-        out_pix    = out_rec_raw_s30;
-      end
-      MODE_INTRA, MODE_SUBST: begin
-        out_values = out_intra_s30;
-        out_pix    = out_rec_intra_s30;
-      end
-      MODE_LATENT: begin
-        out_values = latent_values_s30;
-        out_pix    = latent_rec_s30;
-      end
-      default: begin
-        out_values = '0;
-        out_pix    = out_ref_s30;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mode_bcode_hdr_valid  <= 1'b0;
-      mode_bcode_hdr        <= '0;
-      mode_bcode_line_valid <= 1'b0;
-      mode_bcode_line       <= '0;
-      mode_refstore_wb      <= '0;
-      mode_mon_evt          <= '0;
-    end else begin
-      mode_bcode_hdr_valid <= slot_q[HeaderCycle];
-      if (slot_q[HeaderCycle]) begin
-        mode_bcode_hdr <= ctx_s30.hdr;
-      end
-
-      mode_bcode_line_valid <= out_valid_s30;
-      if (out_valid_s30) begin
-        mode_bcode_line <= out_values;
-      end
-
-      mode_refstore_wb.valid <= out_valid_s30 && !ctx_s30.abort_skip;
-      if (out_valid_s30) begin
-        mode_refstore_wb.brow  <= ctx_s30.hdr.brow;
-        mode_refstore_wb.bcol  <= ctx_s30.hdr.bcol;
-        mode_refstore_wb.line  <= out_line_s30;
-        mode_refstore_wb.pix   <= out_pix;
-        mode_refstore_wb.intra <= out_intra;
-      end
-
-      mode_mon_evt.forced_intra_block <= slot_q[HeaderCycle] && ctx_s30.forced;
-      mode_mon_evt.substituted_block  <= slot_q[HeaderCycle] && (ctx_s30.hdr.kind == REC_BLOCK)
-                                      && (out_mode == MODE_SUBST);
-      mode_mon_evt.tmr_error <= level_err || ring_err;
-    end
   end
 
   // ==========================================================================
