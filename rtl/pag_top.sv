@@ -37,16 +37,6 @@ module pag_top
 );
 
   // ==========================================================================
-  // Build check
-  // ==========================================================================
-  if (LATENT) begin : g_latent_check
-    $fatal(
-        1,
-        "pag_top: the LATENT=1 build needs pag_enc and pag_dec, which this release does not contain"
-    );
-  end
-
-  // ==========================================================================
   // Reset
   // ==========================================================================
   logic       rst_sync_n;
@@ -67,10 +57,7 @@ module pag_top
   // configuration
   hdr_cfg_t                                           wstore_ingest_hdr_cfg;
   misc_cfg_t                                          wstore_misc_cfg;
-  // weights feed the MAC arrays, which the LATENT=0 build does not have
-  /* verilator lint_off UNUSEDSIGNAL */
   wbank_t         [            1:0]                   wstore_core_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                               ingest_wstore_hdr_accept;
   logic                                               ingest_wstore_frame_open;
   logic                                               wstore_seq_restart;
@@ -109,6 +96,12 @@ module pag_top
   logic                                               refstore_mode_ded;
   logic                                               refstore_mode_poison;
   wb_t                                                mode_refstore_wb;
+
+  // LATENT path
+  latent_line_t                                       mode_latent_line;
+  latent_set_t                                        enc_dec_set;
+  latent_result_t                                     dec_mode_result;
+  latent_rec_t                                        dec_mode_rec;
 
   // coder and link
   logic                                               bcode_seq_credit;
@@ -271,6 +264,9 @@ module pag_top
       .refstore_mode_ded         (refstore_mode_ded),
       .refstore_mode_poison      (refstore_mode_poison),
       .link_mode_occupancy       (link_core_occupancy),
+      .mode_latent_line          (mode_latent_line),
+      .dec_mode_result           (dec_mode_result),
+      .dec_mode_rec              (dec_mode_rec),
       .mode_refstore_wb          (mode_refstore_wb),
       .mode_bcode_hdr_valid      (mode_bcode_hdr_valid),
       .mode_bcode_hdr            (mode_bcode_hdr),
@@ -278,6 +274,34 @@ module pag_top
       .mode_bcode_line           (mode_bcode_line),
       .mode_mon_evt              (mode_mon_evt)
   );
+
+  // The LATENT=0 build has no MAC arrays, so the weights go unused there
+  if (LATENT) begin : g_latent
+    pag_enc u_enc (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .mode_enc_line   (mode_latent_line),
+        .wstore_core_bank(wstore_core_bank),
+        .enc_dec_set     (enc_dec_set)
+    );
+
+    pag_dec u_dec (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .mode_dec_line   (mode_latent_line),
+        .enc_dec_set     (enc_dec_set),
+        .wstore_core_bank(wstore_core_bank),
+        .dec_mode_result (dec_mode_result),
+        .dec_mode_rec    (dec_mode_rec)
+    );
+  end else begin : g_no_latent
+    assign enc_dec_set     = '0;
+    assign dec_mode_result = '0;
+    assign dec_mode_rec    = '0;
+
+    logic unused_latent;
+    assign unused_latent = ^{mode_latent_line, enc_dec_set, wstore_core_bank};
+  end
 
   // ==========================================================================
   // Output
