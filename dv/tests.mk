@@ -108,6 +108,11 @@ mode_rh0.files            := dv/unit/mode/tb_mode.f
 mode_rh0.top              := tb_mode
 mode_rh0.params           := RAD_HARD=0
 
+UNIT_TESTS                += latent
+latent.files              := dv/unit/latent/tb_latent.f
+latent.top                := tb_latent
+latent.c                  := dv/unit/latent/latent_ref.c dv/model/pag_model_code.c
+
 UNIT_TESTS                += link
 link.files                := dv/unit/link/tb_link.f
 link.top                  := tb_link

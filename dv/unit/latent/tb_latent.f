@@ -1,0 +1,8 @@
+rtl/pag_pkg.sv
+-f rtl/common/pag_common.f
+rtl/wstore/pag_weights_pkg.sv
+-f rtl/enc/pag_enc.f
+-f rtl/dec/pag_dec.f
+rtl/enc/pag_enc_assert.sv
+rtl/dec/pag_dec_assert.sv
+dv/unit/latent/tb_latent.sv
