@@ -194,8 +194,8 @@ module tb_latent;
   int    checked_results;
   int    checked_recs;
   int    checked_idle;
-  int    reset_assert;
-  int    reset_release;
+  int    reset_assert  [$];
+  int    reset_release [$];
   int    dropped_outputs;
   string label;
 
@@ -230,12 +230,22 @@ module tb_latent;
     return bank;
   endfunction
 
-  // Takes effect in the first cycle at or after the next free slot in which
-  // no block of the bank is in flight. With `model_default` the model uses
-  // its own default table in place of the bank's contents.
+  function automatic wbank_t junk_bank();
+    wbank_t bank;
+    for (int n = 0; n < $bits(wbank_t); n += 32) bank[n+:32] = $urandom;
+    return bank;
+  endfunction
+
+  // Takes effect once no block of the bank is in flight, at or after the
+  // next free slot. Until then the bank holds junk for a few cycles, as
+  // when software writes the shadow bank word by word. With `model_default`
+  // the model uses its own default table in place of the bank's contents.
   task automatic load_bank(input int b, input wbank_t value, input bit model_default);
+    int free;
     int c;
-    c = imax(next_cycle, imax(bank_last_use[b] + BankQuiet, bank_ready[b]));
+    free = imax(next_cycle, imax(bank_last_use[b] + BankQuiet, bank_ready[b] + 1));
+    c    = free + urand_range(0, 4);
+    for (int g = free; g < c; g++) bank_sched[2*g+b] = junk_bank();
     bank_sched[2*c+b] = value;
     plan_bank[b]      = value;
     bank_ready[b]     = c;
@@ -1063,14 +1073,37 @@ module tb_latent;
     foreach (drop[n]) line_sched.delete(drop[n]);
   endtask
 
+  // Lines offered in reset must be ignored. They stop before the release,
+  // so no block is cut into by it.
+  task automatic reset_at(input int from);
+    int release_cycle;
+    release_cycle = from + ResetCycles;
+    drop_from(from);
+    reset_assert.push_back(from);
+    reset_release.push_back(release_cycle);
+    for (int c = from; c < release_cycle; c++) begin
+      latent_line_t line;
+      line       = latent_line_t'($bits(latent_line_t)'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      }));
+      line.valid = 1'b1;
+      line.line  = LINE_IDX_W'(c - from);
+      line_sched[c] = line;
+    end
+    next_cycle = release_cycle - LAT_ENC_IN;
+  endtask
+
   task automatic test_reset_in_traffic();
     begin_test("reset in traffic");
+
+    // while lines come in
     for (int n = 0; n < 5; n++) add_block(random_block(2, n % 2, random_bound()), 0);
-    reset_assert  = next_cycle - SLOT_CYCLES + LAT_ENC_IN + 3;
-    reset_release = reset_assert + ResetCycles;
-    drop_from(reset_assert);
-    next_cycle = reset_release - LAT_ENC_IN;
-    for (int n = 0; n < 12; n++) add_block(random_block(urand_range(0, 4), n % 2, random_bound()), 0);
+    reset_at(next_cycle - SLOT_CYCLES + LAT_ENC_IN + 3);
+    for (int n = 0; n < 8; n++) add_block(random_block(urand_range(0, 4), n % 2, random_bound()), 0);
+
+    // while the decoder sends its lines
+    reset_at(next_cycle - SLOT_CYCLES + LAT_LATENT_REC + 2);
+    for (int n = 0; n < 8; n++) add_block(random_block(urand_range(0, 4), n % 2, random_bound()), 0);
     end_test();
   endtask
 
@@ -1079,12 +1112,17 @@ module tb_latent;
   // ==========================================================================
   always @(posedge clk) begin
     int           next;
+    bit           in_reset;
     latent_line_t line;
 
     next = cycle + 1;
     cycle <= next;
 
-    rst_n <= (next >= FirstRelease) && !(next >= reset_assert && next < reset_release);
+    in_reset = (next < FirstRelease);
+    foreach (reset_assert[n]) begin
+      if (next >= reset_assert[n] && next < reset_release[n]) in_reset = 1'b1;
+    end
+    rst_n <= !in_reset;
 
     // fields outside a line's cycle are random, so a late read shows as an error
     line = latent_line_t'($bits(latent_line_t)'({
@@ -1271,8 +1309,6 @@ module tb_latent;
     next_cycle      = 12;
     bank_loads      = 0;
     dropped_outputs = 0;
-    reset_assert    = 0;
-    reset_release   = 0;
     rst_n           = 1'b0;
     label           = "";
     for (int b = 0; b < 2; b++) begin
@@ -1298,8 +1334,10 @@ module tb_latent;
 
     $display("%s: %0d blocks, %0d latent sets, %0d results, %0d reconstructed lines checked",
              Name, blocks.size(), checked_sets, checked_results, checked_recs);
-    $display("%s: reset in cycles %0d to %0d dropped %0d outputs in flight", Name, reset_assert,
-             reset_release - 1, dropped_outputs);
+    foreach (reset_assert[n]) begin
+      $display("%s: reset in cycles %0d to %0d", Name, reset_assert[n], reset_release[n] - 1);
+    end
+    $display("%s: %0d outputs in flight dropped by the resets", Name, dropped_outputs);
     check_covers();
     if (checked_sets != exp_set.size() || checked_results != exp_result.size()
         || checked_recs != exp_rec.size()) begin
