@@ -14,7 +14,7 @@ TOP := pag_top
 # -----------------------------------------------------------------------------
 # A build is named <variant>_<hardening>. The variant picks the file list
 # rtl/pag_<variant>.f and LATENT, the hardening picks RAD_HARD.
-BUILDS ?= lite_rh lite_nr
+BUILDS ?= full_rh full_nr lite_rh lite_nr
 
 latent.lite   := 0
 latent.full   := 1
