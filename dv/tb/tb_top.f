@@ -1,4 +1,4 @@
--f rtl/pag_lite.f
+-f rtl/pag_full.f
 -f dv/tb/pag_assert.f
 +incdir+dv/tb
 dv/tb/pag_model_dpi.sv

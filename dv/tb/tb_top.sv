@@ -6,7 +6,7 @@ module tb_top
   import tb_pkg::*;
   import pag_model_dpi::*;
 #(
-    parameter bit LATENT   = 1'b0,
+    parameter bit LATENT   = 1'b1,
     parameter bit RAD_HARD = 1'b1
 ) ();
 
