@@ -277,6 +277,32 @@ TOP_TESTS                               += err_ob_double_rh0
 err_ob_double_rh0.params                := RAD_HARD=0
 err_ob_double_rh0.timeout               := 120
 
+# The LATENT=0 build, on one testbench image of its own, and once more with
+# RAD_HARD=0
+TOP_TESTS                               += smoke_lite
+smoke_lite.params                       := LATENT=0
+smoke_lite.timeout                      := 120
+
+TOP_TESTS                               += workload_20_lite
+workload_20_lite.params                 := LATENT=0
+workload_20_lite.timeout                := 300
+
+TOP_TESTS                               += err_lb_double_lite
+err_lb_double_lite.params               := LATENT=0
+err_lb_double_lite.timeout              := 120
+
+TOP_TESTS                               += restart_mid_frame_lite
+restart_mid_frame_lite.params           := LATENT=0
+restart_mid_frame_lite.timeout          := 120
+
+TOP_TESTS                               += registers_lite
+registers_lite.params                   := LATENT=0
+registers_lite.timeout                  := 120
+
+TOP_TESTS                               += smoke_lite_rh0
+smoke_lite_rh0.params                   := LATENT=0 RAD_HARD=0
+smoke_lite_rh0.timeout                  := 120
+
 # -----------------------------------------------------------------------------
 # LATENT tests
 # -----------------------------------------------------------------------------
