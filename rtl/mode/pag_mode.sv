@@ -677,6 +677,7 @@ module pag_mode
       end
     end
 
+    // the line index repeats the schedule, and the bound checker compares it
     logic unused_rec;
     assign unused_rec = ^{dec_mode_rec.line};
   end else begin : g_no_latent
