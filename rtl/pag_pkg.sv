@@ -124,7 +124,7 @@ package pag_pkg;
   localparam int WDOG_LIMIT_W   = 24;
   localparam int BANK_COUNT_W   = 4;
 
-  localparam int NUM_COUNTERS   = 28;
+  localparam int NUM_COUNTERS   = 30;
   localparam int COUNTER_W      = 32;
   localparam int LOG_ENTRIES    = 16;
 
@@ -157,6 +157,8 @@ package pag_pkg;
   localparam int CNT_OUT_STALL_CYCLES    = 25;
   localparam int CNT_RESTARTS            = 26;
   localparam int CNT_WATCHDOG_EXPIRIES   = 27;
+  localparam int CNT_CF_CORRECTED        = 28;
+  localparam int CNT_CF_UNCORRECTABLE    = 29;
 
   // error log codes
   localparam logic [7:0] LOG_ROW_CRC          = 8'h01;
@@ -171,6 +173,7 @@ package pag_pkg;
   localparam logic [7:0] LOG_WATCHDOG         = 8'h0A;
   localparam logic [7:0] LOG_RESTART          = 8'h0B;
   localparam logic [7:0] LOG_REG_PARITY       = 8'h0C;
+  localparam logic [7:0] LOG_CF_UNCORR        = 8'h0D;
 
   // truncation causes in the log detail
   localparam logic [2:0] TRUNC_HEADER  = 3'd1;
@@ -477,8 +480,16 @@ package pag_pkg;
     logic frame_out;
     logic missing_slice;
     logic degraded_slice;
+    logic cf_corrected;
+    logic cf_uncorrectable;
     logic tmr_error;
   } bcode_evt_t;
+
+  // block row owing an INTRA refresh after a coder FIFO read error
+  typedef struct packed {
+    logic                valid;
+    logic [BCOORD_W-1:0] brow;
+  } owe_req_t;
 
   typedef struct packed {
     logic ob_corrected;

@@ -114,6 +114,7 @@ module pag_top
   logic                                               bcode_seq_credit;
   logic                                               bcode_seq_frame_done;
   logic           [      TAG_W-1:0]                   bcode_seq_frame_done_tag;
+  owe_req_t                                           bcode_seq_owe;
   logic                                               mode_bcode_hdr_valid;
   sym_hdr_t                                           mode_bcode_hdr;
   logic                                               mode_bcode_line_valid;
@@ -142,6 +143,7 @@ module pag_top
   log_req_t                                           refstore_mon_log;
   log_req_t                                           link_mon_log;
   log_req_t                                           seq_mon_log;
+  log_req_t                                           bcode_mon_log;
 
   // ==========================================================================
   // Input
@@ -229,6 +231,7 @@ module pag_top
       .bcode_seq_credit        (bcode_seq_credit),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .bcode_seq_owe           (bcode_seq_owe),
       .wstore_seq_restart      (wstore_seq_restart),
       .mon_seq_wdog_restart    (mon_seq_wdog_restart),
       .seq_wstore_restart_busy (seq_wstore_restart_busy),
@@ -293,13 +296,15 @@ module pag_top
       .bcode_seq_credit        (bcode_seq_credit),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .bcode_seq_owe           (bcode_seq_owe),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),
       .mode_bcode_line         (mode_bcode_line),
       .bcode_link_wr           (bcode_link_wr),
       .link_bcode_space        (link_bcode_space),
-      .bcode_mon_evt           (bcode_mon_evt)
+      .bcode_mon_evt           (bcode_mon_evt),
+      .bcode_mon_log           (bcode_mon_log)
   );
 
   pag_link #(
@@ -384,6 +389,7 @@ module pag_top
       .refstore_mon_log       (refstore_mon_log),
       .link_mon_log           (link_mon_log),
       .seq_mon_log            (seq_mon_log),
+      .bcode_mon_log          (bcode_mon_log),
       .irq                    (irq)
   );
 

@@ -17,6 +17,7 @@ module pag_bcode
     output logic                       bcode_seq_credit,
     output logic                       bcode_seq_frame_done,
     output logic        [   TAG_W-1:0] bcode_seq_frame_done_tag,
+    output owe_req_t                   bcode_seq_owe,
     // symbols from the mode decision
     input  logic                       mode_bcode_hdr_valid,
     input  sym_hdr_t                   mode_bcode_hdr,
@@ -26,7 +27,8 @@ module pag_bcode
     output ob_wr_t                     bcode_link_wr,
     input  logic        [   OCC_W-1:0] link_bcode_space,
     // monitor
-    output bcode_evt_t                 bcode_mon_evt
+    output bcode_evt_t                 bcode_mon_evt,
+    output log_req_t                   bcode_mon_log
 );
 
   // ==========================================================================
@@ -153,32 +155,99 @@ module pag_bcode
   );
 
   // ==========================================================================
-  // Events
+  // FIFO read errors
   // ==========================================================================
-  logic tmr_error_q;
+  // The check flags belong to the read of the cycle before. A block with an
+  // uncorrectable line is reported once, after its last value line, so that
+  // the sequencer owes its row a refresh and the log holds the failed lines.
+  logic                  check_valid_q;
+  logic                  check_last_q;
+  logic [  BCOORD_W-1:0] check_brow_q;
+  logic [  BCOORD_W-1:0] check_bcol_q;
+  logic [LINE_IDX_W-1:0] check_line_q;
+  logic [   BLK_DIM-1:0] failed_lines_q;
+  logic [   BLK_DIM-1:0] failed_lines;
+  logic                  line_corrected;
+  logic                  line_uncorrectable;
+  logic                  block_failed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tmr_error_q <= 1'b0;
+      check_valid_q <= 1'b0;
     end else begin
-      tmr_error_q <= fifo_tmr_error || walk_tmr_error || pack_tmr_error;
+      check_valid_q <= walk_fifo_read;
     end
   end
 
-  assign bcode_mon_evt.frame_out      = bcode_seq_frame_done;
-  assign bcode_mon_evt.missing_slice  = pack_missing_slice;
-  assign bcode_mon_evt.degraded_slice = pack_degraded_slice;
-  assign bcode_mon_evt.tmr_error      = tmr_error_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_last_q <= 1'b0;
+      check_brow_q <= '0;
+      check_bcol_q <= '0;
+      check_line_q <= '0;
+    end else if (walk_fifo_read) begin
+      check_last_q <= walk_fifo_pop;
+      check_brow_q <= fifo_walk_hdr.brow;
+      check_bcol_q <= fifo_walk_hdr.bcol;
+      check_line_q <= walk_fifo_line;
+    end
+  end
+
+  assign line_corrected     = check_valid_q && fifo_line_corrected;
+  assign line_uncorrectable = check_valid_q && fifo_line_uncorrectable;
+  assign failed_lines       = failed_lines_q | (BLK_DIM'(line_uncorrectable) << check_line_q);
+  assign block_failed       = check_valid_q && check_last_q && (failed_lines != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_lines_q <= '0;
+    end else if (check_valid_q) begin
+      failed_lines_q <= check_last_q ? '0 : failed_lines;
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+  logic tmr_error_q;
+  logic cf_corrected_q;
+  logic cf_uncorrectable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_error_q        <= 1'b0;
+      cf_corrected_q     <= 1'b0;
+      cf_uncorrectable_q <= 1'b0;
+      bcode_mon_log      <= '0;
+      bcode_seq_owe      <= '0;
+    end else begin
+      tmr_error_q        <= fifo_tmr_error || walk_tmr_error || pack_tmr_error;
+      cf_corrected_q     <= line_corrected;
+      cf_uncorrectable_q <= line_uncorrectable;
+      bcode_mon_log      <= '{
+          valid: block_failed,
+          code: LOG_CF_UNCORR,
+          detail: 24'({failed_lines, check_bcol_q, check_brow_q})
+      };
+      bcode_seq_owe      <= '{valid: block_failed, brow: check_brow_q};
+    end
+  end
+
+  assign bcode_mon_evt.frame_out        = bcode_seq_frame_done;
+  assign bcode_mon_evt.missing_slice    = pack_missing_slice;
+  assign bcode_mon_evt.degraded_slice   = pack_degraded_slice;
+  assign bcode_mon_evt.cf_corrected     = cf_corrected_q;
+  assign bcode_mon_evt.cf_uncorrectable = cf_uncorrectable_q;
+  assign bcode_mon_evt.tmr_error        = tmr_error_q;
 
   // ==========================================================================
   // Unused
   // ==========================================================================
-  // Only the admission strobe of a record is needed here. The FIFO's ECC
-  // flags have no event field in bcode_evt_t and are seen by the checker only.
+  // Only the admission strobe of a record is needed here
   logic unused_rec;
   assign unused_rec = ^{seq_core_rec[$bits(
       rec_t
-  )-2:0], fifo_line_corrected, fifo_line_uncorrectable, fifo_used, fifo_outstanding, walk_run,
-      pack_fill, pack_words_out, pack_pad_before, pack_pad_after, pack_end_ahead, pack_end_pending};
+  )-2:0], fifo_used, fifo_outstanding, walk_run, pack_fill, pack_words_out, pack_pad_before,
+      pack_pad_after, pack_end_ahead, pack_end_pending};
 
 endmodule

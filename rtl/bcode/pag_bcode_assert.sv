@@ -26,6 +26,9 @@ module pag_bcode_assert
     input logic                          walk_fifo_read,
     input logic                          fifo_line_corrected,
     input logic                          fifo_line_uncorrectable,
+    input bcode_evt_t                    bcode_mon_evt,
+    input log_req_t                      bcode_mon_log,
+    input owe_req_t                      bcode_seq_owe,
     input logic     [         RUN_W-1:0] walk_run,
     input beat_t                         walk_words_beat,
     input seg_t                          concat_pack_seg,
@@ -243,6 +246,30 @@ module pag_bcode_assert
       a_pack_conserves_now : assert (bits_in_q == bits_accounted);
     end
   end
+
+  // ==========================================================================
+  // FIFO read errors
+  // ==========================================================================
+  a_report_with_owe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcode_seq_owe.valid == bcode_mon_log.valid)
+  else $error("coder FIFO report without its owed row");
+
+  a_report_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcode_mon_log.valid |-> bcode_mon_log.code == LOG_CF_UNCORR &&
+                              bcode_mon_log.detail[BCOORD_W-1:0] == bcode_seq_owe.brow)
+  else $error("coder FIFO report and owed row differ");
+
+  a_report_after_last_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcode_seq_owe.valid |-> $past(walk_fifo_read && walk_fifo_pop, 2))
+  else $error("coder FIFO report not two cycles after a block's last line");
+
+  a_check_flags_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bcode_mon_evt.cf_corrected && bcode_mon_evt.cf_uncorrectable))
+  else $error("coder FIFO word both corrected and uncorrectable");
 
   // ==========================================================================
   // Coverage

@@ -37,6 +37,7 @@ module pag_mon
     input  log_req_t                         refstore_mon_log,
     input  log_req_t                         link_mon_log,
     input  log_req_t                         seq_mon_log,
+    input  log_req_t                         bcode_mon_log,
     // alarm
     output logic                             irq
 );
@@ -218,6 +219,8 @@ module pag_mon
     counter_inc[CNT_OUT_STALL_CYCLES]    = INC_W'(link_mon_evt.out_stall);
     counter_inc[CNT_RESTARTS]            = INC_W'(seq_mon_evt.restart_done);
     counter_inc[CNT_WATCHDOG_EXPIRIES]   = INC_W'(wdog_expire);
+    counter_inc[CNT_CF_CORRECTED]        = INC_W'(bcode_mon_evt.cf_corrected);
+    counter_inc[CNT_CF_UNCORRECTABLE]    = INC_W'(bcode_mon_evt.cf_uncorrectable);
   end
 
   pag_mon_counters u_counters (
@@ -238,6 +241,7 @@ module pag_mon
     log_req[LOG_SRC_REFSTORE] = refstore_mon_log;
     log_req[LOG_SRC_LINK] = link_mon_log;
     log_req[LOG_SRC_SEQ] = seq_mon_log;
+    log_req[LOG_SRC_BCODE] = bcode_mon_log;
     log_req[LOG_SRC_WATCHDOG] = '{valid: wdog_expire, code: LOG_WATCHDOG, detail: '0};
     log_req[LOG_SRC_PARITY] = '{
         valid: !RAD_HARD && any_tmr_error,
@@ -294,14 +298,16 @@ module pag_mon
                                      ingest_mon_evt.frame_gap || ingest_mon_evt.trailer_mismatch;
     irq_set[IRQ_MEM_UNCORRECTABLE] = blockscan_mon_evt.lb_uncorrectable ||
                                      refstore_mon_evt.ref_uncorrectable ||
-                                     link_mon_evt.ob_uncorrectable || (!RAD_HARD && any_tmr_error);
+                                     link_mon_evt.ob_uncorrectable ||
+                                     bcode_mon_evt.cf_uncorrectable || (!RAD_HARD && any_tmr_error);
     irq_set[IRQ_WATCHDOG] = wdog_expire;
     irq_set[IRQ_DEGRADED] = bcode_mon_evt.degraded_slice;
     irq_set[IRQ_LOG_OVERFLOW] = log_overflow_event;
     irq_set[IRQ_RESTART_DONE] = seq_mon_evt.restart_done;
     irq_set[IRQ_SEU_CORRECTED]     = blockscan_mon_evt.lb_corrected ||
                                      refstore_mon_evt.ref_corrected ||
-                                     link_mon_evt.ob_corrected || (RAD_HARD && any_tmr_error);
+                                     link_mon_evt.ob_corrected || bcode_mon_evt.cf_corrected ||
+                                     (RAD_HARD && any_tmr_error);
   end
 
   // A cause of the same cycle overrides the W1C of its bit

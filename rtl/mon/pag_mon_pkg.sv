@@ -27,7 +27,8 @@ package pag_mon_pkg;
   localparam int LOG_SRC_WATCHDOG = 4;
   localparam int LOG_SRC_SEQ = 5;
   localparam int LOG_SRC_PARITY = 6;
-  localparam int LOG_SOURCES = 7;
+  localparam int LOG_SRC_BCODE = 7;
+  localparam int LOG_SOURCES = 8;
 
   typedef struct packed {
     logic                   overflow;

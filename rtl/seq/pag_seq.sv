@@ -26,6 +26,7 @@ module pag_seq
     input  logic                                         bcode_seq_credit,
     input  logic                                         bcode_seq_frame_done,
     input  logic        [   TAG_W-1:0]                   bcode_seq_frame_done_tag,
+    input  owe_req_t                                     bcode_seq_owe,
     // restart and weight banks
     input  logic                                         wstore_seq_restart,
     input  logic                                         mon_seq_wdog_restart,
@@ -63,6 +64,8 @@ module pag_seq
     logic [BCOORD_W-1:0]         slice;
     logic                        half;
     logic [BLK_DIM-1:0]          bad_rows;
+    logic                        slice_owed;    // owed bit when the slice began
+    logic                        owe_again;     // coder report since it began
     logic [BCOORD_W-1:0]         bcol;          // next column of the slice
     logic [BCOORD_W-1:0]         refresh_next;  // R
     logic [MAX_BLOCKS-1:0]       owed;
@@ -164,7 +167,7 @@ module pag_seq
       candidate.bcol       = state_q.bcol;
       candidate.half       = state_q.half;
       candidate.last       = ({1'b0, state_q.bcol} == open_width - 1'b1);
-      candidate.owed       = state_q.owed[state_q.slice];
+      candidate.owed       = state_q.slice_owed;
       candidate.bad_rows   = state_q.bad_rows;
       candidate.ecc_ignore = state_q.fresh[state_q.slice] || restart_active;
       candidate.abort_skip = restart_active;
@@ -294,10 +297,12 @@ module pag_seq
             state_d.slice      = candidate.brow;
             state_d.half       = candidate.half;
             state_d.bad_rows   = candidate.bad_rows;
+            state_d.slice_owed = candidate.owed;
+            state_d.owe_again  = 1'b0;
             state_d.next_slice = {1'b0, candidate.brow} + 1'b1;
           end
           if (clear_row) begin
-            state_d.owed[block_row]  = 1'b0;
+            state_d.owed[block_row]  = state_d.owe_again;
             state_d.fresh[block_row] = 1'b0;
           end
         end
@@ -309,6 +314,16 @@ module pag_seq
           state_d.in_slice   = 1'b0;
         end
       endcase
+    end
+
+    // A row reported by the coder owes a refresh. A report that meets the
+    // row's slice after its first block stays set past the slice's last
+    // block, because that slice began before the report.
+    if (bcode_seq_owe.valid) begin
+      state_d.owed[bcode_seq_owe.brow] = 1'b1;
+      if (bcode_seq_owe.brow == state_d.slice) begin
+        state_d.owe_again = 1'b1;
+      end
     end
 
     // restart sequence

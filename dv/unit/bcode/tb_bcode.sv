@@ -41,6 +41,7 @@ module tb_bcode;
   logic                       bcode_seq_credit;
   logic                       bcode_seq_frame_done;
   logic        [   TAG_W-1:0] bcode_seq_frame_done_tag;
+  owe_req_t                   bcode_seq_owe;
   logic                       mode_bcode_hdr_valid;
   sym_hdr_t                   mode_bcode_hdr;
   logic                       mode_bcode_line_valid;
@@ -48,6 +49,7 @@ module tb_bcode;
   ob_wr_t                     bcode_link_wr;
   logic        [   OCC_W-1:0] link_bcode_space;
   bcode_evt_t                 bcode_mon_evt;
+  log_req_t                   bcode_mon_log;
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = !clk;
@@ -65,13 +67,15 @@ module tb_bcode;
       .bcode_seq_credit        (bcode_seq_credit),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .bcode_seq_owe           (bcode_seq_owe),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),
       .mode_bcode_line         (mode_bcode_line),
       .bcode_link_wr           (bcode_link_wr),
       .link_bcode_space        (link_bcode_space),
-      .bcode_mon_evt           (bcode_mon_evt)
+      .bcode_mon_evt           (bcode_mon_evt),
+      .bcode_mon_log           (bcode_mon_log)
   );
 
   bind pag_bcode pag_bcode_assert u_assert (.*);
@@ -843,10 +847,12 @@ module tb_bcode;
   // corrected line reads, seen in the cycle after the read
   int         lines_corrected;
   bit         line_read_q;
+  bit         fifo_errors_on;  // the coder FIFO error phase injects these
 
   always @(posedge clk) begin
     if (line_read_q && dut.fifo_line_corrected) lines_corrected++;
-    if (line_read_q && dut.fifo_line_uncorrectable) fail("uncorrectable line read");
+    if (line_read_q && dut.fifo_line_uncorrectable && !fifo_errors_on)
+      fail("uncorrectable line read");
     line_read_q <= dut.walk_fifo_read;
   end
 
@@ -892,6 +898,194 @@ module tb_bcode;
       end
     end
   end
+
+  // ==========================================================================
+  // Coder FIFO read errors
+  // ==========================================================================
+  // Words of the line SRAM are hit right after they are written. One flip is
+  // corrected in RAD_HARD builds. Two flips, or one flip of a parity word, are
+  // not, and the line is coded as read. Lines the coder never reads (SKIP
+  // blocks, LATENT lines 2 to 7) raise nothing. A block with uncorrectable
+  // lines is reported once, two cycles after its last value line is read,
+  // with the log code 0x0D and the same row owed to the sequencer.
+  localparam int FifoDataW = LINE_PIX * RES_W;
+  localparam int FifoStoreW = FifoDataW + (RAD_HARD ? 8 : 1);
+  localparam int CodeFifoUncorrectable = 'h0D;
+
+  class tb_fifo_report;
+    tb_block block;
+    int      brow;
+    int      bcol;
+    int      lines;
+  endclass
+
+  int            fifo_percent;
+  int            fifo_expect_corrected;
+  int            fifo_expect_uncorrectable;
+  int            fifo_hits_unread;
+  int            fifo_got_corrected;
+  int            fifo_got_uncorrectable;
+  int            fifo_got_reports;
+  int            fifo_multi_line_reports;
+  int            fifo_latent_hits;
+  tb_fifo_report fifo_reports[$];
+
+  function automatic tb_block fifo_block(input sym_hdr_t hdr);
+    foreach (in_flight[f]) begin
+      if (in_flight[f].tag == int'(hdr.tag)) return in_flight[f].slices[hdr.brow].blocks[hdr.bcol];
+    end
+    return null;
+  endfunction
+
+  task automatic fifo_hit(input int address, input sym_hdr_t hdr, input int line);
+    tb_block                   block;
+    tb_fifo_report             report;
+    logic     [FifoStoreW-1:0] word;
+    int                        first;
+    int                        second;
+    bit                        double;
+    bit                        read;
+
+    block = fifo_block(hdr);
+    if (block == null) begin
+      fail($sformatf("no frame in flight for a line of tag %0d", hdr.tag));
+      return;
+    end
+    read = (block.mode inside {ModeIntra, ModeRaw, ModeSubst}) ||
+           (block.mode == ModeLatent && line < 2);
+
+    word   = dut.u_fifo.u_line_ram.mem[address];
+    first  = rand_range(0, FifoStoreW - 1);
+    double = !RAD_HARD || chance(60);
+    word[first] = !word[first];
+    if (RAD_HARD && double) begin
+      do second = rand_range(0, FifoStoreW - 1); while (second == first);
+      word[second] = !word[second];
+    end
+    dut.u_fifo.u_line_ram.mem[address] = word;
+
+    if (!read) begin
+      fifo_hits_unread++;
+      return;
+    end
+    if (RAD_HARD && !double) begin
+      fifo_expect_corrected++;
+      return;
+    end
+    fifo_expect_uncorrectable++;
+    if (block.mode == ModeLatent) fifo_latent_hits++;
+    for (int c = 0; c < LINE_PIX; c++) begin
+      block.values[8*line+c] = int'($signed(word[RES_W*c+:RES_W]));
+    end
+    if (fifo_reports.size() != 0 && fifo_reports[$].block == block) begin
+      fifo_reports[$].lines |= 1 << line;
+      return;
+    end
+    report       = new();
+    report.block = block;
+    report.brow  = int'(hdr.brow);
+    report.bcol  = int'(hdr.bcol);
+    report.lines = 1 << line;
+    fifo_reports.push_back(report);
+  endtask
+
+  // The write address and the line's block are taken before the edge that
+  // writes the word, the flip after it
+  initial begin
+    sym_hdr_t hdr;
+    int       line;
+    int       address;
+    forever begin
+      @(negedge clk);
+      #1;
+      if (rst_n && mode_bcode_line_valid) begin
+        if (mode_bcode_hdr_valid) begin
+          hdr  = mode_bcode_hdr;
+          line = 0;
+        end else begin
+          line++;
+        end
+        address = int'(dut.u_fifo.line_write_addr);
+        if (fifo_errors_on && chance(fifo_percent)) begin
+          @(posedge clk);
+          #1;
+          fifo_hit(address, hdr, line);
+        end
+      end
+    end
+  end
+
+  // Events and reports as they leave the coder
+  bit [1:0] fifo_final_read;
+
+  always @(posedge clk) begin
+    tb_fifo_report report;
+    int            detail;
+    if (!rst_n) begin
+      fifo_final_read = '0;
+    end else begin
+      if (bcode_mon_evt.cf_corrected) fifo_got_corrected++;
+      if (bcode_mon_evt.cf_uncorrectable) fifo_got_uncorrectable++;
+      if (bcode_mon_evt.cf_corrected && bcode_mon_evt.cf_uncorrectable)
+        fail("coder FIFO word both corrected and uncorrectable");
+      if (bcode_seq_owe.valid != bcode_mon_log.valid) begin
+        fail($sformatf("owed row %b and log request %b apart", bcode_seq_owe.valid,
+                       bcode_mon_log.valid));
+      end
+      if (bcode_mon_log.valid) begin
+        fifo_got_reports++;
+        detail = int'(bcode_mon_log.detail);
+        if (!fifo_errors_on) fail("coder FIFO report with no error injected");
+        if (!fifo_final_read[1])
+          fail("coder FIFO report not two cycles after a block's last line was read");
+        expect_field("coder FIFO log code", int'(bcode_mon_log.code), CodeFifoUncorrectable);
+        expect_field("coder FIFO owed row", int'(bcode_seq_owe.brow), detail & 'h1F);
+        if (fifo_reports.size() == 0) begin
+          fail($sformatf("coder FIFO report 0x%06h not expected", detail));
+        end else begin
+          report = fifo_reports.pop_front();
+          if (report.lines != (report.lines & -report.lines)) fifo_multi_line_reports++;
+          expect_field("coder FIFO report detail", detail,
+                       (report.lines << 10) | (report.bcol << 5) | report.brow);
+        end
+      end
+      fifo_final_read = {fifo_final_read[0], dut.walk_fifo_read && dut.walk_fifo_pop};
+    end
+  end
+
+  task automatic run_fifo_errors();
+    clear_model();
+    fifo_expect_corrected     = 0;
+    fifo_expect_uncorrectable = 0;
+    fifo_hits_unread          = 0;
+    fifo_got_corrected        = 0;
+    fifo_got_uncorrectable    = 0;
+    fifo_got_reports          = 0;
+    fifo_multi_line_reports   = 0;
+    fifo_latent_hits          = 0;
+    fifo_reports.delete();
+    phase           = PHASE_RANDOM;
+    bubble_percent  = 20;
+    drain_per_cycle = 1;
+    drain_percent   = 90;
+    link_depth      = LinkDepth;
+    fifo_percent    = 6;
+    fifo_errors_on  = 1'b1;
+    run_frames(100, 400_000);
+    fifo_errors_on = 1'b0;
+    check_epoch("coder FIFO errors");
+    expect_field("corrected coder FIFO words", fifo_got_corrected, fifo_expect_corrected);
+    expect_field("uncorrectable coder FIFO words", fifo_got_uncorrectable,
+                 fifo_expect_uncorrectable);
+    expect_field("coder FIFO reports left over", fifo_reports.size(), 0);
+    $display("%s: coder FIFO: %0d corrected, %0d uncorrectable, %0d reports (%0d with several lines, %0d LATENT lines), %0d hits on unread lines",
+             Name, fifo_got_corrected, fifo_got_uncorrectable, fifo_got_reports,
+             fifo_multi_line_reports, fifo_latent_hits, fifo_hits_unread);
+    if (fifo_got_reports < 10 || fifo_multi_line_reports == 0 || fifo_latent_hits == 0 ||
+        fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
+      fail("coder FIFO error cases not all reached");
+    end
+  endtask
 
   // ==========================================================================
   // Sequence
@@ -950,6 +1144,7 @@ module tb_bcode;
     next_tag        = 0;
     upsets          = 0;
     upsets_wanted   = 0;
+    fifo_errors_on  = 1'b0;
     lines_corrected = 0;
     tmr_events      = 0;
     phase           = PHASE_RANDOM;
@@ -1057,6 +1252,8 @@ module tb_bcode;
     check_epoch("throughput");
     if (lost_slots != 0)
       fail($sformatf("%0d slots lost to credit at 1,022 bits per block", lost_slots));
+
+    run_fifo_errors();
 
     if (errors == 0) begin
       $display("PASS %s", Name);

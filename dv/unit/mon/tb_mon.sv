@@ -17,7 +17,7 @@ module tb_mon;
   localparam int WatchdogCycles = 400_000;
   localparam int RandomCycles = 60_000;
   localparam int MaxErrors = 20;
-  localparam int Counters = 28;
+  localparam int Counters = 30;
   localparam int LogDepth = 16;
   localparam longint CounterMax = 64'hFFFF_FFFF;
 
@@ -68,6 +68,8 @@ module tb_mon;
   localparam int CntOutStall = 25;
   localparam int CntRestarts = 26;
   localparam int CntWatchdog = 27;
+  localparam int CntCfCorrected = 28;
+  localparam int CntCfUncorrectable = 29;
 
   // Log codes raised by the monitor itself
   localparam logic [7:0] CodeWatchdog = 8'h0A;
@@ -109,6 +111,7 @@ module tb_mon;
   log_req_t                         refstore_log;
   log_req_t                         link_log;
   log_req_t                         seq_log;
+  log_req_t                         bcode_log;
   logic                             irq;
 
   initial clk = 1'b0;
@@ -152,6 +155,7 @@ module tb_mon;
       .refstore_mon_log       (refstore_log),
       .link_mon_log           (link_log),
       .seq_mon_log            (seq_log),
+      .bcode_mon_log          (bcode_log),
       .irq                    (irq)
   );
 
@@ -323,6 +327,8 @@ module tb_mon;
     inc[CntOutStall]         = int'(link_evt.out_stall);
     inc[CntRestarts]         = int'(seq_evt.restart_done);
     inc[CntWatchdog]         = int'(m_wdog_expire);
+    inc[CntCfCorrected]      = int'(bcode_evt.cf_corrected);
+    inc[CntCfUncorrectable]  = int'(bcode_evt.cf_uncorrectable);
 
     // meeting statistics
     if (req.valid && !req.write && req.addr[11:7] == AddrCounter[11:7] &&
@@ -347,6 +353,7 @@ module tb_mon;
     if (refstore_log.valid) requests.push_back(refstore_log);
     if (link_log.valid) requests.push_back(link_log);
     if (seq_log.valid) requests.push_back(seq_log);
+    if (bcode_log.valid) requests.push_back(bcode_log);
     if (m_wdog_expire) requests.push_back('{valid: 1'b1, code: CodeWatchdog, detail: '0});
     if (!RAD_HARD && tmr) requests.push_back('{valid: 1'b1, code: CodeParity, detail: '0});
     if (requests.size() > 1) multi_log_cycles++;
@@ -375,12 +382,13 @@ module tb_mon;
                     ingest_evt.row_index_error || ingest_evt.truncated || ingest_evt.frame_gap ||
                     ingest_evt.trailer_mismatch;
     set[BitMemory] = blockscan_evt.lb_uncorrectable || refstore_evt.ref_uncorrectable ||
-                     link_evt.ob_uncorrectable || (!RAD_HARD && tmr);
+                     link_evt.ob_uncorrectable || bcode_evt.cf_uncorrectable ||
+                     (!RAD_HARD && tmr);
     set[BitWatchdog] = m_wdog_expire;
     set[BitDegraded] = bcode_evt.degraded_slice;
     set[BitRestart] = seq_evt.restart_done;
     set[BitCorrected] = blockscan_evt.lb_corrected || refstore_evt.ref_corrected ||
-                        link_evt.ob_corrected || (RAD_HARD && tmr);
+                        link_evt.ob_corrected || bcode_evt.cf_corrected || (RAD_HARD && tmr);
     if ((w1c & set) != 0) w1c_meets_cause++;
     m_status = (m_status & ~w1c) | set;
     if (write_ok && req.addr[11:2] == AddrIrqMask[11:2]) begin
@@ -455,7 +463,7 @@ module tb_mon;
     req           = '{
         valid: 1'b0,
         write: 1'($urandom()),
-        addr: 12'h200 + 12'(4 * ($urandom() % 28)),
+        addr: 12'h200 + 12'(4 * ($urandom() % Counters)),
         wdata: $urandom(),
         strb: 4'($urandom())
     };
@@ -472,6 +480,7 @@ module tb_mon;
     refstore_log  = '0;
     link_log      = '0;
     seq_log       = '0;
+    bcode_log     = '0;
   endfunction
 
   // Inputs are set after a rising edge, checked and taken into the model at
@@ -582,7 +591,7 @@ module tb_mon;
         12'h17C,
         12'h188,
         12'h1FC,
-        12'h270,
+        12'h278,
         12'h27C,
         12'h284,
         12'h2FC,
@@ -616,6 +625,7 @@ module tb_mon;
     // writes to read-only registers
     expect_refused("write of COUNTER[0]", counter_addr(0), 1'b1);
     expect_refused("write of COUNTER[27]", counter_addr(27), 1'b1);
+    expect_refused("write of COUNTER[29]", counter_addr(29), 1'b1);
     expect_refused("write of LOG[0]", log_addr(0, 0), 1'b1);
     expect_refused("write of LOG[15] word 1", log_addr(15, 1), 1'b1);
     expect_refused("write of LOG_STATUS", AddrLogStatus, 1'b1);
@@ -661,6 +671,8 @@ module tb_mon;
           CntInStall:          ingest_evt.in_stall = 1'b1;
           CntOutStall:         link_evt.out_stall = 1'b1;
           CntRestarts:         seq_evt.restart_done = 1'b1;
+          CntCfCorrected:      bcode_evt.cf_corrected = 1'b1;
+          CntCfUncorrectable:  bcode_evt.cf_uncorrectable = 1'b1;
           default:             ;
         endcase
         tick();
@@ -791,7 +803,7 @@ module tb_mon;
     for (int n = 0; n < LogDepth; n++) begin
       frame_number = 32'h1000_0000 + 32'(n * 3);
       entry = '{code: 8'h01, detail: 24'($urandom()), frame: frame_number};
-      case (n % 5)
+      case (n % 6)
         0: begin
           entry.code = 8'(1 + n % 6);
           ingest_log = '{valid: 1'b1, code: entry.code, detail: entry.detail};
@@ -807,6 +819,10 @@ module tb_mon;
         3: begin
           entry.code = 8'h09;
           link_log   = '{valid: 1'b1, code: entry.code, detail: entry.detail};
+        end
+        4: begin
+          entry.code = 8'h0D;
+          bcode_log  = '{valid: 1'b1, code: entry.code, detail: entry.detail};
         end
         default: begin
           entry.code = 8'h0B;
@@ -844,6 +860,7 @@ module tb_mon;
     refstore_log  = '{valid: 1'b1, code: 8'h08, detail: 24'h000008};
     link_log      = '{valid: 1'b1, code: 8'h09, detail: 24'h000009};
     seq_log       = '{valid: 1'b1, code: 8'h0B, detail: 24'h00000B};
+    bcode_log     = '{valid: 1'b1, code: 8'h0D, detail: 24'h00000D};
     tick();
     frame_number = 32'hCAFE_0002;
     ingest_log   = '{valid: 1'b1, code: 8'h05, detail: 24'h000105};
@@ -856,14 +873,21 @@ module tb_mon;
     refstore_log  = '{valid: 1'b1, code: 8'h02, detail: 24'h000502};
     blockscan_log = '{valid: 1'b1, code: 8'h04, detail: 24'h000604};
     tick();
-    expect_read("LOG_STATUS after four cycles", AddrLogStatus, 32'h4);
+    bcode_log = '{valid: 1'b1, code: 8'h0D, detail: 24'h000E4D};
+    seq_log   = '{valid: 1'b1, code: 8'h0B, detail: 24'h00070B};
+    tick();
+    bcode_log = '{valid: 1'b1, code: 8'h0D, detail: 24'h03FFFF};
+    tick();
+    expect_read("LOG_STATUS after six cycles", AddrLogStatus, 32'h6);
     expect_read("lowest of five", log_addr(0, 0), 32'h0600_0006);
     expect_read("lowest of five, frame", log_addr(0, 1), 32'hCAFE_0001);
     expect_read("lowest from the sequencer", log_addr(1, 0), 32'h0100_0201);
     expect_read("lowest from the sequencer, frame", log_addr(1, 1), 32'hCAFE_0002);
     expect_read("lowest of two", log_addr(2, 0), 32'h0700_0407);
     expect_read("lowest from the refstore", log_addr(3, 0), 32'h0200_0502);
-    expect_read("entry past the count", log_addr(4, 0), 32'h0);
+    expect_read("sequencer below the coder", log_addr(4, 0), 32'h0B00_070B);
+    expect_read("coder alone", log_addr(5, 0), 32'h0D03_FFFF);
+    expect_read("entry past the count", log_addr(6, 0), 32'h0);
 
     // clear in the cycle of an error: empty, error not logged
     ingest_log = '{valid: 1'b1, code: 8'h01, detail: 24'h0000AA};
@@ -928,6 +952,8 @@ module tb_mon;
     expect_cause("reference uncorrectable", BitMemory);
     link_evt.ob_uncorrectable = 1'b1;
     expect_cause("output buffer uncorrectable", BitMemory);
+    bcode_evt.cf_uncorrectable = 1'b1;
+    expect_cause("coder FIFO uncorrectable", BitMemory);
     bcode_evt.degraded_slice = 1'b1;
     expect_cause("degraded slice", BitDegraded);
     seq_evt.restart_done = 1'b1;
@@ -938,6 +964,8 @@ module tb_mon;
     expect_cause("reference corrected", BitCorrected);
     link_evt.ob_corrected = 1'b1;
     expect_cause("output buffer corrected", BitCorrected);
+    bcode_evt.cf_corrected = 1'b1;
+    expect_cause("coder FIFO corrected", BitCorrected);
     mode_evt.tmr_error = 1'b1;
     expect_cause("voter mismatch or parity", RAD_HARD ? BitCorrected : BitMemory);
     reg_write(AddrLogClear, 32'h1);
@@ -1182,6 +1210,8 @@ module tb_mon;
     bcode_evt.frame_out            = chance(event_rate);
     bcode_evt.missing_slice        = chance(event_rate);
     bcode_evt.degraded_slice       = chance(event_rate);
+    bcode_evt.cf_corrected         = chance(event_rate);
+    bcode_evt.cf_uncorrectable     = chance(event_rate);
     bcode_evt.tmr_error            = chance(event_rate / 10);
     link_evt.ob_corrected          = chance(event_rate);
     link_evt.ob_uncorrectable      = chance(event_rate);
@@ -1200,6 +1230,7 @@ module tb_mon;
     if (chance(event_rate)) refstore_log = '{valid: 1'b1, code: 8'h08, detail: 24'($urandom())};
     if (chance(event_rate)) link_log = '{valid: 1'b1, code: 8'h09, detail: 24'($urandom())};
     if (chance(event_rate)) seq_log = '{valid: 1'b1, code: 8'h0B, detail: 24'($urandom())};
+    if (chance(event_rate)) bcode_log = '{valid: 1'b1, code: 8'h0D, detail: 24'($urandom())};
     if (chance(20)) frame_number = frame_number + 1;
 
     // register access

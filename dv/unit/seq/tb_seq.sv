@@ -45,6 +45,7 @@ module tb_seq;
   logic                                         credit;
   logic                                         frame_done;
   logic        [   TAG_W-1:0]                   frame_done_tag;
+  owe_req_t                                     owe;
   logic                                         sw_restart;
   logic                                         wdog_restart;
   logic                                         restart_busy;
@@ -76,6 +77,7 @@ module tb_seq;
       .bcode_seq_credit        (credit),
       .bcode_seq_frame_done    (frame_done),
       .bcode_seq_frame_done_tag(frame_done_tag),
+      .bcode_seq_owe           (owe),
       .wstore_seq_restart      (sw_restart),
       .mon_seq_wdog_restart    (wdog_restart),
       .seq_wstore_restart_busy (restart_busy),
@@ -98,6 +100,8 @@ module tb_seq;
   int          m_slice;
   bit          m_half;
   int          m_bad_rows;
+  bit          m_slice_owed;
+  bit          m_owe_again;
   int          m_bcol;
   int          m_refresh;
   bit          m_owed         [  MAX_BLOCKS];
@@ -121,6 +125,8 @@ module tb_seq;
     m_slice       = 0;
     m_half        = 1'b0;
     m_bad_rows    = 0;
+    m_slice_owed  = 1'b0;
+    m_owe_again   = 1'b0;
     m_bcol        = 0;
     m_refresh     = 0;
     m_rec         = '0;
@@ -183,6 +189,10 @@ module tb_seq;
   int         cover_fresh_blocks;
   int         cover_first_cycle;
   int         cover_upsets;
+  int         cover_owe_reports;
+  int         cover_owe_open_slice;
+  int         cover_owe_kept;
+  int         cover_owe_with_clear;
   longint     upset_cycle;
 
   task automatic fail(input string message);
@@ -300,7 +310,7 @@ module tb_seq;
       candidate.bcol       = BCOORD_W'(m_bcol);
       candidate.half       = m_half;
       candidate.last       = (m_bcol == roi_width(m_open_tag) - 1);
-      candidate.owed       = m_owed[m_slice];
+      candidate.owed       = m_slice_owed;
       candidate.bad_rows   = 8'(m_bad_rows);
       candidate.ecc_ignore = m_fresh[m_slice] || restart_active;
       candidate.abort_skip = restart_active;
@@ -439,12 +449,16 @@ module tb_seq;
             m_slice      = int'(candidate.brow);
             m_half       = candidate.half;
             m_bad_rows   = int'(candidate.bad_rows);
+            m_slice_owed = candidate.owed;
+            m_owe_again  = 1'b0;
             m_next_slice = int'(candidate.brow) + 1;
           end
           m_bcol     = int'(candidate.bcol) + 1;
           m_in_slice = !candidate.last;
+          // a coder report since the slice began keeps the row owed
           if (candidate.last && !candidate.abort_skip) begin
-            m_owed[candidate.brow]  = 1'b0;
+            if (m_owe_again) cover_owe_kept++;
+            m_owed[candidate.brow]  = m_owe_again;
             m_fresh[candidate.brow] = 1'b0;
           end
         end
@@ -460,6 +474,20 @@ module tb_seq;
         end
         default: ;
       endcase
+    end
+
+    // coder report of a FIFO read error, after this cycle's record
+    if (owe.valid) begin
+      cover_owe_reports++;
+      if (issue && candidate.kind == REC_BLOCK && candidate.last && !candidate.abort_skip
+          && candidate.brow == owe.brow) begin
+        cover_owe_with_clear++;
+      end
+      m_owed[owe.brow] = 1'b1;
+      if (m_in_slice && m_slice == int'(owe.brow)) begin
+        m_owe_again = 1'b1;
+        cover_owe_open_slice++;
+      end
     end
 
     if (slot_edge) begin
@@ -536,6 +564,24 @@ module tb_seq;
     frame_done   <= 1'b0;
     sw_restart   <= 1'b0;
     wdog_restart <= 1'b0;
+    owe          <= '0;
+
+    // coder reports of FIFO read errors, often on the slice being issued and
+    // now and then at the slot edge that may issue the slice's last block
+    if (m_phase == SLOT_CYCLES - 1 && m_in_slice && m_bcol == roi_width(m_open_tag) - 1
+        && $urandom_range(9) < 3) begin
+      owe.valid <= 1'b1;
+      owe.brow  <= BCOORD_W'(m_slice);
+    end else if ($urandom_range(999) < 5) begin
+      owe.valid <= 1'b1;
+      if (m_in_slice && $urandom_range(1) == 1) begin
+        owe.brow <= BCOORD_W'(m_slice);
+      end else if ($urandom_range(3) == 0) begin
+        owe.brow <= BCOORD_W'($urandom_range(MAX_BLOCKS - 1));
+      end else begin
+        owe.brow <= BCOORD_W'($urandom_range(5));
+      end
+    end
 
     // queue pop in the cycle that ends now
     if (evt_valid && evt_ready) begin
@@ -646,6 +692,7 @@ module tb_seq;
     credit            = 1'b0;
     frame_done        = 1'b0;
     frame_done_tag    = '0;
+    owe               = '0;
     sw_restart        = 1'b0;
     wdog_restart      = 1'b0;
   endtask
@@ -731,6 +778,10 @@ module tb_seq;
     require("credit bubbles", cover_credit_bubbles, 100);
     require("first cycle after reset", cover_first_cycle, 2);
     require("state copy upsets", cover_upsets, RAD_HARD ? 20 : 0);
+    require("coder owe reports", cover_owe_reports, 300);
+    require("reports on the open slice", cover_owe_open_slice, 50);
+    require("rows kept owed past their slice", cover_owe_kept, 30);
+    require("reports with the row's last block", cover_owe_with_clear, 10);
 
     if (errors == 0) begin
       $display("PASS %s", Name);
