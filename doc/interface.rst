@@ -500,9 +500,28 @@ Each block row 0 to 31 has an owed bit and a fresh bit, triplicated in
 RAD_HARD builds. When a frame's first record is issued, the owed bit of its
 refresh row is set. In the first frame after reset, after a restart or after
 an ROI change every owed bit and every fresh bit is set. A present slice is
-forced INTRA when its owed bit is set, and when its last block is issued both
-bits of its row are cleared. A missing slice clears neither bit, so the row is
-refreshed in the next frame that delivers it.
+forced INTRA when its owed bit is set as its first block is issued, and when
+its last block is issued both bits of its row are cleared. A missing slice
+clears neither bit, so the row is refreshed in the next frame that delivers
+it.
+
+The coder also sets the owed bit of a row when it reads an uncorrectable word
+from its input FIFO (section 11), because the block then reaches the stream
+with values that differ from those its reconstruction was built from. The
+report is made two cycles after the block's last value line is read, once per
+block, and sets the bit in that cycle. A report that meets a slice of the same
+row between its first and its last block, both included, leaves the bit set
+when that slice ends, because the slice began without it. The row is therefore
+coded INTRA in the first of its present slices whose first block is issued
+after the report. The coder grants credit for at most eight records that have
+not left its FIFO, so at most eight records are issued after the failing block
+and before its report. When the ROI has seven or more block rows, the first
+block of the row in the next frame is at least the ninth record after the
+failing block, so that frame refreshes the row. In a smaller ROI the refresh
+can fall in the frame after it. A restart in between needs nothing more,
+because the next frame refreshes every row, and several errors in one frame
+set their rows one by one. A receiver can therefore see the owed flag on a row
+that is not the refresh row and must not take it as the refresh row.
 
 ECC results of the reference are ignored for the blocks of a row whose fresh
 bit is set, because its words may never have been written.
@@ -635,20 +654,40 @@ frame-number gap                    frame header bit 11, counted, logged,
 trailer frame-number mismatch       counted, logged, IRQ bit 0
 beat out of frame                   dropped, counted
 container above 4,095               saturated, counted
-line-buffer word, 1 bit             corrected, counted
+line-buffer word, 1 bit             corrected, counted, IRQ bit 6
 line-buffer word, 2 bits            line zero-filled, block substituted INTRA,
                                     counted, logged, IRQ bit 1
-reference word, 1 bit               corrected and rewritten, counted
+reference word, 1 bit               corrected and rewritten, counted,
+                                    IRQ bit 6
 reference word, 2 bits              poison bit set, block forced INTRA,
                                     counted, logged, IRQ bit 1
-output-buffer word, 1 bit           corrected, counted
+output-buffer word, 1 bit           corrected, counted, IRQ bit 6
 output-buffer word, 2 bits          packet sent with inverted CRC, counted,
                                     logged, IRQ bit 1
+coder FIFO word, 1 bit              corrected, counted, IRQ bit 6
+coder FIFO word, 2 bits             line coded as stored, row owes an INTRA
+                                    refresh (section 8.3), counted, logged,
+                                    IRQ bit 1
 triplicated bit upset               voted out and rewritten, counted
                                     (TMR_CORRECTIONS), IRQ bit 6
 watchdog expiry                     counted, logged, IRQ bit 2, restart when
                                     enabled
 =================================== ==========================================
+
+A coder FIFO word is read only for the value lines that the block's mode codes
+(eight lines for INTRA, RAW and substituted INTRA, lines 0 and 1 for LATENT,
+none for SKIP), so an error in any other line has no effect and is not seen.
+Until the refresh of its row, a block coded from an uncorrectable FIFO word
+differs between the receiver's copy and the on-chip reference. With an ROI of
+seven or more block rows the refresh is in the next frame that delivers the
+row, and otherwise in that frame or the one after it.
+
+Every unit with state that outlives a block reports its voter mismatches, or
+its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no
+state beyond the block in flight and are refilled for every block, so they
+have no protected state and no error source. An upset in ``pag_dec`` can leave
+one block of the reference different from the receiver's copy until the row's
+next refresh.
 
 In RAD_HARD=0 builds every SRAM word carries one even-parity bit and every
 protected register one parity bit. A parity error is handled as the
@@ -737,7 +776,7 @@ Address  Name               Type Reset         Fields
 0x130    ACT_W_CRC          RO   see 12.5      CRC-32 of the active set
 0x180    IRQ_STATUS         W1C  0x0000_0000   alarm causes, section 12.4
 0x184    IRQ_MASK           RW   0x0000_0007   1 enables the cause onto irq
-0x200    COUNTER[0..27]     RO   0x0000_0000   event counters, section 12.3,
+0x200    COUNTER[0..29]     RO   0x0000_0000   event counters, section 12.3,
                                                at 0x200 + 4n
 0x280    COUNTER_CLEAR      W1S  0x0000_0000   [0] clears every counter
 0x300    LOG[0..15]         RO   0x0000_0000   error log, two words per entry
@@ -791,6 +830,8 @@ n   Name                     Counts
 25  OUT_STALL_CYCLES         cycles with m_axis_tvalid high and m_axis_tready low
 26  RESTARTS                 restarts completed
 27  WATCHDOG_EXPIRIES        watchdog expiries
+28  CF_CORRECTED             coder FIFO words corrected
+29  CF_UNCORRECTABLE         coder FIFO words uncorrectable
 === ======================== ====================================================
 
 12.4 Alarm and error log
@@ -836,7 +877,12 @@ Code Error                 Detail
 0x0A watchdog expiry       0
 0x0B restart               [0] 1 when started by the watchdog
 0x0C register parity       0
+0x0D coder FIFO, 2 bits    [4:0] block row, [9:5] block column,
+                           [17:10] uncorrectable lines, bit r for line r
 ==== ===================== ================================================
+
+Codes 0x07, 0x08 and 0x0D are logged once per block, whatever the number of
+its words in error.
 
 12.5 Weight banks
 -----------------
