@@ -36,6 +36,10 @@
 #define PAG_BANK_COUNT_BANK0(v)   ((v) & 0xFu)
 #define PAG_BANK_COUNT_BANK1(v)   (((v) >> 8) & 0xFu)
 
+#define PAG_IDLE_TIMEOUT_MASK     0x00FFFFFFu
+#define PAG_FLUSH_TIMEOUT_MASK    0x0000FFFFu
+#define PAG_WDOG_LIMIT_MASK       0x00FFFFFFu
+
 /* ---------------------------------------------------------------------------
  * Frame configuration, shadow and active
  * ------------------------------------------------------------------------- */
@@ -54,6 +58,7 @@
 
 #define PAG_ROI(width, height)    (((unsigned)(height) << 16) | (unsigned)(width))
 #define PAG_RC_PAIR(low, high)    (((unsigned)(high) << 16) | (unsigned)(low))
+#define PAG_CODING_E(v)           ((v) & 0x3u)
 
 /* ---------------------------------------------------------------------------
  * Weight sets
@@ -75,6 +80,11 @@
 /* word j holds weights 4(j % 16) .. 4(j % 16) + 3 of latent j / 16 */
 #define PAG_WEIGHT_WORD(k, i)     (16u * (unsigned)(k) + (unsigned)(i) / 4u)
 
+/* shift of latent k in SHIFT0 (k < 8) or SHIFT1 (k >= 8) */
+#define PAG_W_SHIFT(word, k)      (((word) >> (4u * ((unsigned)(k) % 8u))) & 0xFu)
+#define PAG_W_DEC_SHIFT_MASK      0xFu
+#define PAG_W_SET_ID_MASK         0xFFu
+
 /* ---------------------------------------------------------------------------
  * Alarm
  * ------------------------------------------------------------------------- */
@@ -94,6 +104,7 @@
  * ------------------------------------------------------------------------- */
 #define PAG_COUNTER(n)            (0x200u + 4u * (unsigned)(n))
 #define PAG_COUNTER_CLEAR         0x280u
+#define PAG_COUNTER_CLEAR_ALL     (1u << 0)
 
 #define PAG_CNT_ROW_CRC_ERRORS       0
 #define PAG_CNT_ROW_LENGTH_ERRORS    1
@@ -123,7 +134,9 @@
 #define PAG_CNT_OUT_STALL_CYCLES     25
 #define PAG_CNT_RESTARTS             26
 #define PAG_CNT_WATCHDOG_EXPIRIES    27
-#define PAG_NUM_COUNTERS             28
+#define PAG_CNT_CF_CORRECTED         28
+#define PAG_CNT_CF_UNCORRECTABLE     29
+#define PAG_NUM_COUNTERS             30
 
 /* ---------------------------------------------------------------------------
  * Error log
@@ -132,12 +145,18 @@
 #define PAG_LOG_WORD1(n)          (0x304u + 8u * (unsigned)(n))
 #define PAG_LOG_STATUS            0x380u
 #define PAG_LOG_CLEAR             0x384u
+#define PAG_LOG_CLEAR_ALL         (1u << 0)
 #define PAG_LOG_ENTRIES           16u
 
 #define PAG_LOG_CODE(word0)       (((word0) >> 24) & 0xFFu)
 #define PAG_LOG_DETAIL(word0)     ((word0) & 0xFFFFFFu)
 #define PAG_LOG_COUNT(status)     ((status) & 0x1Fu)
 #define PAG_LOG_OVERFLOW          (1u << 8)
+
+/* block of codes 0x07, 0x08 and 0x0D, line mask of 0x07 and 0x0D */
+#define PAG_LOG_BLOCK_ROW(detail) ((detail) & 0x1Fu)
+#define PAG_LOG_BLOCK_COL(detail) (((detail) >> 5) & 0x1Fu)
+#define PAG_LOG_LINES(detail)     (((detail) >> 10) & 0xFFu)
 
 #define PAG_LOG_ROW_CRC           0x01u
 #define PAG_LOG_ROW_LENGTH        0x02u
@@ -151,5 +170,6 @@
 #define PAG_LOG_WATCHDOG          0x0Au
 #define PAG_LOG_RESTART           0x0Bu
 #define PAG_LOG_REG_PARITY        0x0Cu
+#define PAG_LOG_CF_UNCORRECTABLE  0x0Du
 
 #endif /* PAG_REGS_H */
