@@ -106,7 +106,7 @@ task automatic test_registers();
 
   // unmapped addresses
   unmapped = '{12'h024, 12'h03C, 12'h058, 12'h05C, 12'h078, 12'h0FC, 12'h114, 12'h11C, 12'h134,
-               12'h17C, 12'h188, 12'h1FC, 12'h270, 12'h27C, 12'h284, 12'h2FC, 12'h388, 12'h3FC};
+               12'h17C, 12'h188, 12'h1FC, 12'h278, 12'h27C, 12'h284, 12'h2FC, 12'h388, 12'h3FC};
   foreach (unmapped[i]) begin
     check(!is_mapped(unmapped[i]), $sformatf("address %03h listed as unmapped is in the map", unmapped[i]));
     u_apb.read(unmapped[i], value, err);
