@@ -5,12 +5,12 @@
 
 import argparse
 import re
-import shlex
-import subprocess
 import sys
 import time
 from collections import defaultdict
 from pathlib import Path
+
+from flowrun import run_command
 
 # -----------------------------------------------------------------------------
 # Report rules
@@ -52,25 +52,11 @@ def run(args):
     log = Path(args.log)
     log.parent.mkdir(parents=True, exist_ok=True)
     started = time.monotonic()
-    with open(log, "w") as out:
-        out.write("$ " + shlex.join(args.command) + "\n")
-        out.flush()
-        try:
-            process = subprocess.run(
-                args.command, stdout=out, stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL, timeout=args.timeout)
-            code = process.returncode
-        except FileNotFoundError:
-            code = None
-            out.write(f"cannot start {args.command[0]}\n")
-        except subprocess.TimeoutExpired:
-            code = None
-            out.write(f"wall-clock timeout after {args.timeout:g} s\n")
+    code, _, note = run_command(args.command, log, args.timeout)
     seconds = time.monotonic() - started
     Path(args.time_file).write_text(f"{seconds:.1f}\n")
     if code != 0:
-        print(f"synthesis FAILED ({'no exit code' if code is None else f'exit code {code}'}), "
-              f"see {log}")
+        print(f"synthesis FAILED ({note or f'exit code {code}'}), see {log}")
         return 1
     print(f"synthesis finished in {seconds:.1f} s, log {log}")
     return 0
