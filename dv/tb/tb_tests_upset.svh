@@ -542,6 +542,8 @@ task automatic test_upset_campaign();
   end
   $display("upset-free run: %0d cycles, %0d words, %0d packet words, first input beat at cycle %0d, last packet word at cycle %0d",
            golden_cycles, upset_golden_words.size(), golden_packets.size(), upset_first_beat, last_packet);
+  $display("upset-free run blocks: INTRA %0d, RAW %0d, SKIP %0d, LATENT %0d", model_stat(PM_STAT_BLK_INTRA),
+           model_stat(PM_STAT_BLK_RAW), model_stat(PM_STAT_BLK_SKIP), model_stat(PM_STAT_BLK_LATENT));
   if (golden_packets.size() == 0 || upset_first_beat < 0) begin
     fail("the upset-free run sent no packet");
     return;
