@@ -638,7 +638,7 @@ localparam int SOFT_MASK_W    = 4096;
 localparam int SOFT_RUN_LIMIT = 40_000;
 
 // Pipeline and datapath registers with no protection. A call returns the
-// width of register target, with its name, and flips one bit when asked.
+// width of a register, with its name, and flips one bit of it when asked.
 `define SOFT_TARGET(N, SIGNAL) \
   N: begin \
     name = `"SIGNAL`"; \
@@ -650,7 +650,46 @@ localparam int SOFT_RUN_LIMIT = 40_000;
     return $bits(SIGNAL); \
   end
 
-localparam int SOFT_TARGETS = 49;
+// Registers of the MAC arrays, in the full build alone. Both branches
+// declare the same block, so that the calls elaborate in either build.
+if (LATENT) begin : g_soft_latent
+  function automatic int target(input int index, input bit flip, input int bit_index, output string name);
+    name = "";
+    case (index)
+      `SOFT_TARGET(0, u_dut.g_latent.u_enc.diff_s1)
+      `SOFT_TARGET(1, u_dut.g_latent.u_enc.weight_s1)
+      `SOFT_TARGET(2, u_dut.g_latent.u_enc.shift_s1)
+      `SOFT_TARGET(3, u_dut.g_latent.u_enc.group_s2)
+      `SOFT_TARGET(4, u_dut.g_latent.u_enc.acc_s3)
+      `SOFT_TARGET(5, u_dut.g_latent.u_enc.shift_s3)
+      `SOFT_TARGET(6, u_dut.g_latent.u_enc.set_latent_q)
+      `SOFT_TARGET(7, u_dut.g_latent.u_dec.latent_q)
+      `SOFT_TARGET(8, u_dut.g_latent.u_dec.weight_s1)
+      `SOFT_TARGET(9, u_dut.g_latent.u_dec.shift_s1)
+      `SOFT_TARGET(10, u_dut.g_latent.u_dec.group_s2)
+      `SOFT_TARGET(11, u_dut.g_latent.u_dec.latent_s2)
+      `SOFT_TARGET(12, u_dut.g_latent.u_dec.sum_s3)
+      `SOFT_TARGET(13, u_dut.g_latent.u_dec.rec_s4)
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic checkers(input bit on);
+    if (on) $asserton(0, u_dut.g_latent.u_enc.u_assert, u_dut.g_latent.u_dec.u_assert);
+    else $assertoff(0, u_dut.g_latent.u_enc.u_assert, u_dut.g_latent.u_dec.u_assert);
+  endtask
+end else begin : g_soft_latent
+  function automatic int target(input int index, input bit flip, input int bit_index, output string name);
+    name = "";
+    return 0;
+  endfunction
+
+  task automatic checkers(input bit on);
+  endtask
+end
+
+localparam int SOFT_CORE_TARGETS = 49;
+localparam int SOFT_TARGETS      = SOFT_CORE_TARGETS + (LATENT ? 14 : 0);
 
 function automatic int soft_target(input int target, input bit flip, input int bit_index,
                                    output string name);
@@ -705,7 +744,7 @@ function automatic int soft_target(input int target, input bit flip, input int b
     `SOFT_TARGET(46, u_dut.u_bcode.u_pack.acc_q)
     `SOFT_TARGET(47, u_dut.u_bcode.u_pack.fill_q)
     `SOFT_TARGET(48, u_dut.u_bcode.u_pack.hdr_flags_q)
-    default: return 0;
+    default: return g_soft_latent.target(target - SOFT_CORE_TARGETS, flip, bit_index, name);
   endcase
 endfunction
 
@@ -789,6 +828,7 @@ task automatic test_upset_unprotected();
   // fire on the upsets themselves. The testbench's own protocol checks and
   // the model stay on.
   $assertoff(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  g_soft_latent.checkers(1'b0);
   max_cycles      = cycle + longint'(count + 1) * (SOFT_RUN_LIMIT + 1000);
 
   clean     = 0;
@@ -880,6 +920,7 @@ task automatic test_upset_unprotected();
   // leave a clean model behind for the end-of-test checks
   upset_reset();
   $asserton(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  g_soft_latent.checkers(1'b1);
   u_sink.model_rejects = 0;
   $display("unprotected upsets: %0d injected, %0d changed no decoded frame, %0d recovered within %0d frames, %0d did not",
            count, clean, recovered, SOFT_REFRESH + 1, failed);
