@@ -242,15 +242,15 @@ Upsets are drawn over the classes in proportion to their bits, with at least
 one for every class, by largest remainder, and every bit of a class is equally
 likely. The testbench counts the bits of the elaborated design, so the draw
 follows the build. A register copy counts its width three times and an SRAM
-its depth times its width. The classes of the RAD_HARD=1, LATENT=0 build at
-seed 1 are listed in the following table.
+its depth times its width. The classes of the full build (LATENT=1,
+RAD_HARD=1) at seed 1 are listed in the following table.
 
 ========================== ==================================== ========= ======
 Class                      Registers or RAM                     Bits      Upsets
 ========================== ==================================== ========= ======
 weight copies              both weight banks of ``pag_wstore``  50,046    54
 configuration copies       the rest of ``pag_wstore``           792       1
-sequencer state            ``pag_seq`` state and descriptors    2,583     2
+sequencer state            ``pag_seq`` state and descriptors    2,589     2
 parser state               ``pag_ingest`` parser and row        330       1
 packer state               ``pag_bcode`` walker and packer      48        1
 packetizer state           ``pag_link`` packetizer and          396       1
@@ -267,11 +267,11 @@ reference words            ``pag_refstore``                     720,896   790
 coder-FIFO words           ``pag_bcode``                        6,144     6
 output-buffer words        ``pag_link``                         79,872    87
 monitor state              ``pag_mon``                          135       1
-Total                                                           910,045   1,000
+Total                                                           910,051   1,000
 ========================== ==================================== ========= ======
 
-Note that the weight copies feed only the MAC arrays, so they are exercised
-by LATENT blocks on the full build alone.
+The weight copies feed only the MAC arrays, which compute the latents of
+every block of the full build, so they are in use there alone.
 
 8.3 Shares
 ----------
@@ -299,33 +299,37 @@ and cycle, and with the first word that differs.
 The test ``upset_unprotected`` checks the third invariant of the requirements
 on registers without protection. Each of its 50 runs sends 12 frames of
 32 x 32 pixels, so the refresh period is four frames, and inverts one bit of a
-pipeline or datapath register of ``pag_mode`` or ``pag_bcode`` in the three
-frames after the first. The bit is drawn uniformly over 49 registers of 3,183
-bits. The model decodes every frame, with no reset and no register write
+pipeline or datapath register of ``pag_mode``, ``pag_bcode``, ``pag_enc`` or
+``pag_dec`` in the three frames after the first. The bit is drawn uniformly
+over 63 registers of 7,451 bits on the full build (49 registers of 3,183 bits
+on the LATENT=0 build). The model decodes every frame, with no reset and no register write
 after the upset. A frame is wrong when the model reports a mismatch in it or
 never decodes it. The run passes when the wrong frames span at most the
 refresh period plus one frame and the last two frames are right. The
-checkers bound into ``pag_mode`` and ``pag_bcode`` state fault-free behaviour
-and are switched off in this test. Verilator ignores the scope of
+checkers bound into the four struck units state fault-free behaviour and are
+switched off in this test. Verilator ignores the scope of
 ``$assertoff``, so there every checker is off.
 
 8.5 Results
 -----------
 
-The results on the RAD_HARD=1, LATENT=0 build at seed 1, on the team's
-simulator, are listed in the following table.
+The results at seed 1 on the team's simulator are listed in the following
+table. The run times were taken on a shared and loaded machine.
 
 ================== ============================================== =========
-Test               Result                                         Run time
+Test               Result on the full build                       Run time
 ================== ============================================== =========
-upset_campaign_0   250 of 250 changed no output bit               83 s
-upset_campaign_1   250 of 250 changed no output bit               73 s
-upset_campaign_2   250 of 250 changed no output bit               88 s
-upset_campaign_3   250 of 250 changed no output bit               81 s
-upset_unprotected  38 runs left every frame right, 12 recovered   67 s
+upset_campaign_0   250 of 250 changed no output bit               171 s
+upset_campaign_1   250 of 250 changed no output bit               117 s
+upset_campaign_2   250 of 250 changed no output bit               104 s
+upset_campaign_3   250 of 250 changed no output bit               94 s
+upset_unprotected  42 runs left every frame right, 8 recovered    74 s
                    within five frames, none failed
 ================== ============================================== =========
 
-The campaign is 1,000 of 1,000 upsets with no output bit changed. Of the 12
-unprotected upsets that changed the output, the longest spans four frames,
-when a stream error made the receiver skip to the next packet.
+The campaign is 1,000 of 1,000 upsets with no output bit changed, on the full
+build and on the LATENT=0 build alike. On the LATENT=0 build, 38 unprotected
+runs left every frame right and 12 recovered within five frames. The longest
+span of wrong frames is three on the full build and four on the LATENT=0
+build. In both it came from a corrupted slice, after which the receiver
+dropped the rest of the packet and resumed at the next one.
