@@ -333,3 +333,8 @@ runs left every frame right and 12 recovered within five frames. The longest
 span of wrong frames is three on the full build and four on the LATENT=0
 build. In both it came from a corrupted slice, after which the receiver
 dropped the rest of the packet and resumed at the next one.
+
+Verilator draws the same upsets as the team's simulator, because the draw
+uses a generator of its own and the sites in path order. On the LATENT=0
+build it gave the same results, in 35 to 39 s a share and 17 s for
+``upset_unprotected``.
