@@ -335,6 +335,6 @@ build. In both it came from a corrupted slice, after which the receiver
 dropped the rest of the packet and resumed at the next one.
 
 Verilator draws the same upsets as the team's simulator, because the draw
-uses a generator of its own and the sites in path order. On the LATENT=0
-build it gave the same results, in 35 to 39 s a share and 17 s for
-``upset_unprotected``.
+uses a generator of its own and the sites in path order. On both builds it
+gave the same results as the team's simulator, in 31 to 39 s a share and
+17 to 20 s for ``upset_unprotected``.
