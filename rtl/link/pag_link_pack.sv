@@ -88,10 +88,18 @@ module pag_link_pack
   logic        [         WORD_W-1:0] g1_word;
   logic                              g1_sec;
   logic                              g1_ded;
+
+  // CRC stage
+  logic                              g2_valid_q;
+  logic                              g2_first_q;
+  logic                              g2_ded_q;
+  logic        [         WORD_W-1:0] g2_word_q;
   logic        [               31:0] crc_q;
   logic        [               31:0] crc_base;
   logic        [               31:0] crc_next;
+  logic        [               31:0] crc_current;
   logic                              bad_q;
+  logic                              bad_current;
 
   // word FIFO and output register
   fifo_entry_t [     FIFO_DEPTH-1:0] fifo_q;
@@ -271,29 +279,51 @@ module pag_link_pack
   always_comb begin
     case (g1_kind_q)
       KIND_PAYLOAD: g1_word = ram_pack_rd_data;
-      KIND_CRC:     g1_word = bad_q ? crc_q : ~crc_q;
+      KIND_CRC:     g1_word = bad_current ? crc_current : ~crc_current;
       KIND_FIXED:   g1_word = g1_fixed_q;
       default:      g1_word = g1_fixed_q;
     endcase
   end
 
-  assign crc_base = g1_first_q ? CrcInit : crc_q;
+  // The CRC takes each word one cycle after the FIFO does, so the output
+  // buffer read and its correction stay off the CRC step. The CRC word adds
+  // the word still held in this stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g2_valid_q <= 1'b0;
+      g2_first_q <= 1'b0;
+      g2_ded_q   <= 1'b0;
+      g2_word_q  <= '0;
+    end else begin
+      g2_valid_q <= g1_valid_q && (g1_kind_q != KIND_CRC);
+      if (g1_valid_q) begin
+        g2_first_q <= g1_first_q;
+        g2_ded_q   <= g1_ded;
+        g2_word_q  <= g1_word;
+      end
+    end
+  end
+
+  assign crc_base = g2_first_q ? CrcInit : crc_q;
 
   pag_crc32_step #(
       .BYTES(4)
   ) u_crc (
       .crc_i (crc_base),
-      .data_i(g1_word),
+      .data_i(g2_word_q),
       .crc_o (crc_next)
   );
+
+  assign crc_current = g2_valid_q ? crc_next : crc_q;
+  assign bad_current = g2_valid_q ? ((bad_q && !g2_first_q) || g2_ded_q) : bad_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crc_q <= CrcInit;
       bad_q <= 1'b0;
-    end else if (g1_valid_q && (g1_kind_q != KIND_CRC)) begin
+    end else if (g2_valid_q) begin
       crc_q <= crc_next;
-      bad_q <= (bad_q && !g1_first_q) || g1_ded;
+      bad_q <= bad_current;
     end
   end
 
