@@ -795,9 +795,12 @@ value is 0x0001_0003 in the default build.
 12.3 Counters
 -------------
 
-Each counter is 32 bits wide and stops at 0xFFFF_FFFF. A read in the cycle of
-an increment returns the value before it. A clear in the cycle of an increment
-leaves the counter at 0. The counters are listed in the following table.
+Each counter is 32 bits wide and stops at 0xFFFF_FFFF. The monitor registers
+the events before it counts them, which puts one cycle between an event at the
+monitor and its increment. A read in the cycle of an increment returns the
+value before it. A clear in the cycle of an increment leaves the counter at 0,
+and an event at the monitor in the cycle of a clear is counted after it. The
+counters are listed in the following table.
 
 === ======================== ====================================================
 n   Name                     Counts
@@ -932,6 +935,7 @@ shadow weight write and bank lock      refused when the count before the cycle
                                        is not zero
 counter read and increment             read returns the value before
 counter clear and increment            counter reads 0 afterwards
+counter clear and event                event counted after the clear
 IRQ W1C and the cause                  bit stays set
 log clear and an error                 log empty afterwards, error not logged
 restart write and an input beat        beat accepted in the write's cycle is

@@ -16,16 +16,27 @@ module pag_mon_counters
   // The counters are statistics that steer no decision and reach no output
   // but the register read, so they are plain flops. An upset costs one wrong
   // count, which the next COUNTER_CLEAR removes.
+  logic [NUM_COUNTERS-1:0][    INC_W-1:0] inc_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_q;
   logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] count_d;
   logic [NUM_COUNTERS-1:0]                count_en;
+
+  // Events are registered before the adders, so that no unit's event logic
+  // meets the carry chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_q <= '0;
+    end else begin
+      inc_q <= evt_counters_inc;
+    end
+  end
 
   // Next values
   always_comb begin
     for (int n = 0; n < NUM_COUNTERS; n++) begin
       logic [COUNTER_W:0] sum;
-      sum         = {1'b0, count_q[n]} + (COUNTER_W + 1)'(evt_counters_inc[n]);
-      count_en[n] = regs_counters_clear || (evt_counters_inc[n] != '0);
+      sum         = {1'b0, count_q[n]} + (COUNTER_W + 1)'(inc_q[n]);
+      count_en[n] = regs_counters_clear || (inc_q[n] != '0);
       if (regs_counters_clear) begin
         count_d[n] = '0;
       end else if (sum[COUNTER_W]) begin

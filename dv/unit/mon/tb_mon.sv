@@ -171,6 +171,7 @@ module tb_mon;
 
   // reference model
   longint        m_count                 [Counters];
+  int            m_pending               [Counters];
   logic   [ 6:0] m_status;
   logic   [ 6:0] m_mask;
   logic          m_irq;
@@ -215,6 +216,7 @@ module tb_mon;
   // ==========================================================================
   function automatic void model_reset();
     foreach (m_count[n]) m_count[n] = 0;
+    foreach (m_pending[n]) m_pending[n] = 0;
     m_status      = '0;
     m_mask        = 7'h07;
     m_irq         = 1'b0;
@@ -332,20 +334,23 @@ module tb_mon;
 
     // meeting statistics
     if (req.valid && !req.write && req.addr[11:7] == AddrCounter[11:7] &&
-        int'(req.addr[6:2]) < Counters && inc[int'(req.addr[6:2])] != 0) begin
+        int'(req.addr[6:2]) < Counters && m_pending[int'(req.addr[6:2])] != 0) begin
       read_meets_increment++;
     end
-    if (counter_clear && inc.sum() != 0) clear_meets_increment++;
+    if (counter_clear && m_pending.sum() != 0) clear_meets_increment++;
     m_cleared = counter_clear;
 
+    // an event is added at the end of the cycle after it
     foreach (m_count[n]) begin
       if (counter_clear) begin
         m_count[n] = 0;
       end else begin
-        if (m_count[n] < CounterMax && m_count[n] + inc[n] >= CounterMax) saturated_seen++;
-        m_count[n] = (m_count[n] + inc[n] > CounterMax) ? CounterMax : m_count[n] + inc[n];
+        if (m_count[n] < CounterMax && m_count[n] + m_pending[n] >= CounterMax) saturated_seen++;
+        m_count[n] = (m_count[n] + m_pending[n] > CounterMax) ? CounterMax :
+            m_count[n] + m_pending[n];
       end
     end
+    foreach (m_pending[n]) m_pending[n] = inc[n];
 
     // log requests of the cycle
     if (ingest_log.valid) requests.push_back(ingest_log);
@@ -727,18 +732,24 @@ module tb_mon;
     ingest_evt.dropped_beat = 1'b1;
     tick();
 
-    // read in the cycle of an increment returns the value before it
+    // an event is added in the cycle after it, and a read in the cycle of
+    // an increment returns the value before it
     ingest_evt.dropped_beat = 1'b1;
     reg_read(counter_addr(CntDropped), data, err);
-    expect_equal("DROPPED_BEATS read with increment", longint'(data), 2);
-    expect_read("DROPPED_BEATS after increment", counter_addr(CntDropped), 32'd3);
+    expect_equal("DROPPED_BEATS read with increment", longint'(data), 1);
+    expect_read("DROPPED_BEATS after increment", counter_addr(CntDropped), 32'd2);
+    expect_read("DROPPED_BEATS after the last increment", counter_addr(CntDropped), 32'd3);
 
-    // clear in the cycle of an increment leaves 0
+    // clear in the cycle of an increment leaves 0, and an event beside the
+    // clear is added after it
     ingest_evt.dropped_beat = 1'b1;
     link_evt.packet         = 1'b1;
+    tick();
+    ingest_evt.dropped_beat = 1'b1;
     reg_write(AddrCounterClear, 32'h1);
     expect_read("DROPPED_BEATS cleared with increment", counter_addr(CntDropped), 32'd0);
     expect_read("PACKETS cleared with increment", counter_addr(CntPackets), 32'd0);
+    expect_read("DROPPED_BEATS event beside the clear", counter_addr(CntDropped), 32'd1);
 
     // a clear needs bit 0 in an enabled byte
     link_evt.packet = 1'b1;
@@ -761,22 +772,22 @@ module tb_mon;
     deposit(CntSaturated, 64'hFFFF_FFF0);
     expect_read("SATURATED_PIXELS deposited", counter_addr(CntSaturated), 32'hFFFF_FFF0);
     ingest_evt.saturated_pixels = 4'd14;
-    tick();
+    idle_cycles(2);
     expect_read("SATURATED_PIXELS one below the top", counter_addr(CntSaturated), 32'hFFFF_FFFE);
     ingest_evt.saturated_pixels = 4'd15;
-    tick();
+    idle_cycles(2);
     expect_read("SATURATED_PIXELS saturated", counter_addr(CntSaturated), 32'hFFFF_FFFF);
     ingest_evt.saturated_pixels = 4'd1;
-    tick();
+    idle_cycles(2);
     expect_read("SATURATED_PIXELS stays", counter_addr(CntSaturated), 32'hFFFF_FFFF);
 
     // exactly to the top, then one more
     deposit(CntMissingRows, 64'hFFFF_FFF5);
     ingest_evt.missing_rows = 4'd10;
-    tick();
+    idle_cycles(2);
     expect_read("MISSING_ROWS at the top", counter_addr(CntMissingRows), 32'hFFFF_FFFF);
     ingest_evt.missing_rows = 4'd1;
-    tick();
+    idle_cycles(2);
     expect_read("MISSING_ROWS stays", counter_addr(CntMissingRows), 32'hFFFF_FFFF);
 
     deposit(CntInStall, 64'hFFFF_FFFE);
@@ -1051,7 +1062,7 @@ module tb_mon;
     expect_restart_after("first expiry", 4, 1'b1);
     expect_restart_after("second expiry", 4, 1'b1);
     stall(1'b0);
-    tick();
+    idle_cycles(2);
     expect_read("WATCHDOG_EXPIRIES", counter_addr(CntWatchdog), 32'd2);
     expect_read("IRQ_STATUS watchdog", AddrIrqStatus, 32'h1 << BitWatchdog);
     expect_read("LOG_STATUS two expiries", AddrLogStatus, 32'd2);
@@ -1075,6 +1086,7 @@ module tb_mon;
       stall(1'b0);
       tick();
     end
+    tick();
     expect_read("WATCHDOG_EXPIRIES after restarts", counter_addr(CntWatchdog), 32'd6);
 
     // no restart request when it is not enabled
@@ -1082,7 +1094,7 @@ module tb_mon;
     stall(1'b1);
     expect_restart_after("restart disabled", 4, 1'b0);
     stall(1'b0);
-    tick();
+    idle_cycles(2);
     expect_read("WATCHDOG_EXPIRIES restart disabled", counter_addr(CntWatchdog), 32'd7);
 
     // a limit of 0 disables the watchdog
@@ -1333,7 +1345,8 @@ module tb_mon;
     ingest_evt.row_crc_error = 1'b1;
     reg_read(counter_addr(CntRowCrc), data, err);
     expect_equal("COUNTER[0] in the first cycle after reset", longint'(data), 0);
-    expect_read("COUNTER[0] in the second cycle after reset", counter_addr(CntRowCrc), 32'd1);
+    expect_read("COUNTER[0] in the second cycle after reset", counter_addr(CntRowCrc), 32'd0);
+    expect_read("COUNTER[0] in the third cycle after reset", counter_addr(CntRowCrc), 32'd1);
     expect_read("IRQ_MASK after reset in traffic", AddrIrqMask, 32'h7);
   endtask
 
