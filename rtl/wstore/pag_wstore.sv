@@ -59,9 +59,7 @@ module pag_wstore
   bus_req_t                                      request_q;
   logic                                          setup_done_q;
   logic                                          bus_valid;
-  logic                                          setup_read_bank;
-  logic       [  NumBanks-1:0]                   bank_read_d;
-  logic       [  NumBanks-1:0]                   bank_read_q;
+  logic                                          weight_bank;
   logic       [APB_DATA_W-1:0]                   weight_word;
   logic                                          bank_locked;
   logic                                          access_error;
@@ -76,7 +74,6 @@ module pag_wstore
   logic                                          cfg_bus_roi_invalid;
   frame_cfg_t                                    cfg_hdr_cfg;
   logic                                          cfg_active;
-  logic                                          cfg_active_next;
   logic                                          cfg_swap_pending;
   logic                                          cfg_tmr_error;
   logic                                          shadow;
@@ -190,25 +187,6 @@ module pag_wstore
 
   assign bus_valid = setup_done_q && port_open_q;
 
-  // A weight read takes the word port of its bank in the cycle after the
-  // capture, and the CRC pass of that bank waits for the cycle. The bank is
-  // picked with the active bank of that cycle, so a swap taken in the setup
-  // phase is seen.
-  assign setup_read_bank = (setup_addr >= REG_ACT_WEIGHT_BASE) ? cfg_active_next : !cfg_active_next;
-
-  for (genvar index = 0; index < NumBanks; index++) begin : g_read
-    assign bank_read_d[index] = capture && !pwrite && setup_req.weight &&
-                                (setup_read_bank == 1'(index));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_read_q <= '0;
-    end else begin
-      bank_read_q <= bank_read_d;
-    end
-  end
-
   // ==========================================================================
   // Access checks
   // ==========================================================================
@@ -260,7 +238,6 @@ module pag_wstore
       .cfg_hdr_cfg             (cfg_hdr_cfg),
       .wstore_misc_cfg         (wstore_misc_cfg),
       .cfg_active              (cfg_active),
-      .cfg_active_next         (cfg_active_next),
       .cfg_swap_pending        (cfg_swap_pending),
       .cfg_tmr_error           (cfg_tmr_error)
   );
@@ -270,8 +247,8 @@ module pag_wstore
   // ==========================================================================
   for (genvar index = 0; index < NumBanks; index++) begin : g_bank
     assign bank_write_en[index] = bank_write && (shadow == 1'(index));
-    assign apb_port[index]      = bank_read_q[index];
-    assign read_index[index]    = apb_port[index] ? request_q.bank_index : crc_index[index];
+    assign apb_port[index]      = capture;
+    assign read_index[index]    = apb_port[index] ? setup_req.bank_index : crc_index[index];
 
     pag_wstore_bank #(
         .RAD_HARD(RAD_HARD)
@@ -302,8 +279,13 @@ module pag_wstore
     );
   end
 
+  // Every setup phase takes the word port of both banks, whatever the
+  // address, so that only psel and the address reach the word mux. The CRC
+  // passes wait for the cycle, and the bank is picked in the access phase,
+  // where a swap taken in the setup phase is seen.
   assign wstore_core_bank = bank;
-  assign weight_word = bank_read_q[1] ? read_word[1] : read_word[0];
+  assign weight_bank = (request_q.addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
+  assign weight_word = weight_bank ? read_word[1] : read_word[0];
 
   // ==========================================================================
   // Header capture
@@ -356,10 +338,11 @@ module pag_wstore
           strb: request_q.strb
       };
 
-  // Weight words join last, behind the bank word mux
+  // Weight words join last, behind the bank word mux. The access phase is
+  // taken from the registered setup, which keeps the bus pins off prdata.
   always_comb begin
     prdata = '0;
-    if (access && !request_q.write && !read_error) begin
+    if (bus_valid && !request_q.write && !read_error) begin
       if (request_q.kind == ACCESS_MON) begin
         prdata = mon_wstore_rdata;
       end else if (request_q.weight) begin

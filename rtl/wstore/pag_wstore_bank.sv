@@ -15,7 +15,7 @@ module pag_wstore_bank
     input  logic   [BANK_INDEX_W-1:0] bus_bank_index,
     input  logic   [  APB_DATA_W-1:0] bus_bank_wdata,
     input  logic   [      STRB_W-1:0] bus_bank_strb,
-    // word read, APB prefetch or CRC pass
+    // word read, APB prefetch or CRC pass, data the cycle after the index
     input  logic   [BANK_INDEX_W-1:0] read_index,
     output logic   [  APB_DATA_W-1:0] read_word,
     // contents
@@ -32,6 +32,8 @@ module pag_wstore_bank
   logic [WEIGHT_WORDS-1:0][    STRB_W-1:0] weight_err;
   logic [  ShiftWords-1:0][    STRB_W-1:0] shift_err;
   logic [             1:0]                 misc_err;
+  logic [  APB_DATA_W-1:0]                 indexed_word;
+  logic                                    read_err;
 
   // ==========================================================================
   // Weights, one triplicated register per byte
@@ -106,23 +108,38 @@ module pag_wstore_bank
   // ==========================================================================
   always_comb begin
     if (read_index < BANK_INDEX_W'(WEIGHT_WORDS)) begin
-      read_word = weight_word[read_index[$clog2(WEIGHT_WORDS)-1:0]];
+      indexed_word = weight_word[read_index[$clog2(WEIGHT_WORDS)-1:0]];
     end else begin
       case (read_index)
-        BANK_INDEX_W'(INDEX_SHIFT0):    read_word = shift_word[0];
-        BANK_INDEX_W'(INDEX_SHIFT1):    read_word = shift_word[1];
-        BANK_INDEX_W'(INDEX_DEC_SHIFT): read_word = APB_DATA_W'(dec_shift);
-        BANK_INDEX_W'(INDEX_SET_ID):    read_word = APB_DATA_W'(set_id);
-        default:                        read_word = '0;
+        BANK_INDEX_W'(INDEX_SHIFT0):    indexed_word = shift_word[0];
+        BANK_INDEX_W'(INDEX_SHIFT1):    indexed_word = shift_word[1];
+        BANK_INDEX_W'(INDEX_DEC_SHIFT): indexed_word = APB_DATA_W'(dec_shift);
+        BANK_INDEX_W'(INDEX_SET_ID):    indexed_word = APB_DATA_W'(set_id);
+        default:                        indexed_word = '0;
       endcase
     end
   end
+
+  // The word mux takes most of a cycle, so its result is registered before
+  // it reaches prdata or the CRC step
+  pag_tmr_reg #(
+      .WIDTH      (APB_DATA_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_read_word (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (indexed_word),
+      .q_o    (read_word),
+      .err_o  (read_err)
+  );
 
   assign bank.weight    = weight_word;
   assign bank.shift     = shift_word;
   assign bank.dec_shift = dec_shift;
   assign bank.set_id    = set_id;
 
-  assign bank_tmr_error = (|weight_err) || (|shift_err) || (|misc_err);
+  assign bank_tmr_error = (|weight_err) || (|shift_err) || (|misc_err) || read_err;
 
 endmodule

@@ -25,7 +25,6 @@ module pag_wstore_cfg
     // state
     output misc_cfg_t                   wstore_misc_cfg,
     output logic                        cfg_active,
-    output logic                        cfg_active_next,
     output logic                        cfg_swap_pending,
     output logic                        cfg_tmr_error
 );
@@ -282,7 +281,6 @@ module pag_wstore_cfg
       };
 
   assign cfg_active = active_q;
-  assign cfg_active_next = take_swap ? !active_q : active_q;
   assign cfg_swap_pending = swap_pending_q;
   assign cfg_tmr_error = |state_err;
 
