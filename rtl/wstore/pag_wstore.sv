@@ -81,11 +81,10 @@ module pag_wstore
   // banks and CRC passes
   wbank_t     [  NumBanks-1:0]                   bank;
   logic       [  NumBanks-1:0]                   bank_write_en;
-  logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] read_index;
-  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] read_word;
+  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] bus_read_word;
+  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] crc_read_word;
   logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
   logic       [  NumBanks-1:0][            31:0] crc_result;
-  logic       [  NumBanks-1:0]                   apb_port;
   logic       [  NumBanks-1:0]                   bank_tmr_error;
   logic       [  NumBanks-1:0]                   crc_tmr_error;
   logic                                          port_tmr_error;
@@ -115,9 +114,10 @@ module pag_wstore
   // ==========================================================================
   // APB holds paddr, pwrite, pwdata and pstrb from the setup phase on, so the
   // transfer is decoded and registered there and the access phase runs from
-  // registers alone. This keeps the bus pins off the paths into the banks,
-  // the CRC passes and the header configuration. A transfer waiting for the
-  // port to open is captured again in every cycle it waits.
+  // registers alone. This keeps the bus pins off the bank writes, the CRC
+  // passes and the header configuration, and only paddr reaches the banks'
+  // bus word muxes. A transfer waiting for the port to open is captured again
+  // in every cycle it waits.
   assign access     = psel && penable && port_open_q;
   assign capture    = psel && !access;
   assign setup_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
@@ -247,22 +247,22 @@ module pag_wstore
   // ==========================================================================
   for (genvar index = 0; index < NumBanks; index++) begin : g_bank
     assign bank_write_en[index] = bank_write && (shadow == 1'(index));
-    assign apb_port[index]      = capture;
-    assign read_index[index]    = apb_port[index] ? setup_req.bank_index : crc_index[index];
 
     pag_wstore_bank #(
         .RAD_HARD(RAD_HARD)
     ) u_bank (
-        .clk           (clk),
-        .rst_tmr_n     (rst_tmr_n),
-        .bus_bank_write(bank_write_en[index]),
-        .bus_bank_index(request_q.bank_index),
-        .bus_bank_wdata(request_q.wdata),
-        .bus_bank_strb (request_q.strb),
-        .read_index    (read_index[index]),
-        .read_word     (read_word[index]),
-        .bank          (bank[index]),
-        .bank_tmr_error(bank_tmr_error[index])
+        .clk                (clk),
+        .rst_tmr_n          (rst_tmr_n),
+        .bus_bank_write     (bank_write_en[index]),
+        .bus_bank_index     (request_q.bank_index),
+        .bus_bank_wdata     (request_q.wdata),
+        .bus_bank_strb      (request_q.strb),
+        .bus_bank_read_index(setup_req.bank_index),
+        .bank_bus_read_word (bus_read_word[index]),
+        .crc_bank_read_index(crc_index[index]),
+        .bank_crc_read_word (crc_read_word[index]),
+        .bank               (bank[index]),
+        .bank_tmr_error     (bank_tmr_error[index])
     );
 
     pag_wstore_crc #(
@@ -271,21 +271,19 @@ module pag_wstore
         .clk          (clk),
         .rst_tmr_n    (rst_tmr_n),
         .crc_restart  (bank_write_en[index]),
-        .crc_advance  (!apb_port[index]),
-        .crc_word     (read_word[index]),
+        .crc_word     (crc_read_word[index]),
         .crc_index    (crc_index[index]),
         .crc_result   (crc_result[index]),
         .crc_tmr_error(crc_tmr_error[index])
     );
   end
 
-  // Every setup phase takes the word port of both banks, whatever the
-  // address, so that only psel and the address reach the word mux. The CRC
-  // passes wait for the cycle, and the bank is picked in the access phase,
-  // where a swap taken in the setup phase is seen.
+  // Both banks read the word at the bus address in every cycle, and the
+  // access phase picks the one of the setup phase's address. The bank is
+  // picked then, so a swap taken in the setup phase is seen.
   assign wstore_core_bank = bank;
   assign weight_bank = (request_q.addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
-  assign weight_word = weight_bank ? read_word[1] : read_word[0];
+  assign weight_word = weight_bank ? bus_read_word[1] : bus_read_word[0];
 
   // ==========================================================================
   // Header capture

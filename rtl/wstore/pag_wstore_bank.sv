@@ -15,9 +15,11 @@ module pag_wstore_bank
     input  logic   [BANK_INDEX_W-1:0] bus_bank_index,
     input  logic   [  APB_DATA_W-1:0] bus_bank_wdata,
     input  logic   [      STRB_W-1:0] bus_bank_strb,
-    // word read, APB prefetch or CRC pass, data the cycle after the index
-    input  logic   [BANK_INDEX_W-1:0] read_index,
-    output logic   [  APB_DATA_W-1:0] read_word,
+    // word reads for the APB and the CRC pass, data the cycle after the index
+    input  logic   [BANK_INDEX_W-1:0] bus_bank_read_index,
+    output logic   [  APB_DATA_W-1:0] bank_bus_read_word,
+    input  logic   [BANK_INDEX_W-1:0] crc_bank_read_index,
+    output logic   [  APB_DATA_W-1:0] bank_crc_read_word,
     // contents
     output wbank_t                    bank,
     output logic                      bank_tmr_error
@@ -32,8 +34,10 @@ module pag_wstore_bank
   logic [WEIGHT_WORDS-1:0][    STRB_W-1:0] weight_err;
   logic [  ShiftWords-1:0][    STRB_W-1:0] shift_err;
   logic [             1:0]                 misc_err;
-  logic [  APB_DATA_W-1:0]                 indexed_word;
-  logic                                    read_err;
+  logic [  BANK_WORDS-1:0][APB_DATA_W-1:0] bank_word;
+  logic [  APB_DATA_W-1:0]                 bus_word;
+  logic [  APB_DATA_W-1:0]                 crc_word;
+  logic [             1:0]                 read_err;
 
   // ==========================================================================
   // Weights, one triplicated register per byte
@@ -106,33 +110,45 @@ module pag_wstore_bank
   // ==========================================================================
   // Word read
   // ==========================================================================
-  always_comb begin
-    if (read_index < BANK_INDEX_W'(WEIGHT_WORDS)) begin
-      indexed_word = weight_word[read_index[$clog2(WEIGHT_WORDS)-1:0]];
-    end else begin
-      case (read_index)
-        BANK_INDEX_W'(INDEX_SHIFT0):    indexed_word = shift_word[0];
-        BANK_INDEX_W'(INDEX_SHIFT1):    indexed_word = shift_word[1];
-        BANK_INDEX_W'(INDEX_DEC_SHIFT): indexed_word = APB_DATA_W'(dec_shift);
-        BANK_INDEX_W'(INDEX_SET_ID):    indexed_word = APB_DATA_W'(set_id);
-        default:                        indexed_word = '0;
-      endcase
-    end
-  end
+  // Each reader has its own word mux, so that psel reaches no mux select
+  // and the CRC pass never waits for the bus
+  assign bank_word[WEIGHT_WORDS-1:0]  = weight_word;
+  assign bank_word[INDEX_SHIFT0]      = shift_word[0];
+  assign bank_word[INDEX_SHIFT1]      = shift_word[1];
+  assign bank_word[INDEX_DEC_SHIFT]   = APB_DATA_W'(dec_shift);
+  assign bank_word[INDEX_SET_ID]      = APB_DATA_W'(set_id);
 
-  // The word mux takes most of a cycle, so its result is registered before
-  // it reaches prdata or the CRC step
+  assign bus_word = (bus_bank_read_index < BANK_INDEX_W'(BANK_WORDS)) ?
+      bank_word[bus_bank_read_index] : '0;
+  assign crc_word = (crc_bank_read_index < BANK_INDEX_W'(BANK_WORDS)) ?
+      bank_word[crc_bank_read_index] : '0;
+
+  // The word muxes take most of a cycle, so their results are registered
+  // before they reach prdata or the CRC step
   pag_tmr_reg #(
       .WIDTH      (APB_DATA_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
-  ) u_read_word (
+  ) u_bus_word (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (1'b1),
-      .d_i    (indexed_word),
-      .q_o    (read_word),
-      .err_o  (read_err)
+      .d_i    (bus_word),
+      .q_o    (bank_bus_read_word),
+      .err_o  (read_err[0])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (APB_DATA_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_crc_word (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (crc_word),
+      .q_o    (bank_crc_read_word),
+      .err_o  (read_err[1])
   );
 
   assign bank.weight    = weight_word;
@@ -140,6 +156,6 @@ module pag_wstore_bank
   assign bank.dec_shift = dec_shift;
   assign bank.set_id    = set_id;
 
-  assign bank_tmr_error = (|weight_err) || (|shift_err) || (|misc_err) || read_err;
+  assign bank_tmr_error = (|weight_err) || (|shift_err) || (|misc_err) || (|read_err);
 
 endmodule

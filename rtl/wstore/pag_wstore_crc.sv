@@ -11,8 +11,7 @@ module pag_wstore_crc
     input  logic                    clk,
     input  logic [             2:0] rst_tmr_n,
     input  logic                    crc_restart,
-    // word at crc_index read in this cycle, its data in the next
-    input  logic                    crc_advance,
+    // word at crc_index, the cycle after the index
     input  logic [  APB_DATA_W-1:0] crc_word,
     output logic [BANK_INDEX_W-1:0] crc_index,
     output logic [            31:0] crc_result,
@@ -47,7 +46,7 @@ module pag_wstore_crc
   // ==========================================================================
   // A write to the bank starts the pass again, so the next result shown is
   // taken over the contents after the write
-  assign last_read = crc_advance && (crc_index == LastIndex);
+  assign last_read = (crc_index == LastIndex);
 
   assign index_d = (crc_restart || last_read) ? '0 : crc_index + 1'b1;
 
@@ -58,7 +57,7 @@ module pag_wstore_crc
   ) u_index (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (crc_restart || crc_advance),
+      .en_i   (1'b1),
       .d_i    (index_d),
       .q_o    (crc_index),
       .err_o  (state_err[0])
@@ -73,7 +72,7 @@ module pag_wstore_crc
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (1'b1),
-      .d_i    ({crc_advance && !crc_restart, last_read && !crc_restart}),
+      .d_i    ({!crc_restart, last_read && !crc_restart}),
       .q_o    ({step_q, step_last_q}),
       .err_o  (state_err[1])
   );
