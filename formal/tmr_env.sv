@@ -61,9 +61,42 @@ module tmr_env #(
       .err_o  (tmr_err)
   );
 
+`ifdef FREE_FEEDBACK1
+
+  // ==========================================================================
+  // Feedback voter of copy 1 free
+  // ==========================================================================
+  // The script cuts the output of this voter, so copy 1 takes any value in
+  // every cycle. The output and the two other copies must not follow it.
+  /* verilator lint_off PROCASSINIT */
+  logic             past_running_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [WIDTH-1:0] past_value_q;
+  logic             running;
+  logic             checked;
+
+  assign running = &rst_n;
+  assign checked = past_running_q && running;
+
+  always_ff @(posedge clk) begin
+    past_running_q <= running;
+    past_value_q   <= enable ? data : tmr_q;
+  end
+
+  a_free_hold_write :
+  assert property (@(posedge clk) !checked || (tmr_q == past_value_q));
+
+  a_free_others :
+  assert property (@(posedge clk)
+    !checked || ((u_reg.g_tmr.copy0_q == past_value_q) && (u_reg.g_tmr.copy2_q == past_value_q)));
+
+`endif
+
 endmodule
 
+`ifndef FREE_FEEDBACK1
 bind pag_tmr_reg pag_tmr_assert #(
     .WIDTH   (WIDTH),
     .RAD_HARD(RAD_HARD)
 ) u_assert (.*);
+`endif

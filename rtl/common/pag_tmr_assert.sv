@@ -65,6 +65,15 @@ module pag_tmr_assert #(
     )))
     else $error("tmr: written value lost");
 
+    // Each copy has its own feedback voter, so one wrong copy leaves the two
+    // others untouched and is itself rewritten at the next edge.
+    a_converge :
+    assert property (@(posedge clk) disable iff (!running)
+      (running && !en_i && ($countones(
+        {copy[0] != q_o, copy[1] != q_o, copy[2] != q_o}
+    ) == 1)) |=> copies_equal)
+    else $error("tmr: copies differ one edge after a single wrong copy");
+
     for (genvar index = 0; index < 3; index++) begin : g_copy
       a_repair :
       assert property (@(posedge clk) disable iff (!running)

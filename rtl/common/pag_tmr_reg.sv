@@ -17,34 +17,75 @@ module pag_tmr_reg #(
 
   if (RAD_HARD) begin : g_tmr
 
-    logic [WIDTH-1:0] next_value;
-    logic [WIDTH-1:0] voted;
-
     // The copies carry keep so that synthesis never merges them, and each
     // has its own reset so that one reset upset clears a single copy.
     (* keep = "true" *)logic [WIDTH-1:0] copy0_q;
     (* keep = "true" *)logic [WIDTH-1:0] copy1_q;
     (* keep = "true" *)logic [WIDTH-1:0] copy2_q;
 
-    // Vote
+    // Each copy is repaired by a voter of its own, so that a transient in one
+    // voter reaches one copy only. Keep holds the three voters and the output
+    // voter apart, since synthesis would otherwise share one majority gate.
+    (* keep = "true" *)logic [WIDTH-1:0] feedback0;
+    (* keep = "true" *)logic [WIDTH-1:0] feedback1;
+    (* keep = "true" *)logic [WIDTH-1:0] feedback2;
+    logic [2:0] feedback_mismatch;
+    logic       unused_feedback_mismatch;
+
+    // Output voter
+    (* keep_hierarchy = "true" *)
     pag_tmr_vote #(
         .WIDTH(WIDTH)
     ) u_vote (
         .a_i       (copy0_q),
         .b_i       (copy1_q),
         .c_i       (copy2_q),
-        .y_o       (voted),
+        .y_o       (q_o),
         .mismatch_o(err_o)
     );
 
-    assign next_value = en_i ? d_i : voted;
+    // Feedback voters
+    (* keep_hierarchy = "true" *)
+    pag_tmr_vote #(
+        .WIDTH(WIDTH)
+    ) u_feedback0 (
+        .a_i       (copy0_q),
+        .b_i       (copy1_q),
+        .c_i       (copy2_q),
+        .y_o       (feedback0),
+        .mismatch_o(feedback_mismatch[0])
+    );
+
+    (* keep_hierarchy = "true" *)
+    pag_tmr_vote #(
+        .WIDTH(WIDTH)
+    ) u_feedback1 (
+        .a_i       (copy0_q),
+        .b_i       (copy1_q),
+        .c_i       (copy2_q),
+        .y_o       (feedback1),
+        .mismatch_o(feedback_mismatch[1])
+    );
+
+    (* keep_hierarchy = "true" *)
+    pag_tmr_vote #(
+        .WIDTH(WIDTH)
+    ) u_feedback2 (
+        .a_i       (copy0_q),
+        .b_i       (copy1_q),
+        .c_i       (copy2_q),
+        .y_o       (feedback2),
+        .mismatch_o(feedback_mismatch[2])
+    );
+
+    assign unused_feedback_mismatch = ^feedback_mismatch;
 
     // Copies, rewritten every cycle
     always_ff @(posedge clk or negedge rst_n_i[0]) begin
       if (!rst_n_i[0]) begin
         copy0_q <= RESET_VALUE;
       end else begin
-        copy0_q <= next_value;
+        copy0_q <= en_i ? d_i : feedback0;
       end
     end
 
@@ -52,7 +93,7 @@ module pag_tmr_reg #(
       if (!rst_n_i[1]) begin
         copy1_q <= RESET_VALUE;
       end else begin
-        copy1_q <= next_value;
+        copy1_q <= en_i ? d_i : feedback1;
       end
     end
 
@@ -60,11 +101,9 @@ module pag_tmr_reg #(
       if (!rst_n_i[2]) begin
         copy2_q <= RESET_VALUE;
       end else begin
-        copy2_q <= next_value;
+        copy2_q <= en_i ? d_i : feedback2;
       end
     end
-
-    assign q_o = voted;
 
   end else begin : g_parity
 

@@ -114,6 +114,28 @@ module tb_tmr;
     endcase
   endtask
 
+  // Force the output of one feedback voter across one edge
+  task automatic upset_feedback(input int copy, input logic [Width-1:0] value);
+    upset_value = value;
+    case (copy)
+      0: begin
+        force u_tmr.g_tmr.feedback0 = upset_value;
+        next_cycle();
+        release u_tmr.g_tmr.feedback0;
+      end
+      1: begin
+        force u_tmr.g_tmr.feedback1 = upset_value;
+        next_cycle();
+        release u_tmr.g_tmr.feedback1;
+      end
+      default: begin
+        force u_tmr.g_tmr.feedback2 = upset_value;
+        next_cycle();
+        release u_tmr.g_tmr.feedback2;
+      end
+    endcase
+  endtask
+
   function automatic logic [Width-1:0] copy_value(input int copy);
     case (copy)
       0:       return u_tmr.g_tmr.copy0_q;
@@ -182,6 +204,27 @@ module tb_tmr;
         expect_equal("repaired copy", 32'(copy_value(copy)), 32'(value));
         expect_equal("repaired q", 32'(tmr_q), 32'(value));
         expect_equal("repaired err", 32'(tmr_err), 0);
+      end
+    end
+
+    // One feedback voter wrong for one edge: only its own copy takes the
+    // wrong value, and the next edge repairs it
+    for (int copy = 0; copy < 3; copy++) begin
+      for (int lane = 0; lane < Width; lane++) begin
+        value = Width'($urandom());
+        write(value);
+        wrong = value ^ (Width'(1) << lane);
+        upset_feedback(copy, wrong);
+        for (int other = 0; other < 3; other++) begin
+          expect_equal($sformatf("voter %0d upset copy %0d", copy, other),
+                       32'(copy_value(other)), 32'((other == copy) ? wrong : value));
+        end
+        expect_equal("voter upset q", 32'(tmr_q), 32'(value));
+        expect_equal("voter upset err", 32'(tmr_err), 1);
+        next_cycle();
+        expect_equal("voter repaired copy", 32'(copy_value(copy)), 32'(value));
+        expect_equal("voter repaired q", 32'(tmr_q), 32'(value));
+        expect_equal("voter repaired err", 32'(tmr_err), 0);
       end
     end
 
