@@ -653,7 +653,14 @@ watchdog expiry                     counted, logged, IRQ bit 2, restart when
 In RAD_HARD=0 builds every SRAM word carries one even-parity bit and every
 protected register one parity bit. A parity error is handled as the
 uncorrectable case of the same memory, and a register parity error is counted
-in TMR_CORRECTIONS and sets IRQ bit 1.
+in TMR_CORRECTIONS and sets IRQ bit 1. Nothing repairs the register, which
+holds the flipped value until it is written again. Its error is reported once,
+in the first cycle of the error, and can be reported again only after the
+register has been written or its parity has become good again. A register that
+the hardware updates takes a good value at its next update. A register that
+only software writes (configuration and weights) must be rewritten by software
+from its own copy, or the chip must be reset and configured again, because a
+restart (section 10.3) keeps configuration and weights.
 
 The watchdog counts cycles in which ``s_axis_tvalid`` is high,
 ``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.

@@ -3,7 +3,7 @@
 // ============================================================================
 
 // The checker reads the copies by upward name, so it is bound with the
-// register's own parameters and checks nothing in the parity build.
+// register's own parameters.
 /* verilator lint_off UNUSEDSIGNAL */
 module pag_tmr_assert #(
     parameter int WIDTH    = 1,
@@ -124,6 +124,15 @@ module pag_tmr_assert #(
     // deposits upsets between edges.
     a_converge_formal :
     assert property (@(posedge clk) !checked || (copies_equal && (copy[0] == past_value_q)));
+`endif
+
+  end else begin : g_parity
+
+`ifndef FORMAL
+    // A parity error is reported in one cycle, not in every cycle it stays
+    a_report_once :
+    assert property (@(posedge clk) disable iff (!rst_n_i[0]) (err_o && !en_i) |=> !err_o)
+    else $error("tmr: parity error reported twice");
 `endif
 
   end

@@ -109,6 +109,8 @@ module pag_tmr_reg #(
 
     logic [WIDTH-1:0] copy0_q;
     logic             parity_q;
+    logic             parity_bad;
+    logic             reported_q;
 
     // Single copy with even parity
     always_ff @(posedge clk or negedge rst_n_i[0]) begin
@@ -121,8 +123,20 @@ module pag_tmr_reg #(
       end
     end
 
+    assign parity_bad = ^{copy0_q, parity_q};
+
+    // Report a flip once. Nothing repairs the copy, and a register that only
+    // software writes would otherwise flag the same error in every cycle.
+    always_ff @(posedge clk or negedge rst_n_i[0]) begin
+      if (!rst_n_i[0]) begin
+        reported_q <= 1'b0;
+      end else begin
+        reported_q <= parity_bad && !en_i;
+      end
+    end
+
     assign q_o   = copy0_q;
-    assign err_o = ^{copy0_q, parity_q};
+    assign err_o = parity_bad && !reported_q;
 
     // Copy resets 1 and 2 have no flops to reach in this build
     logic unused_reset;

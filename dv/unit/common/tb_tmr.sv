@@ -33,8 +33,17 @@ module tb_tmr;
   logic [Width-1:0] upset_value;
   logic             upset_parity;
 
+  // Parity errors as the monitor samples them
+  int               parity_reports;
+
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = !clk;
+
+  always @(posedge clk) begin
+    if (parity_err === 1'b1) begin
+      parity_reports++;
+    end
+  end
 
   pag_tmr_vote #(
       .WIDTH(Width)
@@ -287,12 +296,49 @@ module tb_tmr;
       end
       expect_equal("parity upset err", 32'(parity_err), 1);
 
-      // Not corrected: the error stays until the next write
-      next_cycle();
-      expect_equal("parity err held", 32'(parity_err), 1);
+      // Not corrected, but reported once: the flipped value stays until the
+      // next write and the error is not raised again
+      parity_reports = 0;
+      repeat (5) next_cycle();
+      expect_equal("parity reports of one flip", parity_reports, 1);
+      expect_equal("parity err after report", 32'(parity_err), 0);
+      if (lane < Width) begin
+        expect_equal("parity value kept", 32'(parity_q), 32'(upset_value));
+      end
+      parity_reports = 0;
       write(value);
       expect_equal("parity rewrite err", 32'(parity_err), 0);
+      repeat (2) next_cycle();
+      expect_equal("parity reports after rewrite", parity_reports, 0);
     end
+
+    // A flip that flips back ends the error, and the next flip is reported
+    value = Width'($urandom());
+    write(value);
+    parity_reports = 0;
+    for (int flip = 0; flip < 2; flip++) begin
+      upset_value = value ^ Width'(4);
+      force u_parity.g_parity.copy0_q = upset_value;
+      #1 release u_parity.g_parity.copy0_q;
+      repeat (3) next_cycle();
+      upset_value = value;
+      force u_parity.g_parity.copy0_q = upset_value;
+      #1 release u_parity.g_parity.copy0_q;
+      expect_equal("parity recovered err", 32'(parity_err), 0);
+      next_cycle();
+    end
+    expect_equal("parity reports of two flips", parity_reports, 2);
+
+    // A write in the cycle of the report clears it
+    upset_value = value ^ Width'(1);
+    force u_parity.g_parity.copy0_q = upset_value;
+    #1 release u_parity.g_parity.copy0_q;
+    parity_reports = 0;
+    write(value);
+    expect_equal("parity write over error", 32'(parity_q), 32'(value));
+    expect_equal("parity write over error err", 32'(parity_err), 0);
+    repeat (2) next_cycle();
+    expect_equal("parity reports with write", parity_reports, 1);
 
     // Two flipped bits escape parity
     value = Width'($urandom());

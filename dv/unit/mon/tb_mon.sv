@@ -1107,13 +1107,13 @@ module tb_mon;
       expect_read("LOG_STATUS after upsets", AddrLogStatus, 32'h0);
     end else begin
       // a parity error in the mask holds until the mask is written, here in
-      // the sixth cycle after the upset
+      // the sixth cycle after the upset, and is reported once
       checks_on = 1'b0;
       g_upset.flip(0);
       idle_cycles(5);
       reg_write(AddrIrqMask, 32'(m_mask));
       idle_cycles(4);
-      model_own_errors(6);
+      model_own_errors(1);
       checks_on = 1'b1;
       tick();
 
@@ -1126,10 +1126,10 @@ module tb_mon;
       tick();
 
       reg_read(counter_addr(CntTmr), data, err);
-      expect_equal("TMR_CORRECTIONS after parity errors", longint'(data), 7);
+      expect_equal("TMR_CORRECTIONS after parity errors", longint'(data), 2);
       expect_read("IRQ_STATUS after parity errors", AddrIrqStatus, 32'h1 << BitMemory);
-      expect_read("LOG_STATUS after parity errors", AddrLogStatus, 32'd7);
-      expect_read("LOG[6] parity", log_addr(6, 0), {CodeParity, 24'd0});
+      expect_read("LOG_STATUS after parity errors", AddrLogStatus, 32'd2);
+      expect_read("LOG[1] parity", log_addr(1, 0), {CodeParity, 24'd0});
     end
   endtask
 
