@@ -11,8 +11,15 @@ from collections import defaultdict
 from pathlib import Path
 
 INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
+PIN = re.compile(r"^\s*\.([\w$]+)\(\s*(.*?)\s*\)\s*,?\s*$")
 COPY_NAME = re.compile(r"^(.*)\.g_tmr\.copy([012])_q(?:\[(\d+)\])?$")
+VOTER_NAME = re.compile(r"^(.*)\.g_tmr\.u_(vote|feedback[012])\.")
 COPIES = 3
+
+# Cells walked back from a copy's D pin in search of its voter. The voter
+# sits behind the write multiplexer, so a few levels suffice; the limit keeps
+# the walk out of the logic that computes the written value.
+VOTER_DEPTH = 6
 
 
 class Problem(Exception):
@@ -30,8 +37,22 @@ def parameter_value(text):
     return int(match.group(1))
 
 
+def constant_one(instance, port):
+    """True when the port of the instance is tied to the constant 1."""
+    for connection in instance.get("connections", []):
+        if connection.get("port", {}).get("name") != port:
+            continue
+        value = str((connection.get("expr") or {}).get("constant", ""))
+        match = re.fullmatch(r"(?:\d*'s?[bdhBDH])?0*1", value.strip())
+        return bool(match)
+    return False
+
+
 def find_registers(elab, module):
-    """Instances of module in the elaborated design: (path, WIDTH, triplicated)."""
+    """Instances of module in the elaborated design.
+
+    Each is (path, WIDTH, triplicated, written in every cycle).
+    """
     design = json.loads(Path(elab).read_text())
 
     # The elaborator writes each distinct body once and names it by address later.
@@ -74,7 +95,7 @@ def find_registers(elab, module):
                         triplicated = not member.get("isUninstantiated", False)
                 if width is None:
                     raise Problem(f"{'.'.join(here)}: no WIDTH parameter")
-                found.append((".".join(here[1:]), width, triplicated))
+                found.append((".".join(here[1:]), width, triplicated, constant_one(node, "en_i")))
                 return
             for member in body.get("members", []):
                 walk(member, here)
@@ -108,40 +129,110 @@ def find_registers(elab, module):
 # -----------------------------------------------------------------------------
 # Netlist and register record
 # -----------------------------------------------------------------------------
-def flop_cells(libraries):
-    names = set()
+def library_cells(libraries):
+    """Flip-flop cells, and the output pins of every cell, of the libraries."""
+    flops = set()
+    outputs = {}
     for path in libraries:
         text = Path(path).read_text(errors="replace")
         starts = list(re.finditer(r"\bcell\s*\(\s*\"?([\w$]+)\"?\s*\)\s*\{", text))
         for index, match in enumerate(starts):
             end = starts[index + 1].start() if index + 1 < len(starts) else len(text)
-            if re.search(r"\b(?:ff|ff_bank)\s*\(", text[match.end():end]):
-                names.add(match.group(1))
-    if not names:
+            body = text[match.end():end]
+            if re.search(r"\b(?:ff|ff_bank)\s*\(", body):
+                flops.add(match.group(1))
+            pins = re.finditer(r"\bpin\s*\(\s*\"?([\w$]+)\"?\s*\)\s*\{([^{}]*)", body)
+            outputs[match.group(1)] = {pin.group(1) for pin in pins
+                                       if re.search(r"direction\s*:\s*\"?output", pin.group(2))}
+    if not flops:
         raise Problem("no flip-flop cells in the libraries")
-    return names
+    return flops, outputs
 
 
-def netlist_copies(path, flops):
-    """Copy flops of the netlist by (register path, bit), with their copy numbers."""
-    copies = defaultdict(list)
+def net_name(text):
+    return text.strip().lstrip("\\").strip()
+
+
+def read_netlist(path, flops, outputs):
+    """Copy flops by (register path, bit), and the cells of the netlist.
+
+    Returns the copies as {(register, bit): {copy number: D net}}, the cells
+    as (name, is flop, input nets), and the driving cell of each net.
+    """
+    copies = defaultdict(dict)
+    cells = []
+    drivers = {}
     flop_count = 0
+    current = None
     with open(path, errors="replace") as netlist:
         for line in netlist:
-            match = INSTANCE.match(line)
-            if not match or match.group(1) not in flops:
+            if current is None:
+                match = INSTANCE.match(line)
+                if match and match.group(1) in outputs:
+                    current = (match.group(1), match.group(2).lstrip("\\"), {})
                 continue
+            pin = PIN.match(line)
+            if pin:
+                current[2][pin.group(1)] = pin.group(2)
+            if not line.strip().endswith(");"):
+                continue
+
+            kind, name, pins = current
+            current = None
+            is_flop = kind in flops
+            index = len(cells)
+            inputs = []
+            for pin_name, connection in pins.items():
+                if connection.startswith("{"):
+                    raise Problem(f"{path}: cell {name} pin {pin_name} holds a bus")
+                if pin_name in outputs[kind]:
+                    drivers[net_name(connection)] = index
+                else:
+                    inputs.append(net_name(connection))
+            cells.append((name, is_flop, inputs))
+            if not is_flop:
+                continue
+
             flop_count += 1
             # The tag after the last $_ names the kind of register, not the bit.
-            name = match.group(2).lstrip("\\")
-            name = name[:name.rfind("$_")] if "$_" in name else name
-            copy = COPY_NAME.match(name)
+            base = name[:name.rfind("$_")] if "$_" in name else name
+            copy = COPY_NAME.match(base)
             if copy:
                 register, number, bit = copy.groups()
-                copies[(register, int(bit or 0))].append(int(number))
+                if "D" not in pins:
+                    raise Problem(f"{path}: copy flop {name} has no D pin")
+                copies[(register, int(bit or 0))][int(number)] = net_name(pins["D"])
+    if current is not None:
+        raise Problem(f"{path}: cell {current[1]} is not closed")
     if flop_count == 0:
         raise Problem(f"{path}: no flip-flops found")
-    return copies
+    return copies, cells, drivers
+
+
+def voters_behind(net, register, cells, drivers):
+    """Voters of the register found walking back from a net, up to flops."""
+    found = set()
+    frontier = [net]
+    seen = set()
+    for _ in range(VOTER_DEPTH):
+        following = []
+        for name in frontier:
+            index = drivers.get(name)
+            if index is None or index in seen:
+                continue
+            seen.add(index)
+            cell, is_flop, inputs = cells[index]
+            if is_flop:
+                continue
+            voter = VOTER_NAME.match(cell)
+            if voter:
+                # A voter of another register is a source of the written value.
+                if voter.group(1) == register:
+                    found.add(voter.group(2))
+                continue
+            following.extend(inputs)
+        frontier = following
+    return found
 
 
 def read_record(path):
@@ -162,15 +253,15 @@ def read_record(path):
 def check(args):
     try:
         registers = find_registers(args.elab, args.module)
-        flops = flop_cells(args.lib)
-        copies = netlist_copies(args.netlist, flops)
+        flops, outputs = library_cells(args.lib)
+        copies, cells, drivers = read_netlist(args.netlist, flops, outputs)
         fates = read_record(args.record) if args.record else {}
     except (OSError, ValueError, KeyError, Problem) as error:
         print(f"tmr {args.name}: FAILED, {error}")
         return 1
 
     triplicated = [r for r in registers if r[2]]
-    bits = sum(width for _, width, _ in triplicated)
+    bits = sum(r[1] for r in triplicated)
     lines = [f"Triplicated registers of {args.name}", ""]
 
     if args.rad_hard:
@@ -181,33 +272,66 @@ def check(args):
         print(f"tmr {args.name}: FAILED, {len(triplicated)} triplicated registers in a RAD_HARD=0 build")
         return 1
 
-    # Each protected bit must hold three distinct copy flops.
+    # Each protected bit must hold three distinct copy flops, each loaded
+    # through a feedback voter of its own.
     short = []
-    by_unit = defaultdict(lambda: [0, 0, 0])
+    shared = []
+    always = []
+    by_unit = defaultdict(lambda: [0, 0, 0, 0])
     expected = set()
-    for path, width, _ in triplicated:
+    for path, width, _, written in triplicated:
         unit = path.split(".")[0]
         by_unit[unit][0] += 1
         by_unit[unit][1] += width
+        if written:
+            always.append((path, width))
         for bit in range(width):
             expected.add((path, bit))
-            found = sorted(set(copies.get((path, bit), [])))
-            by_unit[unit][2] += len(copies.get((path, bit), []))
-            if found != [0, 1, 2]:
-                short.append((path, bit, found))
+            bit_copies = copies.get((path, bit), {})
+            by_unit[unit][2] += len(bit_copies)
+            if sorted(bit_copies) != [0, 1, 2]:
+                short.append((path, bit, sorted(bit_copies)))
+                continue
+            # An enable tied to 1 leaves no hold path, so synthesis drops the
+            # feedback voters and every copy loads the written value.
+            if written:
+                continue
+            wrong = []
+            for number, d_net in sorted(bit_copies.items()):
+                # The written value may read the register's own output, so
+                # the output voter can stand behind any copy.
+                voters = voters_behind(d_net, path, cells, drivers) - {"vote"}
+                if voters == {f"feedback{number}"}:
+                    by_unit[unit][3] += 1
+                else:
+                    wrong.append((number, sorted(voters)))
+            if wrong:
+                shared.append((path, bit, wrong))
     stray = sorted(key for key in copies if key not in expected)
     found_total = sum(len(copies[key]) for key in copies if key in expected)
+    voters_total = sum(entry[3] for entry in by_unit.values())
+    always_bits = sum(width for _, width in always)
 
-    rows = [[unit, count, width, COPIES * width, flops_found]
-            for unit, (count, width, flops_found) in sorted(by_unit.items())]
-    rows.append(["total", len(triplicated), bits, COPIES * bits, found_total])
-    header = ["Unit", "Registers", "Bits", "Flops expected", "Flops found"]
+    always_by_unit = defaultdict(int)
+    for path, width in always:
+        always_by_unit[path.split(".")[0]] += width
+    rows = [[unit, count, width, COPIES * width, flops_found,
+             COPIES * (width - always_by_unit[unit]), voters_found]
+            for unit, (count, width, flops_found, voters_found) in sorted(by_unit.items())]
+    rows.append(["total", len(triplicated), bits, COPIES * bits, found_total,
+                 COPIES * (bits - always_bits), voters_total])
+    header = ["Unit", "Registers", "Bits", "Flops expected", "Flops found", "Voters expected",
+              "Voters found"]
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     for row in [header] + rows:
         lines.append("  ".join(str(value).ljust(width) if index == 0 else str(value).rjust(width)
                                for index, (value, width) in enumerate(zip(row, widths))))
     lines.append("")
     lines.append(f"{len(registers)} instances of {args.module}, {len(triplicated)} triplicated")
+    if always:
+        lines.append(f"{len(always)} registers ({always_bits} bits) are written in every cycle "
+                     f"and have no feedback voters:")
+        lines.extend(f"  {path} ({width} bits)" for path, width in always)
 
     for path, bit, found in short[:args.show]:
         missing = [n for n in range(COPIES) if n not in found]
@@ -219,19 +343,29 @@ def check(args):
         lines.append(f"  {path} bit {bit}: {len(found)} copies; " + "; ".join(notes))
     if len(short) > args.show:
         lines.append(f"  and {len(short) - args.show} more bits")
+    for path, bit, wrong in shared[:args.show]:
+        notes = [f"copy{number} behind {', '.join(voters) if voters else 'no voter'}"
+                 for number, voters in wrong]
+        lines.append(f"  {path} bit {bit}: " + "; ".join(notes))
+    if len(shared) > args.show:
+        lines.append(f"  and {len(shared) - args.show} more bits with shared voters")
     if stray:
         lines.append(f"{len(stray)} copy flops match no elaborated register, such as "
                      f"{stray[0][0]} bit {stray[0][1]}")
 
     lines.append("")
-    failed = bool(short) or bool(stray)
+    failed = bool(short) or bool(shared) or bool(stray)
     if short:
         lines.append(f"FAILED: {len(short)} of {bits} protected bits have fewer than {COPIES} flops")
-    elif stray:
+    if shared:
+        lines.append(f"FAILED: {len(shared)} of {bits} protected bits lack a feedback voter "
+                     f"of their own for each copy")
+    if stray:
         lines.append("FAILED: the netlist and the elaborated design disagree on the copies")
-    elif args.rad_hard:
-        lines.append(f"PASS tmr {args.name}: {bits} bits, {COPIES * bits} copy flops")
-    else:
+    if not failed and args.rad_hard:
+        lines.append(f"PASS tmr {args.name}: {bits} bits, {COPIES * bits} copy flops, "
+                     f"{voters_total} feedback voters")
+    elif not failed:
         lines.append(f"PASS tmr {args.name}: no triplicated registers in this build")
     if args.summary:
         Path(args.summary).write_text("\n".join(lines) + "\n")
