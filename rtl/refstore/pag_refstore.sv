@@ -33,6 +33,8 @@ module pag_refstore
   localparam int NumBlocks = MAX_BLOCKS * MAX_BLOCKS;
   localparam int BlockIndexWidth = 2 * BCOORD_W;
   localparam logic [LINE_IDX_W-1:0] LastLine = LINE_IDX_W'(BLK_DIM - 1);
+  localparam int SyndromeWidth = pag_secded_pkg::check_width(LINE_W);
+  localparam int Syndromes = 2 ** SyndromeWidth;
 
   typedef logic [BankAddrWidth-1:0] bank_addr_t;
   typedef logic [WordWidth-1:0] bank_word_t;
@@ -42,6 +44,22 @@ module pag_refstore
                                               input logic [LINE_IDX_W-2:0] line_pair,
                                               input logic [BCOORD_W-1:0] bcol);
     return {brow, line_pair, bcol};
+  endfunction
+
+  // Correctable SECDED syndromes of a line: one data column or one check bit
+  function automatic logic [Syndromes-1:0] correctable_syndromes();
+    logic [Syndromes-1:0] correctable;
+    int                   column;
+    correctable = '0;
+    column = 0;
+    for (int bit_index = 0; bit_index < LINE_W; bit_index++) begin
+      column = pag_secded_pkg::next_column(SyndromeWidth, column);
+      correctable[column] = 1'b1;
+    end
+    for (int bit_index = 0; bit_index < SyndromeWidth; bit_index++) begin
+      correctable[2**bit_index] = 1'b1;
+    end
+    return correctable;
   endfunction
 
   function automatic logic [BlockIndexWidth-1:0] block_index(input logic [BCOORD_W-1:0] brow,
@@ -59,8 +77,8 @@ module pag_refstore
   logic                       poison_en;
   logic                       poison_err;
   logic                       poison_clear;
-  logic                       poison_set_q;
-  logic [BlockIndexWidth-1:0] poison_set_index_q;
+  logic                       poison_set;
+  logic [BlockIndexWidth-1:0] poison_set_index;
 
   // Only line 0 of an INTRA write-back clears the bit. The next block at these
   // coordinates reads each line right after it is rewritten, so an error it
@@ -71,13 +89,13 @@ module pag_refstore
   always_comb begin
     poison_set_mask = '0;
     poison_clear_mask = '0;
-    poison_set_mask[poison_set_index_q] = poison_set_q;
+    poison_set_mask[poison_set_index] = poison_set;
     poison_clear_mask[block_index(mode_refstore_wb.brow, mode_refstore_wb.bcol)] = poison_clear;
   end
 
   // set wins over clear
   assign poison_d  = (poison_q & ~poison_clear_mask) | poison_set_mask;
-  assign poison_en = poison_set_q || poison_clear;
+  assign poison_en = poison_set || poison_clear;
 
   pag_tmr_reg #(
       .WIDTH      (NumBlocks),
@@ -252,15 +270,12 @@ module pag_refstore
   logic       [BCOORD_W-1:0] check_bcol_q;
   logic                      check_ignore_q;
   logic                      check_poison_q;
-  bank_word_t                check_word;
   logic       [  LINE_W-1:0] check_data;
   line_t                     check_line;
   logic                      check_sec;
   logic                      check_ded;
   logic                      check_corrected;
   logic                      check_uncorrectable;
-  logic                      check_logged_q;
-  logic                      check_log;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,35 +303,62 @@ module pag_refstore
     end
   end
 
-  assign check_word = bank_rdata[check_bank_q];
+  // Each bank has its own decoder and the results are chosen after it, so
+  // that no choice stands between the late SRAM output and the syndrome.
+  logic [NumBanks-1:0][LINE_W-1:0] bank_data;
+  logic [NumBanks-1:0]             bank_sec;
+  logic [NumBanks-1:0]             bank_ded;
 
-  pag_ecc_dec #(
-      .DATA_W  (LINE_W),
-      .RAD_HARD(RAD_HARD)
-  ) u_ecc_dec (
-      .data_i (check_word[LINE_W-1:0]),
-      .check_i(check_word[WordWidth-1:LINE_W]),
-      .data_o (check_data),
-      .sec_o  (check_sec),
-      .ded_o  (check_ded)
-  );
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_check
+    logic decoder_sec;
+    logic decoder_ded;
 
+    pag_ecc_dec #(
+        .DATA_W  (LINE_W),
+        .RAD_HARD(RAD_HARD)
+    ) u_ecc_dec (
+        .data_i (bank_rdata[bank][LINE_W-1:0]),
+        .check_i(bank_rdata[bank][WordWidth-1:LINE_W]),
+        .data_o (bank_data[bank]),
+        .sec_o  (decoder_sec),
+        .ded_o  (decoder_ded)
+    );
+
+    if (RAD_HARD) begin : g_flags
+      // The decoder ORs its 80 column matches into the flags. The same flags
+      // are read here from a table of the 8-bit syndrome, which gives the
+      // late SRAM output a shorter path to refstore_mode_ded.
+      localparam logic [Syndromes-1:0] Correctable = correctable_syndromes();
+
+      logic [SyndromeWidth-1:0] check_calc;
+      logic [SyndromeWidth-1:0] syndrome;
+      logic                     unused_decoder_flags;
+
+      pag_secded_enc #(
+          .DATA_W(LINE_W)
+      ) u_syndrome (
+          .data_i (bank_rdata[bank][LINE_W-1:0]),
+          .check_o(check_calc)
+      );
+
+      assign syndrome             = check_calc ^ bank_rdata[bank][WordWidth-1:LINE_W];
+      assign bank_sec[bank]       = Correctable[syndrome];
+      assign bank_ded[bank]       = (syndrome != '0) && !Correctable[syndrome];
+      assign unused_decoder_flags = decoder_sec ^ decoder_ded;
+    end else begin : g_flags
+      assign bank_sec[bank] = decoder_sec;
+      assign bank_ded[bank] = decoder_ded;
+    end
+  end
+
+  assign check_data          = bank_data[check_bank_q];
+  assign check_sec           = bank_sec[check_bank_q];
+  assign check_ded           = bank_ded[check_bank_q];
   assign check_line          = line_t'(check_data);
 
   // ECC results of fresh rows and abort blocks are dropped
   assign check_corrected     = check_valid_q && check_sec && !check_ignore_q;
   assign check_uncorrectable = check_valid_q && check_ded && !check_ignore_q;
-
-  // one log entry per block
-  assign check_log           = check_uncorrectable && (check_first_q || !check_logged_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_logged_q <= 1'b0;
-    end else if (check_valid_q) begin
-      check_logged_q <= check_uncorrectable || (check_logged_q && !check_first_q);
-    end
-  end
 
   // ==========================================================================
   // Outputs, cycles A+3 to A+10
@@ -341,37 +383,73 @@ module pag_refstore
     end
   end
 
-  // poison set one cycle after the read error is seen
+  // ==========================================================================
+  // Result, cycles A+3 to A+10
+  // ==========================================================================
+  // The ECC result is registered once more before the poison map and the
+  // monitor read it, so that the decoder path ends at the line outputs.
+  logic                result_valid_q;
+  logic                result_first_q;
+  logic                result_corrected_q;
+  logic                result_uncorrectable_q;
+  logic [BCOORD_W-1:0] result_brow_q;
+  logic [BCOORD_W-1:0] result_bcol_q;
+  logic                result_logged_q;
+  logic                result_log;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      poison_set_q <= 1'b0;
+      result_valid_q         <= 1'b0;
+      result_corrected_q     <= 1'b0;
+      result_uncorrectable_q <= 1'b0;
     end else begin
-      poison_set_q <= check_uncorrectable;
+      result_valid_q         <= check_valid_q;
+      result_corrected_q     <= check_corrected;
+      result_uncorrectable_q <= check_uncorrectable;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      poison_set_index_q <= '0;
-    end else if (check_uncorrectable) begin
-      poison_set_index_q <= block_index(check_brow_q, check_bcol_q);
+      result_first_q <= 1'b0;
+      result_brow_q  <= '0;
+      result_bcol_q  <= '0;
+    end else if (check_valid_q) begin
+      result_first_q <= check_first_q;
+      result_brow_q  <= check_brow_q;
+      result_bcol_q  <= check_bcol_q;
     end
   end
+
+  // one log entry per block
+  assign result_log = result_uncorrectable_q && (result_first_q || !result_logged_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_logged_q <= 1'b0;
+    end else if (result_valid_q) begin
+      result_logged_q <= result_uncorrectable_q || (result_logged_q && !result_first_q);
+    end
+  end
+
+  // poison set in the cycle after the line outputs
+  assign poison_set       = result_uncorrectable_q;
+  assign poison_set_index = block_index(result_brow_q, result_bcol_q);
 
   // ==========================================================================
-  // Monitor
+  // Monitor, cycles A+4 to A+11
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refstore_mon_evt <= '0;
       refstore_mon_log <= '0;
     end else begin
-      refstore_mon_evt.ref_corrected     <= check_corrected;
-      refstore_mon_evt.ref_uncorrectable <= check_uncorrectable;
+      refstore_mon_evt.ref_corrected     <= result_corrected_q;
+      refstore_mon_evt.ref_uncorrectable <= result_uncorrectable_q;
       refstore_mon_evt.tmr_error         <= poison_err;
-      refstore_mon_log.valid             <= check_log;
+      refstore_mon_log.valid             <= result_log;
       refstore_mon_log.code              <= LOG_REF_UNCORR;
-      refstore_mon_log.detail            <= 24'({check_bcol_q, check_brow_q});
+      refstore_mon_log.detail            <= 24'({result_bcol_q, result_brow_q});
     end
   end
 

@@ -109,13 +109,23 @@ module pag_refstore_assert
     (refstore_mode_ded || refstore_mode_poison) |-> refstore_mode_line_valid)
   else $error("refstore: ded or poison outside a read line");
 
+  // The monitor outputs follow the line outputs by one cycle
   a_ded_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    refstore_mode_ded == refstore_mon_evt.ref_uncorrectable)
-  else $error("refstore: ded flag and uncorrectable event differ");
+    refstore_mode_ded |=> refstore_mon_evt.ref_uncorrectable)
+  else $error("refstore: uncorrectable line not counted");
+
+  a_count_on_ded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refstore_mon_evt.ref_uncorrectable |-> $past(
+      refstore_mode_ded
+  ))
+  else $error("refstore: uncorrectable event without an uncorrectable line");
 
   a_log_on_ded :
-  assert property (@(posedge clk) disable iff (!rst_n) refstore_mon_log.valid |-> refstore_mode_ded)
+  assert property (@(posedge clk) disable iff (!rst_n) refstore_mon_log.valid |-> $past(
+      refstore_mode_ded
+  ))
   else $error("refstore: log entry without an uncorrectable line");
 
   a_known :
