@@ -140,12 +140,48 @@ chain is not reached.
 ============
 
 In RAD_HARD builds every control state that outlives a slice is held in
-``pag_tmr_reg``: three copies, each reset by its own synchronizer, rewritten
-from their majority every cycle, with the copies marked so that synthesis
-keeps them. This covers configuration, weights, descriptors, the poison map,
-owed and fresh row bits, the state machines of the parser, sequencer, coder
-and packetizer, credit counts and FIFO and buffer pointers. Voter mismatches
-are counted. SRAM words carry SECDED, and corrected reference words are
-rewritten by the block's own write-back in the same slot. In RAD_HARD=0
-builds the same registers are single copies with one parity bit, and a parity
-error is handled like an uncorrectable memory word.
+``pag_tmr_reg``. This covers configuration, weights, descriptors, the poison
+map, owed and fresh row bits, the state machines of the parser, sequencer,
+coder and packetizer, credit counts and FIFO and buffer pointers.
+
+The register holds three copies, each reset by its own synchronizer. Every
+copy is rewritten in every cycle, with the written value when the enable is
+high and otherwise from a voter of its own. A fourth voter drives the output
+and the mismatch flag, and mismatches are counted. The four voters read the
+same three copies, so synthesis would share one majority gate among them, and
+a transient in that gate would reach all three copies at the next edge. They
+are therefore kept as separate modules. A wrong copy, or a transient in one
+feedback voter, then corrupts at most one copy, which the next edge repairs.
+
+The parts of one protected bit are given in the following table.
+
+================ ===== ==========================================
+Part             Count Kept apart by
+================ ===== ==========================================
+copy flop        3     ``keep`` on the register
+feedback voter   3     ``keep_hierarchy`` on the voter instance
+output voter     1     ``keep_hierarchy`` on the voter instance
+================ ===== ==========================================
+
+The synthesis check requires, for every protected bit, three copy flops and
+in front of each one the feedback voter of the same copy. The voter proof
+shows that one wrong copy never reaches the output, that one edge without a
+write makes the copies equal again, and that a feedback voter whose output
+is left free changes neither the output nor the two other copies.
+
+A register whose enable is tied to 1 has no hold path, and synthesis removes
+its feedback voters. This is the case for the sequencer state and phase, the
+watchdog count and expiry, the coder credit, the packetizer quiet count and
+the port-open flags of the packetizer and the weight store (190 bits). Their
+copies all load the value that the unit computes from the output voter, so a
+transient in that voter or in the next-state logic reaches all three copies.
+Only a next-state logic of its own for each copy would cover this case.
+
+``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
+each chain recovers alone and needs no feedback voter.
+
+SRAM words carry SECDED, and corrected reference words are rewritten by the
+block's own write-back in the same slot. In RAD_HARD=0 builds the same
+registers are single copies with one parity bit, and a parity error is handled
+like an uncorrectable memory word. The copy is not repaired, so the error is
+reported once per flip rather than in every cycle (interface section 11).
