@@ -24,13 +24,13 @@ module pag_tmr_reg #(
     (* keep = "true" *)logic [WIDTH-1:0] copy2_q;
 
     // Each copy is repaired by a voter of its own, so that a transient in one
-    // voter reaches one copy only. Keep holds the three voters and the output
-    // voter apart, since synthesis would otherwise share one majority gate.
-    (* keep = "true" *)logic [WIDTH-1:0] feedback0;
-    (* keep = "true" *)logic [WIDTH-1:0] feedback1;
-    (* keep = "true" *)logic [WIDTH-1:0] feedback2;
-    logic [2:0] feedback_mismatch;
-    logic       unused_feedback_mismatch;
+    // voter reaches one copy only. The four voters stay separate modules,
+    // since synthesis would otherwise share one majority gate among them.
+    logic [WIDTH-1:0] feedback0;
+    logic [WIDTH-1:0] feedback1;
+    logic [WIDTH-1:0] feedback2;
+    logic [      2:0] feedback_mismatch;
+    logic             unused_feedback_mismatch;
 
     // Output voter
     (* keep_hierarchy = "true" *)
