@@ -68,8 +68,7 @@ module pag_tmr_assert #(
     // Each copy has its own feedback voter, so one wrong copy leaves the two
     // others untouched and is itself rewritten at the next edge.
     a_converge :
-    assert property (@(posedge clk) disable iff (!running)
-      (running && !en_i && ($countones(
+    assert property (@(posedge clk) disable iff (!running) (running && !en_i && ($countones(
         {copy[0] != q_o, copy[1] != q_o, copy[2] != q_o}
     ) == 1)) |=> copies_equal)
     else $error("tmr: copies differ one edge after a single wrong copy");

@@ -263,19 +263,19 @@ module pag_refstore
   // ==========================================================================
   // Check, cycles A+2 to A+9
   // ==========================================================================
-  logic                      check_valid_q;
-  logic                      check_bank_q;
-  logic                      check_first_q;
-  logic       [BCOORD_W-1:0] check_brow_q;
-  logic       [BCOORD_W-1:0] check_bcol_q;
-  logic                      check_ignore_q;
-  logic                      check_poison_q;
-  logic       [  LINE_W-1:0] check_data;
-  line_t                     check_line;
-  logic                      check_sec;
-  logic                      check_ded;
-  logic                      check_corrected;
-  logic                      check_uncorrectable;
+  logic                 check_valid_q;
+  logic                 check_bank_q;
+  logic                 check_first_q;
+  logic  [BCOORD_W-1:0] check_brow_q;
+  logic  [BCOORD_W-1:0] check_bcol_q;
+  logic                 check_ignore_q;
+  logic                 check_poison_q;
+  logic  [  LINE_W-1:0] check_data;
+  line_t                check_line;
+  logic                 check_sec;
+  logic                 check_ded;
+  logic                 check_corrected;
+  logic                 check_uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

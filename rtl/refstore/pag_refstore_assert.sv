@@ -116,8 +116,7 @@ module pag_refstore_assert
   else $error("refstore: uncorrectable line not counted");
 
   a_count_on_ded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    refstore_mon_evt.ref_uncorrectable |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) refstore_mon_evt.ref_uncorrectable |-> $past(
       refstore_mode_ded
   ))
   else $error("refstore: uncorrectable event without an uncorrectable line");

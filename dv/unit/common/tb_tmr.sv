@@ -225,8 +225,8 @@ module tb_tmr;
         wrong = value ^ (Width'(1) << lane);
         upset_feedback(copy, wrong);
         for (int other = 0; other < 3; other++) begin
-          expect_equal($sformatf("voter %0d upset copy %0d", copy, other),
-                       32'(copy_value(other)), 32'((other == copy) ? wrong : value));
+          expect_equal($sformatf("voter %0d upset copy %0d", copy, other), 32'(copy_value(other)),
+                       32'((other == copy) ? wrong : value));
         end
         expect_equal("voter upset q", 32'(tmr_q), 32'(value));
         expect_equal("voter upset err", 32'(tmr_err), 1);

@@ -185,11 +185,11 @@ module tb_refstore;
   int          cover_first_cycle;
 
   // Monitor outputs follow the line outputs by one cycle
-  bit          last_expect_ded;
-  bit          last_expect_corrected;
-  bit          last_expect_log;
-  int          last_expect_brow;
-  int          last_expect_bcol;
+  bit          event_ded;
+  bit          event_corrected;
+  bit          event_log;
+  int          event_brow;
+  int          event_bcol;
 
   task automatic fail(input string message);
     errors++;
@@ -420,12 +420,11 @@ module tb_refstore;
 
     if (line_valid !== expect_valid) fail($sformatf("line valid %b", line_valid));
     if (ded !== expect_ded) fail($sformatf("ded %b, expected %b", ded, expect_ded));
-    if (evt.ref_uncorrectable !== last_expect_ded) begin
-      fail($sformatf("uncorrectable event %b, expected %b", evt.ref_uncorrectable,
-                     last_expect_ded));
+    if (evt.ref_uncorrectable !== event_ded) begin
+      fail($sformatf("uncorrectable event %b, expected %b", evt.ref_uncorrectable, event_ded));
     end
-    if (evt.ref_corrected !== last_expect_corrected) begin
-      fail($sformatf("corrected event %b, expected %b", evt.ref_corrected, last_expect_corrected));
+    if (evt.ref_corrected !== event_corrected) begin
+      fail($sformatf("corrected event %b, expected %b", evt.ref_corrected, event_corrected));
     end
     if (check_data && line !== line_t'(expect_data)) begin
       fail($sformatf("line %h, expected %h", line, expect_data));
@@ -434,20 +433,20 @@ module tb_refstore;
       fail($sformatf("poison %b, expected %b", poison, expect_poison));
     end
     if (!expect_valid && poison !== 1'b0) fail("poison outside a read line");
-    if (log_req.valid !== last_expect_log) begin
-      fail($sformatf("log valid %b, expected %b", log_req.valid, last_expect_log));
-    end else if (last_expect_log) begin
+    if (log_req.valid !== event_log) begin
+      fail($sformatf("log valid %b, expected %b", log_req.valid, event_log));
+    end else if (event_log) begin
       if (log_req.code !== LOG_REF_UNCORR) fail($sformatf("log code %h", log_req.code));
-      if (log_req.detail !== 24'((last_expect_bcol << 5) | last_expect_brow)) begin
-        fail($sformatf("log detail %h for block (%0d,%0d)", log_req.detail, last_expect_brow,
-                       last_expect_bcol));
+      if (log_req.detail !== 24'((event_bcol << 5) | event_brow)) begin
+        fail($sformatf("log detail %h for block (%0d,%0d)", log_req.detail, event_brow, event_bcol
+             ));
       end
     end
-    last_expect_ded       = expect_ded;
-    last_expect_corrected = expect_corrected;
-    last_expect_log       = expect_log;
-    last_expect_brow      = expect_brow;
-    last_expect_bcol      = expect_bcol;
+    event_ded       = expect_ded;
+    event_corrected = expect_corrected;
+    event_log       = expect_log;
+    event_brow      = expect_brow;
+    event_bcol      = expect_bcol;
     if (evt.tmr_error !== (upset_cycle == cycle - 1)) begin
       fail($sformatf("tmr error %b", evt.tmr_error));
     end
@@ -458,9 +457,9 @@ module tb_refstore;
         || log_req.valid !== 1'b0) begin
       fail("outputs active in reset");
     end
-    last_expect_ded       = 1'b0;
-    last_expect_corrected = 1'b0;
-    last_expect_log       = 1'b0;
+    event_ded       = 1'b0;
+    event_corrected = 1'b0;
+    event_log       = 1'b0;
   endtask
 
   task automatic update_model();
