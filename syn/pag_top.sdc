@@ -40,3 +40,9 @@ set_load 0.006 [all_outputs]
 # synchronizer, whose released outputs are timed to clk. The path from the pin
 # into the synchronizer's clear inputs has no clock relation, so it is cut.
 set_false_path -from [get_ports rst_n]
+
+# Reads of the reference SRAMs must keep 1 ns to spare for layout. Their data
+# arrive late in the cycle and pass SECDED before the line outputs, and
+# synthesis would otherwise spend the spare time of these paths on area. The
+# slack reported for them counts against a period 1 ns shorter.
+set_max_delay [expr {$clk_period - 1.0}] -from [get_cells {u_refstore/u_bank*}]
