@@ -33,8 +33,17 @@ module tb_tmr;
   logic [Width-1:0] upset_value;
   logic             upset_parity;
 
+  // Parity errors as the monitor samples them
+  int               parity_reports;
+
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = !clk;
+
+  always @(posedge clk) begin
+    if (parity_err === 1'b1) begin
+      parity_reports++;
+    end
+  end
 
   pag_tmr_vote #(
       .WIDTH(Width)
@@ -114,6 +123,28 @@ module tb_tmr;
     endcase
   endtask
 
+  // Force the output of one feedback voter across one edge
+  task automatic upset_feedback(input int copy, input logic [Width-1:0] value);
+    upset_value = value;
+    case (copy)
+      0: begin
+        force u_tmr.g_tmr.feedback0 = upset_value;
+        next_cycle();
+        release u_tmr.g_tmr.feedback0;
+      end
+      1: begin
+        force u_tmr.g_tmr.feedback1 = upset_value;
+        next_cycle();
+        release u_tmr.g_tmr.feedback1;
+      end
+      default: begin
+        force u_tmr.g_tmr.feedback2 = upset_value;
+        next_cycle();
+        release u_tmr.g_tmr.feedback2;
+      end
+    endcase
+  endtask
+
   function automatic logic [Width-1:0] copy_value(input int copy);
     case (copy)
       0:       return u_tmr.g_tmr.copy0_q;
@@ -185,6 +216,27 @@ module tb_tmr;
       end
     end
 
+    // One feedback voter wrong for one edge: only its own copy takes the
+    // wrong value, and the next edge repairs it
+    for (int copy = 0; copy < 3; copy++) begin
+      for (int lane = 0; lane < Width; lane++) begin
+        value = Width'($urandom());
+        write(value);
+        wrong = value ^ (Width'(1) << lane);
+        upset_feedback(copy, wrong);
+        for (int other = 0; other < 3; other++) begin
+          expect_equal($sformatf("voter %0d upset copy %0d", copy, other), 32'(copy_value(other)),
+                       32'((other == copy) ? wrong : value));
+        end
+        expect_equal("voter upset q", 32'(tmr_q), 32'(value));
+        expect_equal("voter upset err", 32'(tmr_err), 1);
+        next_cycle();
+        expect_equal("voter repaired copy", 32'(copy_value(copy)), 32'(value));
+        expect_equal("voter repaired q", 32'(tmr_q), 32'(value));
+        expect_equal("voter repaired err", 32'(tmr_err), 0);
+      end
+    end
+
     // Whole copy wrong while a write is pending
     value = Width'($urandom());
     write(value);
@@ -244,12 +296,49 @@ module tb_tmr;
       end
       expect_equal("parity upset err", 32'(parity_err), 1);
 
-      // Not corrected: the error stays until the next write
-      next_cycle();
-      expect_equal("parity err held", 32'(parity_err), 1);
+      // Not corrected, but reported once: the flipped value stays until the
+      // next write and the error is not raised again
+      parity_reports = 0;
+      repeat (5) next_cycle();
+      expect_equal("parity reports of one flip", parity_reports, 1);
+      expect_equal("parity err after report", 32'(parity_err), 0);
+      if (lane < Width) begin
+        expect_equal("parity value kept", 32'(parity_q), 32'(upset_value));
+      end
+      parity_reports = 0;
       write(value);
       expect_equal("parity rewrite err", 32'(parity_err), 0);
+      repeat (2) next_cycle();
+      expect_equal("parity reports after rewrite", parity_reports, 0);
     end
+
+    // A flip that flips back ends the error, and the next flip is reported
+    value = Width'($urandom());
+    write(value);
+    parity_reports = 0;
+    for (int flip = 0; flip < 2; flip++) begin
+      upset_value = value ^ Width'(4);
+      force u_parity.g_parity.copy0_q = upset_value;
+      #1 release u_parity.g_parity.copy0_q;
+      repeat (3) next_cycle();
+      upset_value = value;
+      force u_parity.g_parity.copy0_q = upset_value;
+      #1 release u_parity.g_parity.copy0_q;
+      expect_equal("parity recovered err", 32'(parity_err), 0);
+      next_cycle();
+    end
+    expect_equal("parity reports of two flips", parity_reports, 2);
+
+    // A write in the cycle of the report clears it
+    upset_value = value ^ Width'(1);
+    force u_parity.g_parity.copy0_q = upset_value;
+    #1 release u_parity.g_parity.copy0_q;
+    parity_reports = 0;
+    write(value);
+    expect_equal("parity write over error", 32'(parity_q), 32'(value));
+    expect_equal("parity write over error err", 32'(parity_err), 0);
+    repeat (2) next_cycle();
+    expect_equal("parity reports with write", parity_reports, 1);
 
     // Two flipped bits escape parity
     value = Width'($urandom());
