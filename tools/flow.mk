@@ -59,8 +59,10 @@ SYNTH_LEFS      = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
 SYNTH_DONT_USE := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
 # The units stay modules, so that area and paths are reported by unit.
+# The LATENT arrays exist in the full builds only.
 SYNTH_KEEP := pag_rst_sync pag_ingest pag_blockscan pag_seq pag_refstore \
-              pag_mode pag_enc pag_dec pag_bcode pag_link pag_wstore pag_mon
+              pag_mode pag_bcode pag_link pag_wstore pag_mon
+synth_keep  = $(SYNTH_KEEP) $(if $(filter full,$(call build_variant,$1)),pag_enc pag_dec)
 
 # XOR networks (CRC, SECDED) are rebuilt as trees. Left to sharing, the row
 # CRC of 128 bits a cycle became a chain of 45 gates.
@@ -87,7 +89,7 @@ $(SYNTH_RUNS): synth-run-%:
 	    -sdc $(SYNTH_SDC) -out $(SYNTH_DIR)/$* -threads $(SYNTH_THREADS) \
 	    -define PAG_SRAM_MACROS $(addprefix -param ,$(call build_params,$*)) \
 	    $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-	    $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -keep ,$(SYNTH_KEEP)) \
+	    $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -keep ,$(call synth_keep,$*)) \
 	    $(addprefix -rebuild ,$(SYNTH_REBUILD)); then \
 	  failed="synthesis"; \
 	else \
