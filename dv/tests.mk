@@ -108,6 +108,17 @@ mode_rh0.files            := dv/unit/mode/tb_mode.f
 mode_rh0.top              := tb_mode
 mode_rh0.params           := RAD_HARD=0
 
+# step 5 of the decision against a model of the decoder's results
+UNIT_TESTS                += mode_latent
+mode_latent.files         := dv/unit/mode/tb_mode.f
+mode_latent.top           := tb_mode
+mode_latent.params        := LATENT=1
+
+UNIT_TESTS                += mode_latent_rh0
+mode_latent_rh0.files     := dv/unit/mode/tb_mode.f
+mode_latent_rh0.top       := tb_mode
+mode_latent_rh0.params    := LATENT=1 RAD_HARD=0
+
 UNIT_TESTS                += latent
 latent.files              := dv/unit/latent/tb_latent.f
 latent.top                := tb_latent
@@ -265,6 +276,32 @@ err_lb_double_rh0.timeout               := 120
 TOP_TESTS                               += err_ob_double_rh0
 err_ob_double_rh0.params                := RAD_HARD=0
 err_ob_double_rh0.timeout               := 120
+
+# The LATENT=0 build, on one testbench image of its own, and once more with
+# RAD_HARD=0
+TOP_TESTS                               += smoke_lite
+smoke_lite.params                       := LATENT=0
+smoke_lite.timeout                      := 120
+
+TOP_TESTS                               += workload_20_lite
+workload_20_lite.params                 := LATENT=0
+workload_20_lite.timeout                := 300
+
+TOP_TESTS                               += err_lb_double_lite
+err_lb_double_lite.params               := LATENT=0
+err_lb_double_lite.timeout              := 120
+
+TOP_TESTS                               += restart_mid_frame_lite
+restart_mid_frame_lite.params           := LATENT=0
+restart_mid_frame_lite.timeout          := 120
+
+TOP_TESTS                               += registers_lite
+registers_lite.params                   := LATENT=0
+registers_lite.timeout                  := 120
+
+TOP_TESTS                               += smoke_lite_rh0
+smoke_lite_rh0.params                   := LATENT=0 RAD_HARD=0
+smoke_lite_rh0.timeout                  := 120
 
 # -----------------------------------------------------------------------------
 # LATENT tests

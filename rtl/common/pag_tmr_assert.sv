@@ -3,7 +3,7 @@
 // ============================================================================
 
 // The checker reads the copies by upward name, so it is bound with the
-// register's own parameters and checks nothing in the parity build.
+// register's own parameters.
 /* verilator lint_off UNUSEDSIGNAL */
 module pag_tmr_assert #(
     parameter int WIDTH    = 1,
@@ -65,6 +65,14 @@ module pag_tmr_assert #(
     )))
     else $error("tmr: written value lost");
 
+    // Each copy has its own feedback voter, so one wrong copy leaves the two
+    // others untouched and is itself rewritten at the next edge.
+    a_converge :
+    assert property (@(posedge clk) disable iff (!running) (running && !en_i && ($countones(
+        {copy[0] != q_o, copy[1] != q_o, copy[2] != q_o}
+    ) == 1)) |=> copies_equal)
+    else $error("tmr: copies differ one edge after a single wrong copy");
+
     for (genvar index = 0; index < 3; index++) begin : g_copy
       a_repair :
       assert property (@(posedge clk) disable iff (!running)
@@ -115,6 +123,15 @@ module pag_tmr_assert #(
     // deposits upsets between edges.
     a_converge_formal :
     assert property (@(posedge clk) !checked || (copies_equal && (copy[0] == past_value_q)));
+`endif
+
+  end else begin : g_parity
+
+`ifndef FORMAL
+    // A parity error is reported in one cycle, not in every cycle it stays
+    a_report_once :
+    assert property (@(posedge clk) disable iff (!rst_n_i[0]) (err_o && !en_i) |=> !err_o)
+    else $error("tmr: parity error reported twice");
 `endif
 
   end
