@@ -59,11 +59,14 @@ module pag_wstore
   bus_req_t                                      request_q;
   logic                                          setup_done_q;
   logic                                          bus_valid;
+  logic                                          setup_weight;
+  logic                                          setup_read;
+  logic       [           2:0]                   read_source_d;
+  logic       [           2:0]                   read_source_q;
   logic                                          weight_bank;
   logic       [APB_DATA_W-1:0]                   weight_word;
   logic                                          bank_locked;
   logic                                          access_error;
-  logic                                          read_error;
   logic                                          write_ok;
   logic       [APB_DATA_W-1:0]                   read_data;
   logic                                          bank_write;
@@ -164,7 +167,7 @@ module pag_wstore
   assign setup_req.addr   = setup_addr;
   assign setup_req.wdata  = pwdata;
   assign setup_req.strb   = pstrb;
-  assign setup_req.weight = (setup_addr >= REG_SH_WEIGHT_BASE) && (setup_addr <= ActWeightLast);
+  assign setup_weight     = (setup_addr >= REG_SH_WEIGHT_BASE) && (setup_addr <= ActWeightLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,6 +190,21 @@ module pag_wstore
 
   assign bus_valid = setup_done_q && port_open_q;
 
+  // Source of the read data, one-hot and registered, so that the access
+  // phase only selects between words: monitor, weight bank or register
+  assign setup_read       = capture && !pwrite && (setup_req.kind != ACCESS_NONE);
+  assign read_source_d[0] = setup_read && (setup_req.kind == ACCESS_MON);
+  assign read_source_d[1] = setup_read && (setup_req.kind != ACCESS_MON) && setup_weight;
+  assign read_source_d[2] = setup_read && (setup_req.kind != ACCESS_MON) && !setup_weight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_source_q <= '0;
+    end else begin
+      read_source_q <= read_source_d;
+    end
+  end
+
   // ==========================================================================
   // Access checks
   // ==========================================================================
@@ -206,11 +224,6 @@ module pag_wstore
       default:       access_error = 1'b1;
     endcase
   end
-
-  // Reads fail only on unmapped or monitor addresses. Gating prdata with this
-  // term keeps the write checks (ROI, bank count, swap) off the read path.
-  assign read_error = (request_q.kind == ACCESS_NONE) ||
-                      ((request_q.kind == ACCESS_MON) && mon_wstore_err);
 
   assign write_ok = bus_valid && request_q.write && !access_error;
   assign bank_write = write_ok && (request_q.kind == ACCESS_BANK);
@@ -257,7 +270,7 @@ module pag_wstore
         .bus_bank_index     (request_q.bank_index),
         .bus_bank_wdata     (request_q.wdata),
         .bus_bank_strb      (request_q.strb),
-        .bus_bank_read_index(setup_req.bank_index),
+        .bus_bank_read_index(setup_addr[WeightIndexW+1:2]),
         .bank_bus_read_word (bus_read_word[index]),
         .crc_bank_read_index(crc_index[index]),
         .bank_crc_read_word (crc_read_word[index]),
@@ -336,18 +349,14 @@ module pag_wstore
           strb: request_q.strb
       };
 
-  // Weight words join last, behind the bank word mux. The access phase is
-  // taken from the registered setup, which keeps the bus pins off prdata.
+  // Reads fail only on unmapped or monitor addresses, so the write checks
+  // (ROI, bank count, swap) stay off the read path. The bus pins do too.
   always_comb begin
     prdata = '0;
-    if (bus_valid && !request_q.write && !read_error) begin
-      if (request_q.kind == ACCESS_MON) begin
-        prdata = mon_wstore_rdata;
-      end else if (request_q.weight) begin
-        prdata = weight_word;
-      end else begin
-        prdata = read_data;
-      end
+    if (port_open_q) begin
+      prdata = ({APB_DATA_W{read_source_q[0] && !mon_wstore_err}} & mon_wstore_rdata) |
+               ({APB_DATA_W{read_source_q[1]}} & weight_word) |
+               ({APB_DATA_W{read_source_q[2]}} & read_data);
     end
   end
 

@@ -8,21 +8,22 @@ module pag_wstore_bank
 #(
     parameter bit RAD_HARD = 1'b1
 ) (
-    input  logic                      clk,
-    input  logic   [             2:0] rst_tmr_n,
+    input  logic                              clk,
+    input  logic   [                     2:0] rst_tmr_n,
     // register write, already accepted
-    input  logic                      bus_bank_write,
-    input  logic   [BANK_INDEX_W-1:0] bus_bank_index,
-    input  logic   [  APB_DATA_W-1:0] bus_bank_wdata,
-    input  logic   [      STRB_W-1:0] bus_bank_strb,
-    // word reads for the APB and the CRC pass, data the cycle after the index
-    input  logic   [BANK_INDEX_W-1:0] bus_bank_read_index,
-    output logic   [  APB_DATA_W-1:0] bank_bus_read_word,
-    input  logic   [BANK_INDEX_W-1:0] crc_bank_read_index,
-    output logic   [  APB_DATA_W-1:0] bank_crc_read_word,
+    input  logic                              bus_bank_write,
+    input  logic   [        BANK_INDEX_W-1:0] bus_bank_index,
+    input  logic   [          APB_DATA_W-1:0] bus_bank_wdata,
+    input  logic   [              STRB_W-1:0] bus_bank_strb,
+    // weight read for the APB and word read for the CRC pass, data the cycle
+    // after the index
+    input  logic   [$clog2(WEIGHT_WORDS)-1:0] bus_bank_read_index,
+    output logic   [          APB_DATA_W-1:0] bank_bus_read_word,
+    input  logic   [        BANK_INDEX_W-1:0] crc_bank_read_index,
+    output logic   [          APB_DATA_W-1:0] bank_crc_read_word,
     // contents
-    output wbank_t                    bank,
-    output logic                      bank_tmr_error
+    output wbank_t                            bank,
+    output logic                              bank_tmr_error
 );
 
   localparam int ShiftWords = 2;
@@ -118,8 +119,9 @@ module pag_wstore_bank
   assign bank_word[INDEX_DEC_SHIFT]   = APB_DATA_W'(dec_shift);
   assign bank_word[INDEX_SET_ID]      = APB_DATA_W'(set_id);
 
-  assign bus_word = (bus_bank_read_index < BANK_INDEX_W'(BANK_WORDS)) ?
-      bank_word[bus_bank_read_index] : '0;
+  // The bus reads weights alone this way, the other bank words go by their
+  // registers' own read mux
+  assign bus_word = weight_word[bus_bank_read_index];
   assign crc_word = (crc_bank_read_index < BANK_INDEX_W'(BANK_WORDS)) ?
       bank_word[crc_bank_read_index] : '0;
 

@@ -41,7 +41,6 @@ package pag_wstore_pkg;
     logic [STRB_W-1:0]       strb;
     access_e                 kind;
     logic [BANK_INDEX_W-1:0] bank_index;
-    logic                    weight;
   } bus_req_t;
 
   // --------------------------------------------------------------------------
