@@ -72,7 +72,6 @@ module pag_bcode
       .RAD_HARD(RAD_HARD)
   ) u_fifo (
       .clk                    (clk),
-      .rst_n                  (rst_n),
       .rst_tmr_n              (rst_tmr_n),
       .seq_admit              (seq_core_rec.valid),
       .bcode_seq_credit       (bcode_seq_credit),

@@ -9,7 +9,6 @@ module pag_bcode_fifo
     parameter bit RAD_HARD = 1'b1
 ) (
     input  logic                         clk,
-    input  logic                         rst_n,
     input  logic        [           2:0] rst_tmr_n,
     // admission and credit
     input  logic                         seq_admit,
@@ -55,6 +54,7 @@ module pag_bcode_fifo
   logic                  push;
   logic                  block_push;
   logic [           2:0] tmr_errors;
+  logic [CODER_FIFO-1:0] hdr_errors;
 
   assign push        = mode_bcode_hdr_valid;
   assign block_push  = mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_BLOCK);
@@ -125,7 +125,7 @@ module pag_bcode_fifo
       .err_o  (tmr_errors[2])
   );
 
-  assign fifo_tmr_error   = |tmr_errors;
+  assign fifo_tmr_error   = |{hdr_errors, tmr_errors};
   assign bcode_seq_credit = credit_q;
   assign fifo_used        = write_ptr_q - read_ptr_q;
   assign fifo_outstanding = outstanding_q;
@@ -134,19 +134,26 @@ module pag_bcode_fifo
   // ==========================================================================
   // Record headers
   // ==========================================================================
-  sym_hdr_t hdr_mem_q[CODER_FIFO];
+  // Headers are triplicated as well, because an upset in the kind of a
+  // queued end record would lose the end word and never retire the frame.
+  sym_hdr_t [CODER_FIFO-1:0] hdr_slot_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int slot = 0; slot < CODER_FIFO; slot++) begin
-        hdr_mem_q[slot] <= '0;
-      end
-    end else if (push) begin
-      hdr_mem_q[write_ptr_q[SLOT_W-1:0]] <= mode_bcode_hdr;
-    end
+  for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_hdr
+    pag_tmr_reg #(
+        .WIDTH      ($bits(sym_hdr_t)),
+        .RESET_VALUE('0),
+        .RAD_HARD   (RAD_HARD)
+    ) u_hdr_reg (
+        .clk    (clk),
+        .rst_n_i(rst_tmr_n),
+        .en_i   (push && (write_ptr_q[SLOT_W-1:0] == SLOT_W'(slot))),
+        .d_i    (mode_bcode_hdr),
+        .q_o    (hdr_slot_q[slot]),
+        .err_o  (hdr_errors[slot])
+    );
   end
 
-  assign fifo_walk_hdr = hdr_mem_q[read_ptr_q[SLOT_W-1:0]];
+  assign fifo_walk_hdr = hdr_slot_q[read_ptr_q[SLOT_W-1:0]];
 
   // ==========================================================================
   // Value lines

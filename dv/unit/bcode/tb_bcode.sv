@@ -848,6 +848,15 @@ module tb_bcode;
   logic [6:0] upset_end;
   logic       upset_bit;
 
+  // one copy of a queued end record's header, by slot
+  localparam int HdrW = $bits(sym_hdr_t);
+  localparam int KindW = $bits(rec_kind_e);
+  int   hdr_upset_slot;
+  int   hdr_upset_copy;
+  int   hdr_upset_bit;
+  int   end_hdr_upsets;
+  event hdr_upset_now;
+
   // corrected line reads, seen in the cycle after the read
   int         lines_corrected;
   bit         line_read_q;
@@ -868,11 +877,20 @@ module tb_bcode;
       forever begin
         repeat (rand_range(20, 400)) @(posedge clk);
         if (upsets < upsets_wanted) begin
-          kind = rand_range(0, 3);
+          kind = rand_range(0, 4);
           // the line SRAM is hit just after a line is written, before its read
           if (kind == 3) begin
             while (!mode_bcode_line_valid) @(posedge clk);
             address = int'(dut.u_fifo.line_write_addr);
+          end
+          // the kind field of an end record that waits in the FIFO
+          if (kind == 4) begin
+            hdr_upset_slot = -1;
+            while (hdr_upset_slot < 0) begin
+              @(posedge clk);
+              #1;
+              hdr_upset_slot = queued_end_slot();
+            end
           end
           #1;
           case (kind)
@@ -891,6 +909,13 @@ module tb_bcode;
               force dut.u_pack.u_end_reg.g_tmr.copy0_q = upset_end;
               #1 release dut.u_pack.u_end_reg.g_tmr.copy0_q;
             end
+            4: begin
+              hdr_upset_copy = rand_range(0, 2);
+              hdr_upset_bit  = HdrW - KindW + rand_range(0, KindW - 1);
+              ->hdr_upset_now;
+              #1;
+              end_hdr_upsets++;
+            end
             default: begin
               position = rand_range(0, 95);
               upset_bit = !dut.u_fifo.u_line_ram.mem[address][position];
@@ -898,6 +923,47 @@ module tb_bcode;
             end
           endcase
           upsets++;
+        end
+      end
+    end
+  end
+
+  // slot of an end record pushed and not yet popped, or -1
+  function automatic int queued_end_slot();
+    int read_slot;
+    int used;
+    int slot;
+    read_slot = int'(dut.u_fifo.read_ptr_q) % CODER_FIFO;
+    used      = int'(dut.fifo_used);
+    for (int i = 0; i < used; i++) begin
+      slot = (read_slot + i) % CODER_FIFO;
+      if (dut.u_fifo.hdr_slot_q[slot].kind == REC_FRAME_END) return slot;
+    end
+    return -1;
+  endfunction
+
+  if (RAD_HARD) begin : g_hdr_upsets
+    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+      logic [HdrW-1:0] upset_hdr;
+      always @(hdr_upset_now) begin
+        if (hdr_upset_slot == slot) begin
+          case (hdr_upset_copy)
+            0: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q;
+            end
+            1: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q;
+            end
+            default: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q;
+            end
+          endcase
         end
       end
     end
@@ -1147,6 +1213,7 @@ module tb_bcode;
     stimulus_on     = 1'b0;
     next_tag        = 0;
     upsets          = 0;
+    end_hdr_upsets  = 0;
     latent_extremes = 0;
     upsets_wanted   = 0;
     fifo_errors_on  = 1'b0;
@@ -1242,8 +1309,10 @@ module tb_bcode;
         fail($sformatf("%0d of %0d upsets injected", upsets, upsets_wanted));
       if (tmr_events == 0) fail("no TMR event seen for the injected upsets");
       if (lines_corrected == 0) fail("no corrected line read after the injected upsets");
-      $display("%s: %0d upsets, %0d TMR events, %0d corrected line reads", Name, upsets,
-               tmr_events, lines_corrected);
+      if (end_hdr_upsets == 0) fail("no upset in the header of a queued end record");
+      $display(
+          "%s: %0d upsets (%0d in queued end headers), %0d TMR events, %0d corrected line reads",
+          Name, upsets, end_hdr_upsets, tmr_events, lines_corrected);
     end
     check_epoch("random");
     $display("%s: %0d latents of -128 or +127 read back", Name, latent_extremes);
