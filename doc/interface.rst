@@ -665,7 +665,8 @@ output-buffer word, 1 bit           corrected, counted, IRQ bit 6
 output-buffer word, 2 bits          packet sent with inverted CRC, counted,
                                     logged, IRQ bit 1
 coder FIFO word, 1 bit              corrected, counted, IRQ bit 6
-coder FIFO word, 2 bits             line coded as stored, row owes an INTRA
+coder FIFO word, 2 bits             line coded with each value clamped to
+                                    its mode's range, row owes an INTRA
                                     refresh (section 8.3), counted, logged,
                                     IRQ bit 1
 triplicated bit upset               voted out and rewritten, counted
@@ -677,6 +678,12 @@ watchdog expiry                     counted, logged, IRQ bit 2, restart when
 A coder FIFO word is read only for the value lines that the block's mode codes
 (eight lines for INTRA, RAW and substituted INTRA, lines 0 and 1 for LATENT,
 none for SKIP), so an error in any other line has no effect and is not seen.
+Each value of an uncorrectable line is clamped before it is coded, to the
+range -767 to +767 for RAW, INTRA and substituted INTRA and to the range -128
+to +127 for LATENT, so that every value in the stream stays inside the limits
+of sections 5.2 and 6. Values already in range are coded as stored. The record headers of the coder
+FIFO are triplicated registers, so an upset in a queued header is voted out
+and changes no output bit.
 Until the refresh of its row, a block coded from an uncorrectable FIFO word
 differs between the receiver's copy and the on-chip reference. With an ROI of
 seven or more block rows the refresh is in the next frame that delivers the

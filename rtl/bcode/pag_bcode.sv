@@ -113,13 +113,14 @@ module pag_bcode
   );
 
   pag_bcode_words u_words (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .advance           (advance),
-      .walk_words_beat   (walk_words_beat),
-      .fifo_words_line   (fifo_words_line),
-      .seq_core_desc     (seq_core_desc),
-      .words_concat_pairs(words_concat_pairs)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .advance                 (advance),
+      .walk_words_beat         (walk_words_beat),
+      .fifo_words_line         (fifo_words_line),
+      .fifo_words_uncorrectable(fifo_line_uncorrectable),
+      .seq_core_desc           (seq_core_desc),
+      .words_concat_pairs      (words_concat_pairs)
   );
 
   pag_bcode_concat u_concat (

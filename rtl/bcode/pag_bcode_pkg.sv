@@ -65,6 +65,14 @@ package pag_bcode_pkg;
   localparam int PLACE_W        = $clog2(ACC_W + WORD_W + SEG_W);     // fill plus a segment
   localparam int ACC_WORD_IDX_W = $clog2(ACC_WORDS + 1);
   localparam int OUT_COUNT_W    = 3;
+
+  // --------------------------------------------------------------------------
+  // Value bounds
+  // --------------------------------------------------------------------------
+  localparam value_t VALUE_MAX  = value_t'(IDX_MAX);
+  localparam value_t VALUE_MIN  = -value_t'(IDX_MAX);
+  localparam value_t LATENT_MAX = value_t'((1 << (LATENT_W - 1)) - 1);
+  localparam value_t LATENT_MIN = -value_t'(1 << (LATENT_W - 1));
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -188,6 +196,19 @@ package pag_bcode_pkg;
       end
     end
     return word;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Value clamped to the range of its mode
+  // --------------------------------------------------------------------------
+  function automatic value_t bound_value(input value_t value, input logic latent);
+    value_t low;
+    value_t high;
+    low  = latent ? LATENT_MIN : VALUE_MIN;
+    high = latent ? LATENT_MAX : VALUE_MAX;
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
   endfunction
 
 endpackage

@@ -11,6 +11,7 @@ module pag_bcode_words
     input  logic                       advance,
     input  beat_t                      walk_words_beat,
     input  value_line_t                fifo_words_line,
+    input  logic                       fifo_words_uncorrectable,
     input  frame_desc_t [NUM_TAGS-1:0] seq_core_desc,
     output pairs_t                     words_concat_pairs
 );
@@ -30,6 +31,7 @@ module pag_bcode_words
   logic        [   UB_LEN_W-1:0] mode_len;
   logic        [MASK_WORD_W-1:0] mask_ub;
   logic        [   UB_LEN_W-1:0] mask_len;
+  value_line_t                   bounded_line;
   words_t                        words_d;
   words_t                        words_q;
 
@@ -74,6 +76,17 @@ module pag_bcode_words
   assign mask_ub = MASK_WORD_W'(ub_word(K_W'(beat.subst_lines)));
   assign mask_len = ub_len(K_W'(beat.subst_lines));
 
+  // An uncorrectable line is bounded to its mode's range, because a flipped
+  // sign bit would give a value that no receiver sized for the stream takes.
+  always_comb begin
+    bounded_line = fifo_words_line;
+    if (fifo_words_uncorrectable) begin
+      for (int c = 0; c < LINE_PIX; c++) begin
+        bounded_line[c] = bound_value(value_t'(fifo_words_line[c]), beat.latent);
+      end
+    end
+  end
+
   always_comb begin
     words_d       = '0;
     words_d.valid = beat.valid;
@@ -116,7 +129,7 @@ module pag_bcode_words
 
     words_d.values        = beat.values;
     words_d.latent        = beat.latent;
-    words_d.line          = beat.values ? fifo_words_line : '0;
+    words_d.line          = beat.values ? bounded_line : '0;
     words_d.ctl.align     = (beat.head != HEAD_NONE);
     words_d.ctl.pad       = beat.pad || (beat.head == HEAD_END);
     words_d.ctl.hdr_start = (beat.head == HEAD_SLICE) || (beat.head == HEAD_FRAME);

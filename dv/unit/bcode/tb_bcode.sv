@@ -974,7 +974,10 @@ module tb_bcode;
   // ==========================================================================
   // Words of the line SRAM are hit right after they are written. One flip is
   // corrected in RAD_HARD builds. Two flips, or one flip of a parity word, are
-  // not, and the line is coded as read. Lines the coder never reads (SKIP
+  // not, and each value of the line is coded as read but clamped to its
+  // mode's range (-767 to +767, or -128 to +127 for LATENT). One error in
+  // four is placed on a sign bit, so that clamping is reached in every run.
+  // Lines the coder never reads (SKIP
   // blocks, LATENT lines 2 to 7) raise nothing. A block with uncorrectable
   // lines is reported once, two cycles after its last value line is read,
   // with the log code 0x0D and the same row owed to the sequencer.
@@ -998,7 +1001,16 @@ module tb_bcode;
   int            fifo_got_reports;
   int            fifo_multi_line_reports;
   int            fifo_latent_hits;
+  int            fifo_clamped;
   tb_fifo_report fifo_reports[$];
+
+  function automatic int fifo_bound(input int value, input bit latent);
+    int low;
+    int high;
+    low  = latent ? -128 : -767;
+    high = latent ? 127 : 767;
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
 
   function automatic tb_block fifo_block(input sym_hdr_t hdr);
     foreach (in_flight[f]) begin
@@ -1015,6 +1027,7 @@ module tb_bcode;
     int                        second;
     bit                        double;
     bit                        read;
+    int                        stored;
 
     block = fifo_block(hdr);
     if (block == null) begin
@@ -1026,6 +1039,7 @@ module tb_bcode;
 
     word   = dut.u_fifo.u_line_ram.mem[address];
     first  = rand_range(0, FifoStoreW - 1);
+    if (chance(25)) first = RES_W * rand_range(0, LINE_PIX - 1) + RES_W - 1;
     double = !RAD_HARD || chance(60);
     word[first] = !word[first];
     if (RAD_HARD && double) begin
@@ -1045,7 +1059,9 @@ module tb_bcode;
     fifo_expect_uncorrectable++;
     if (block.mode == ModeLatent) fifo_latent_hits++;
     for (int c = 0; c < LINE_PIX; c++) begin
-      block.values[8*line+c] = int'($signed(word[RES_W*c+:RES_W]));
+      stored = int'($signed(word[RES_W*c+:RES_W]));
+      block.values[8*line+c] = fifo_bound(stored, block.mode == ModeLatent);
+      if (block.values[8*line+c] != stored) fifo_clamped++;
     end
     if (fifo_reports.size() != 0 && fifo_reports[$].block == block) begin
       fifo_reports[$].lines |= 1 << line;
@@ -1133,6 +1149,7 @@ module tb_bcode;
     fifo_got_reports          = 0;
     fifo_multi_line_reports   = 0;
     fifo_latent_hits          = 0;
+    fifo_clamped              = 0;
     fifo_reports.delete();
     phase           = PHASE_RANDOM;
     bubble_percent  = 20;
@@ -1148,11 +1165,11 @@ module tb_bcode;
     expect_field("uncorrectable coder FIFO words", fifo_got_uncorrectable,
                  fifo_expect_uncorrectable);
     expect_field("coder FIFO reports left over", fifo_reports.size(), 0);
-    $display("%s: coder FIFO: %0d corrected, %0d uncorrectable, %0d reports (%0d with several lines, %0d LATENT lines), %0d hits on unread lines",
+    $display("%s: coder FIFO: %0d corrected, %0d uncorrectable, %0d reports (%0d with several lines, %0d LATENT lines), %0d values clamped, %0d hits on unread lines",
              Name, fifo_got_corrected, fifo_got_uncorrectable, fifo_got_reports,
-             fifo_multi_line_reports, fifo_latent_hits, fifo_hits_unread);
+             fifo_multi_line_reports, fifo_latent_hits, fifo_clamped, fifo_hits_unread);
     if (fifo_got_reports < 10 || fifo_multi_line_reports == 0 || fifo_latent_hits == 0 ||
-        fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
+        fifo_clamped == 0 || fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
       fail("coder FIFO error cases not all reached");
     end
   endtask
