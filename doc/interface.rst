@@ -626,7 +626,10 @@ until the restart completes. The sequencer then does the following.
    aborted. The blocks of its open slice that were not yet issued are issued
    as SKIP blocks that do not write the reference, its remaining slices are
    sent as missing slices, and its end-of-frame word has the aborted bit set.
-2. Every other frame whose header was accepted is discarded without any output.
+2. Every other frame whose header was accepted and whose first record has not
+   been issued is discarded without any output. A frame whose end record has
+   been issued finishes normally and keeps its weight bank's count until its
+   end record has been coded.
 3. The line buffer and the parser are cleared, and the parser is out of frame.
 4. The next frame accepted is coded all INTRA with frame cause bit 9.
 
@@ -682,7 +685,7 @@ differs between the receiver's copy and the on-chip reference. With an ROI of
 seven or more block rows the refresh is in the next frame that delivers the
 row, and otherwise in that frame or the one after it.
 
-Every unit with state that outlives a block reports its voter mismatches, or
+Every unit with state that outlives a slice reports its voter mismatches, or
 its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no
 state beyond the block in flight and are refilled for every block, so they
 have no protected state and no error source. An upset in ``pag_dec`` can leave
@@ -696,10 +699,15 @@ in TMR_CORRECTIONS and sets IRQ bit 1. Nothing repairs the register, which
 holds the flipped value until it is written again. Its error is reported once,
 in the first cycle of the error, and can be reported again only after the
 register has been written or its parity has become good again. A register that
-the hardware updates takes a good value at its next update. A register that
-only software writes (configuration and weights) must be rewritten by software
-from its own copy, or the chip must be reset and configured again, because a
-restart (section 10.3) keeps configuration and weights.
+the hardware updates regains good parity at its next update, but a value that
+is computed from its own flipped value (a count, a pointer, a state) stays
+wrong, so a flip there can leave the RAD_HARD=0 build out of step until
+``rst_n``. A shadow register that only software writes must be rewritten by
+software from its own copy. A flipped active configuration or weight word is
+repaired by writing a correct set into the shadow bank and swapping it in,
+after which the flipped bank is the shadow bank and can be rewritten. The
+chip can also be reset and configured again. A restart (section 10.3) keeps
+configuration and weights, so it repairs neither.
 
 The watchdog counts cycles in which ``s_axis_tvalid`` is high,
 ``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.
@@ -830,7 +838,7 @@ n   Name                     Counts
 18  REF_UNCORRECTABLE        reference words uncorrectable
 19  OB_CORRECTED             output-buffer words corrected
 20  OB_UNCORRECTABLE         output-buffer words uncorrectable
-21  TMR_CORRECTIONS          cycles with a voter mismatch or register parity error
+21  TMR_CORRECTIONS          cycles with a voter mismatch, and register parity errors (one per flip)
 22  PACKETS                  packets sent
 23  IDLE_WORDS               idle words sent
 24  IN_STALL_CYCLES          cycles with s_axis_tvalid high and s_axis_tready low
