@@ -855,6 +855,8 @@ module tb_bcode;
   int   hdr_upset_copy;
   int   hdr_upset_bit;
   int   end_hdr_upsets;
+  int   parity_flips;
+  int   parity_wanted;
   event hdr_upset_now;
 
   // corrected line reads, seen in the cycle after the read
@@ -964,6 +966,39 @@ module tb_bcode;
               #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q;
             end
           endcase
+        end
+      end
+    end
+  end
+
+  // RAD_HARD=0 builds only: a parity flip in the header slot that the next
+  // push writes is reported once and leaves the stream unchanged. A slot is
+  // hit again only after a push, so that no flip undoes an earlier one.
+  if (!RAD_HARD) begin : g_hdr_parity
+    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+      logic [HdrW-1:0] upset_hdr;
+      always @(hdr_upset_now) begin
+        if (hdr_upset_slot == slot) begin
+          upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q ^ (HdrW'(1) << hdr_upset_bit);
+          force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q = upset_hdr;
+          #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q;
+        end
+      end
+    end
+
+    initial begin
+      int last_write;
+      last_write = -1;
+      forever begin
+        repeat (rand_range(20, 400)) @(posedge clk);
+        #1;
+        if (parity_flips < parity_wanted && rst_n && dut.fifo_used < CODER_FIFO &&
+            int'(dut.u_fifo.write_ptr_q) != last_write) begin
+          last_write     = int'(dut.u_fifo.write_ptr_q);
+          hdr_upset_slot = last_write % CODER_FIFO;
+          hdr_upset_bit  = rand_range(0, HdrW - 1);
+          ->hdr_upset_now;
+          parity_flips++;
         end
       end
     end
@@ -1231,6 +1266,8 @@ module tb_bcode;
     next_tag        = 0;
     upsets          = 0;
     end_hdr_upsets  = 0;
+    parity_flips    = 0;
+    parity_wanted   = 0;
     latent_extremes = 0;
     upsets_wanted   = 0;
     fifo_errors_on  = 1'b0;
@@ -1330,6 +1367,15 @@ module tb_bcode;
       $display(
           "%s: %0d upsets (%0d in queued end headers), %0d TMR events, %0d corrected line reads",
           Name, upsets, end_hdr_upsets, tmr_events, lines_corrected);
+    end else begin
+      phase         = PHASE_RANDOM;
+      tmr_events    = 0;
+      parity_wanted = 20;
+      run_frames(80, 400_000);
+      if (parity_flips != parity_wanted)
+        fail($sformatf("%0d of %0d header parity flips injected", parity_flips, parity_wanted));
+      expect_field("header parity reports", tmr_events, parity_flips);
+      $display("%s: %0d header parity flips, %0d TMR events", Name, parity_flips, tmr_events);
     end
     check_epoch("random");
     $display("%s: %0d latents of -128 or +127 read back", Name, latent_extremes);
