@@ -282,9 +282,3 @@ err_ob_double_rh0.timeout               := 120
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
-
-# The line checkers of pag_enc and pag_dec take a line offered in the last
-# cycle of a reset for a transfer: their disable condition is read after the
-# release and the antecedent before it. The team simulator reports it and
-# Verilator does not. Every checked value matches the model.
-KNOWN_FAILING             += latent

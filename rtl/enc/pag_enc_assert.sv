@@ -14,10 +14,18 @@ module pag_enc_assert
   localparam int SetDelay = LAT_LATENTS - LAT_ENC_IN;
   localparam logic [LINE_IDX_W-1:0] LastLine = LINE_IDX_W'(BLK_DIM - 1);
 
-  // Lint flags a reset that is both a flop reset and a disable condition,
-  // so the checker reads it through a net of its own
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
   logic in_reset;
-  assign in_reset = !rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
