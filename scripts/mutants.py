@@ -9,6 +9,11 @@
 
 Run from the repository root. Every mutant is applied to its own copy of
 rtl/ in the build folder, never to rtl/ itself.
+
+The test column names a registered test, an equivalence proof as
+eqy:formal/<name>.eqy, or the word waived. A proof runs in the mutant's copy,
+where rtl/ holds the mutant and gold_rtl/ the design, and counts only when
+eqy exits with 0. At most two rows may be waived.
 """
 
 import argparse
@@ -28,6 +33,10 @@ TABLE = Path("dv/mutants/table.csv")
 ENABLED = Path("dv/mutants/enabled.txt")
 COLUMNS = ["id", "unit", "file", "line", "old_text", "new_text", "test"]
 RTL = Path("rtl")
+EQY = os.environ.get("EQY", "eqy")
+PROOF_PREFIX = "eqy:"
+WAIVED = "waived"
+MAX_WAIVED = 2
 SEED = "pagosa-mutants"
 NEAR_LINES = 25
 
@@ -375,6 +384,30 @@ def run_test(folder, test, timeout):
     return (words[0], words[1].strip() if len(words) > 1 else "") if words else ("error", "empty status")
 
 
+def run_proof(folder, proof, row, timeout):
+    """Runs an eqy proof of the design against the mutant in folder."""
+    if not Path(proof).is_file():
+        return "error", f"{proof} is missing"
+    # A proof that does not read the mutated file would pass on any mutant.
+    if row["file"] not in Path(proof).read_text():
+        return "error", f"{proof} does not read {row['file']}"
+    (folder / "gold_rtl").symlink_to(RTL.resolve())
+    log = folder / "mutant.log"
+    with log.open("w") as out:
+        try:
+            result = subprocess.run(
+                [EQY, "-f", "-j", "1", "-d", "build/eqy", proof], cwd=folder,
+                stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                timeout=timeout, check=False)
+        except FileNotFoundError:
+            return "error", f"{EQY} is not installed"
+        except subprocess.TimeoutExpired:
+            return "timeout", f"no result after {timeout} s"
+    if result.returncode == 0:
+        return "equivalent", ""
+    return "unproved", f"eqy exit {result.returncode}, see {log}"
+
+
 def run(args):
     rows = read_table()
     enabled = read_enabled()
@@ -390,7 +423,8 @@ def run(args):
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         # Baselines: each test must pass on the design before it can kill.
-        tests = sorted({row["test"] for row in rows if row["test"]})
+        tests = sorted({row["test"] for row in rows if row["test"]
+                        and row["test"] != WAIVED and not row["test"].startswith(PROOF_PREFIX)})
         baseline = {}
         for test in tests:
             make_tree(root / f"base-{test}", args.build_dir)
@@ -402,9 +436,13 @@ def run(args):
         def one(row):
             if not row["test"]:
                 return "error", "no test named"
-            word, detail = baseline[row["test"]]
-            if word != "pass":
-                return "error", f"{row['test']} does not pass on the design ({word} {detail})"
+            if row["test"] == WAIVED:
+                return "waived", ""
+            proof = row["test"].removeprefix(PROOF_PREFIX) if row["test"].startswith(PROOF_PREFIX) else ""
+            if not proof:
+                word, detail = baseline[row["test"]]
+                if word != "pass":
+                    return "error", f"{row['test']} does not pass on the design ({word} {detail})"
             if row["new_text"] == row["old_text"]:
                 return "error", "new text equals old text"
             folder = root / row["id"]
@@ -412,13 +450,15 @@ def run(args):
             problem = apply_mutant(folder, row)
             if problem:
                 return "error", problem
+            if proof:
+                return run_proof(folder, proof, row, args.timeout)
             return run_test(folder, row["test"], args.timeout)
 
         futures = {pool.submit(one, row): row["id"] for row in rows}
         for future in concurrent.futures.as_completed(futures):
             results[futures[future]] = future.result()
 
-    killed, failed = 0, 0
+    killed, failed, waived = 0, 0, 0
     lines = []
     for row in rows:
         word, detail = results[row["id"]]
@@ -426,6 +466,12 @@ def run(args):
         if word == "fail":
             killed += 1
             lines.append(f"killed    {row['id']}  {row['test']:<20} {place}")
+        elif word == "equivalent":
+            killed += 1
+            lines.append(f"equal     {row['id']}  {row['test']:<20} {place}")
+        elif word == "waived":
+            waived += 1
+            lines.append(f"waived    {row['id']}  {row['test']:<20} {place}")
         elif word == "pass":
             failed += 1
             lines.append(f"survived  {row['id']}  {row['test']:<20} {place}")
@@ -434,7 +480,13 @@ def run(args):
             lines.append(f"error     {row['id']}  {row['test']:<20} {place}  {word}: {detail}")
     if not rows:
         lines.append(f"no mutant rows for the units in {ENABLED}")
-    counts = f"{killed} passed, {failed} failed"
+    # The limit holds for the whole table, whatever was selected to run.
+    waived_rows = [row["id"] for row in read_table() if row["test"] == WAIVED]
+    if len(waived_rows) > MAX_WAIVED:
+        failed += 1
+        lines.append(f"error     {len(waived_rows)} rows waived ({' '.join(waived_rows)}), "
+                     f"at most {MAX_WAIVED} allowed")
+    counts = f"{killed} passed, {failed} failed, {waived} waived"
     for line in lines:
         print(line)
     print(counts)
