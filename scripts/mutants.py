@@ -384,7 +384,7 @@ def run_test(folder, test, timeout):
     return (words[0], words[1].strip() if len(words) > 1 else "") if words else ("error", "empty status")
 
 
-def run_proof(folder, proof, row, timeout):
+def run_proof(folder, proof, row, jobs, timeout):
     """Runs an eqy proof of the design against the mutant in folder."""
     if not Path(proof).is_file():
         return "error", f"{proof} is missing"
@@ -396,7 +396,7 @@ def run_proof(folder, proof, row, timeout):
     with log.open("w") as out:
         try:
             result = subprocess.run(
-                [EQY, "-f", "-j", "1", "-d", "build/eqy", proof], cwd=folder,
+                [EQY, "-f", "-j", str(jobs), "-d", "build/eqy", proof], cwd=folder,
                 stdout=out, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                 timeout=timeout, check=False)
         except FileNotFoundError:
@@ -451,7 +451,7 @@ def run(args):
             if problem:
                 return "error", problem
             if proof:
-                return run_proof(folder, proof, row, args.timeout)
+                return run_proof(folder, proof, row, args.proof_jobs, args.timeout)
             return run_test(folder, row["test"], args.timeout)
 
         futures = {pool.submit(one, row): row["id"] for row in rows}
@@ -514,6 +514,7 @@ def main():
     step.add_argument("--build-dir", default="build")
     step.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     step.add_argument("--timeout", type=float, default=1800)
+    step.add_argument("--proof-jobs", type=int, default=1, help="partitions an eqy proof runs at once")
     step.add_argument("--only", nargs="*", metavar="ID")
     step.set_defaults(handler=run)
 
