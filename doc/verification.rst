@@ -144,6 +144,32 @@ duplicates a bit (unbounded by induction at depth 2), and one wrong copy never
 reaches a voter's output (unbounded, at a width of 4). ``make synth`` checks
 that every triplicated bit is three flip-flops in the netlist.
 
+``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
+``rtl/`` and runs the test named in the row, which must fail. Every row is a
+deliberate bug, planted only to test the tests. A mutant that no test can
+tell from the design is proved equivalent to it with eqy at the unit's ports,
+from the state that reset leaves, or is waived with a reason. At most two rows
+may be waived. The rows that are proved or waived are listed in the following
+table.
+
+====== ================================= ========================== ===============================================
+Row    Change                            Outcome                    Reason
+====== ================================= ========================== ===============================================
+m034   ``pag_enc`` resets ``bank_s3``    equivalent                 The register is loaded with every
+       to 1                              (``mutant_m034.eqy``)      ``valid_s2`` and read only under ``valid_s3``,
+                                                                    so its reset value never reaches a port.
+m036   ``pag_dec`` resets ``ok_run_q``   equivalent                 The register is read only for lines 1 to 7.
+       to 1                              (``mutant_m036.eqy``)      The decoder's own line counter starts every
+                                                                    block at line 0, so the register is loaded
+                                                                    before it is read.
+m037   ``pag_dec`` resets                waived                     The field ``ok`` is qualified by ``valid``,
+       ``result_ok_q`` to 1                                         like every field of the block result. The
+                                                                    mutant changes it only between reset and the
+                                                                    first result, while ``valid`` is low, so no
+                                                                    test written from the specification can see
+                                                                    it.
+====== ================================= ========================== ===============================================
+
 6. Not Yet Run
 ==============
 
