@@ -28,9 +28,13 @@ watchdog and alarm.
                   └── credit ─────────────┼──── write-back ─────┘        occupancy ◄─────────┘
    APB ──► pag_wstore (registers, config, weight banks) ◄──► pag_mon (counters, log, watchdog) ──► irq
 
-The LATENT=0 build is the one built in this release. ``pag_enc`` and
-``pag_dec`` are not yet written, and their cycles are kept as idle stages in
-the pipeline so that the reference schedule does not change when they land.
+In the LATENT=1 build (the product), ``pag_mode`` also sends every block line
+to ``pag_enc`` and ``pag_dec``. ``pag_enc`` computes the 16 latents, and
+``pag_dec`` rebuilds the block from them, checks it against the slice bound
+and returns the result and the reconstruction to ``pag_mode``. The LATENT=0
+build leaves both units out, and ``pag_mode`` then has no LATENT logic. The
+two builds share one slot schedule, so the reference is written in the same
+cycles in both.
 
 2. Units
 ========
@@ -48,6 +52,10 @@ pag_seq          rtl/seq        descriptor table, admission, refresh and owed
 pag_refstore     rtl/refstore   two reference banks, SECDED, poison map
 pag_mode         rtl/mode       bit counts, decision, rate control,
                                 reconstruction
+pag_enc          rtl/enc        128 MACs, latents with rounding, saturation
+                                and shift (LATENT=1)
+pag_dec          rtl/dec        128 MACs, clamped reconstruction, bound check
+                                (LATENT=1)
 pag_bcode        rtl/bcode      record FIFO, B-Code coder, bit packer
 pag_link         rtl/link       output buffer, packetizer, idle fill, flush
 pag_wstore       rtl/wstore     APB slave, configuration, weight banks, CRCs
@@ -88,7 +96,13 @@ Cycle                Step
 A                    record issued, coordinates and flags registered
 A+1+r                line r read from the line buffer and the reference
 A+3+r                line r corrected and presented to ``pag_mode``
-A+3 to A+30          residuals, bit counts, decision (LATENT stages idle)
+A+3 to A+19          residuals, bit counts, decision steps 1 to 4
+A+4+r                line r sent to ``pag_enc`` and ``pag_dec``
+A+15                 latents passed from ``pag_enc`` to ``pag_dec``
+A+27                 LATENT result returned by ``pag_dec``
+A+27 to A+28         LATENT bit count and step 5
+A+29                 decision handed to the output stage
+A+29+r               reconstructed line r returned by ``pag_dec``
 A+31                 coder header pushed
 A+31+r               write-back request and coder push of line r
 A+32+r               reference SRAM write of line r
@@ -97,6 +111,11 @@ A+32+r               reference SRAM write of line r
 The read and the write of a line are 31 cycles apart, an odd number, and the
 reference is banked by picture-row parity, so a read and a write never address
 the same bank in one cycle. An assertion in ``pag_refstore`` checks it.
+
+The LATENT rows apply to the LATENT=1 build only. A block that ends as LATENT
+is written back with the lines returned by ``pag_dec``, and its coder lines 0
+and 1 carry latents 0 to 7 and 8 to 15, sign-extended. The other six coder
+lines of the block are zero, and the coder skips them.
 
 3.3 Credit
 ----------
@@ -140,12 +159,48 @@ chain is not reached.
 ============
 
 In RAD_HARD builds every control state that outlives a slice is held in
-``pag_tmr_reg``: three copies, each reset by its own synchronizer, rewritten
-from their majority every cycle, with the copies marked so that synthesis
-keeps them. This covers configuration, weights, descriptors, the poison map,
-owed and fresh row bits, the state machines of the parser, sequencer, coder
-and packetizer, credit counts and FIFO and buffer pointers. Voter mismatches
-are counted. SRAM words carry SECDED, and corrected reference words are
-rewritten by the block's own write-back in the same slot. In RAD_HARD=0
-builds the same registers are single copies with one parity bit, and a parity
-error is handled like an uncorrectable memory word.
+``pag_tmr_reg``. This covers configuration, weights, descriptors, the poison
+map, owed and fresh row bits, the state machines of the parser, sequencer,
+coder and packetizer, credit counts and FIFO and buffer pointers.
+
+The register holds three copies, each reset by its own synchronizer. Every
+copy is rewritten in every cycle, with the written value when the enable is
+high and otherwise from a voter of its own. A fourth voter drives the output
+and the mismatch flag, and mismatches are counted. The four voters read the
+same three copies, so synthesis would share one majority gate among them, and
+a transient in that gate would reach all three copies at the next edge. They
+are therefore kept as separate modules. A wrong copy, or a transient in one
+feedback voter, then corrupts at most one copy, which the next edge repairs.
+
+The parts of one protected bit are given in the following table.
+
+================ ===== ==========================================
+Part             Count Kept apart by
+================ ===== ==========================================
+copy flop        3     ``keep`` on the register
+feedback voter   3     ``keep_hierarchy`` on the voter instance
+output voter     1     ``keep_hierarchy`` on the voter instance
+================ ===== ==========================================
+
+The synthesis check requires, for every protected bit, three copy flops and
+in front of each one the feedback voter of the same copy. The voter proof
+shows that one wrong copy never reaches the output, that one edge without a
+write makes the copies equal again, and that a feedback voter whose output
+is left free changes neither the output nor the two other copies.
+
+A register whose enable is tied to 1 has no hold path, and synthesis removes
+its feedback voters. This is the case for the sequencer state and phase, the
+watchdog count and expiry, the coder credit, the packetizer quiet count and
+the port-open flags of the packetizer and the weight store (190 bits). Their
+copies all load the value that the unit computes from the output voter, so a
+transient in that voter or in the next-state logic reaches all three copies.
+Only a next-state logic of its own for each copy would cover this case.
+
+``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
+each chain recovers alone and needs no feedback voter.
+
+SRAM words carry SECDED, and corrected reference words are rewritten by the
+block's own write-back in the same slot. In RAD_HARD=0 builds the same
+registers are single copies with one parity bit, and a parity error is handled
+like an uncorrectable memory word. The copy is not repaired, so the error is
+reported once per flip rather than in every cycle (interface section 11).

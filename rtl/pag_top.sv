@@ -37,16 +37,6 @@ module pag_top
 );
 
   // ==========================================================================
-  // Build check
-  // ==========================================================================
-  if (LATENT) begin : g_latent_check
-    $fatal(
-        1,
-        "pag_top: the LATENT=1 build needs pag_enc and pag_dec, which this release does not contain"
-    );
-  end
-
-  // ==========================================================================
   // Reset
   // ==========================================================================
   logic       rst_sync_n;
@@ -67,10 +57,7 @@ module pag_top
   // configuration
   hdr_cfg_t                                           wstore_ingest_hdr_cfg;
   misc_cfg_t                                          wstore_misc_cfg;
-  // weights feed the MAC arrays, which the LATENT=0 build does not have
-  /* verilator lint_off UNUSEDSIGNAL */
   wbank_t         [            1:0]                   wstore_core_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                               ingest_wstore_hdr_accept;
   logic                                               ingest_wstore_frame_open;
   logic                                               wstore_seq_restart;
@@ -110,10 +97,17 @@ module pag_top
   logic                                               refstore_mode_poison;
   wb_t                                                mode_refstore_wb;
 
+  // LATENT path
+  latent_line_t                                       mode_latent_line;
+  latent_set_t                                        enc_dec_set;
+  latent_result_t                                     dec_mode_result;
+  latent_rec_t                                        dec_mode_rec;
+
   // coder and link
   logic                                               bcode_seq_credit;
   logic                                               bcode_seq_frame_done;
   logic           [      TAG_W-1:0]                   bcode_seq_frame_done_tag;
+  owe_req_t                                           bcode_seq_owe;
   logic                                               mode_bcode_hdr_valid;
   sym_hdr_t                                           mode_bcode_hdr;
   logic                                               mode_bcode_line_valid;
@@ -142,6 +136,7 @@ module pag_top
   log_req_t                                           refstore_mon_log;
   log_req_t                                           link_mon_log;
   log_req_t                                           seq_mon_log;
+  log_req_t                                           bcode_mon_log;
 
   // ==========================================================================
   // Input
@@ -229,6 +224,7 @@ module pag_top
       .bcode_seq_credit        (bcode_seq_credit),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .bcode_seq_owe           (bcode_seq_owe),
       .wstore_seq_restart      (wstore_seq_restart),
       .mon_seq_wdog_restart    (mon_seq_wdog_restart),
       .seq_wstore_restart_busy (seq_wstore_restart_busy),
@@ -271,6 +267,9 @@ module pag_top
       .refstore_mode_ded         (refstore_mode_ded),
       .refstore_mode_poison      (refstore_mode_poison),
       .link_mode_occupancy       (link_core_occupancy),
+      .mode_latent_line          (mode_latent_line),
+      .dec_mode_result           (dec_mode_result),
+      .dec_mode_rec              (dec_mode_rec),
       .mode_refstore_wb          (mode_refstore_wb),
       .mode_bcode_hdr_valid      (mode_bcode_hdr_valid),
       .mode_bcode_hdr            (mode_bcode_hdr),
@@ -278,6 +277,34 @@ module pag_top
       .mode_bcode_line           (mode_bcode_line),
       .mode_mon_evt              (mode_mon_evt)
   );
+
+  // The LATENT=0 build has no MAC arrays, so the weights go unused there
+  if (LATENT) begin : g_latent
+    pag_enc u_enc (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .mode_enc_line   (mode_latent_line),
+        .wstore_core_bank(wstore_core_bank),
+        .enc_dec_set     (enc_dec_set)
+    );
+
+    pag_dec u_dec (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .mode_dec_line   (mode_latent_line),
+        .enc_dec_set     (enc_dec_set),
+        .wstore_core_bank(wstore_core_bank),
+        .dec_mode_result (dec_mode_result),
+        .dec_mode_rec    (dec_mode_rec)
+    );
+  end else begin : g_no_latent
+    assign enc_dec_set     = '0;
+    assign dec_mode_result = '0;
+    assign dec_mode_rec    = '0;
+
+    logic unused_latent;
+    assign unused_latent = ^{mode_latent_line, enc_dec_set, wstore_core_bank};
+  end
 
   // ==========================================================================
   // Output
@@ -293,13 +320,15 @@ module pag_top
       .bcode_seq_credit        (bcode_seq_credit),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .bcode_seq_owe           (bcode_seq_owe),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),
       .mode_bcode_line         (mode_bcode_line),
       .bcode_link_wr           (bcode_link_wr),
       .link_bcode_space        (link_bcode_space),
-      .bcode_mon_evt           (bcode_mon_evt)
+      .bcode_mon_evt           (bcode_mon_evt),
+      .bcode_mon_log           (bcode_mon_log)
   );
 
   pag_link #(
@@ -384,6 +413,7 @@ module pag_top
       .refstore_mon_log       (refstore_mon_log),
       .link_mon_log           (link_mon_log),
       .seq_mon_log            (seq_mon_log),
+      .bcode_mon_log          (bcode_mon_log),
       .irq                    (irq)
   );
 

@@ -41,6 +41,7 @@ module tb_bcode;
   logic                       bcode_seq_credit;
   logic                       bcode_seq_frame_done;
   logic        [   TAG_W-1:0] bcode_seq_frame_done_tag;
+  owe_req_t                   bcode_seq_owe;
   logic                       mode_bcode_hdr_valid;
   sym_hdr_t                   mode_bcode_hdr;
   logic                       mode_bcode_line_valid;
@@ -48,6 +49,7 @@ module tb_bcode;
   ob_wr_t                     bcode_link_wr;
   logic        [   OCC_W-1:0] link_bcode_space;
   bcode_evt_t                 bcode_mon_evt;
+  log_req_t                   bcode_mon_log;
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = !clk;
@@ -65,13 +67,15 @@ module tb_bcode;
       .bcode_seq_credit        (bcode_seq_credit),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .bcode_seq_owe           (bcode_seq_owe),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),
       .mode_bcode_line         (mode_bcode_line),
       .bcode_link_wr           (bcode_link_wr),
       .link_bcode_space        (link_bcode_space),
-      .bcode_mon_evt           (bcode_mon_evt)
+      .bcode_mon_evt           (bcode_mon_evt),
+      .bcode_mon_log           (bcode_mon_log)
   );
 
   bind pag_bcode pag_bcode_assert u_assert (.*);
@@ -170,6 +174,7 @@ module tb_bcode;
   int                 tmr_events;
   int                 expected_missing;
   int                 expected_degraded;
+  int                 latent_extremes;
 
   // coder pushes scheduled by admission
   sym_hdr_t           push_hdr_at       [longint];
@@ -222,7 +227,9 @@ module tb_bcode;
       if (phase == PHASE_THROUGHPUT) begin
         block.values[i] = heavy_value(i);
       end else if (mode == ModeLatent && i < 16) begin
-        block.values[i] = rand_range(-128, 127);
+        // the longest latent words (-128 and +127) fill a heavy block and a quarter of others
+        block.values[i] = (profile == 3 || chance(25)) ? (chance(50) ? -128 : 127) :
+            rand_range(-128, 127);
       end else if (mode == ModeSkip || mode == ModeLatent) begin
         // lines the coder must ignore
         block.values[i] = rand_range(-1024, 1023);
@@ -721,6 +728,7 @@ module tb_bcode;
             for (int k = 0; k < 16; k++) begin
               expect_field($sformatf("%s block %0d latent %0d", where, block, k), read_sb(),
                            expected.values[k]);
+              if (expected.values[k] == -128 || expected.values[k] == 127) latent_extremes++;
             end
           end
           ModeSubst: begin
@@ -840,13 +848,26 @@ module tb_bcode;
   logic [6:0] upset_end;
   logic       upset_bit;
 
+  // one copy of a queued end record's header, by slot
+  localparam int HdrW = $bits(sym_hdr_t);
+  localparam int KindW = $bits(rec_kind_e);
+  int   hdr_upset_slot;
+  int   hdr_upset_copy;
+  int   hdr_upset_bit;
+  int   end_hdr_upsets;
+  int   parity_flips;
+  int   parity_wanted;
+  event hdr_upset_now;
+
   // corrected line reads, seen in the cycle after the read
   int         lines_corrected;
   bit         line_read_q;
+  bit         fifo_errors_on;  // the coder FIFO error phase injects these
 
   always @(posedge clk) begin
     if (line_read_q && dut.fifo_line_corrected) lines_corrected++;
-    if (line_read_q && dut.fifo_line_uncorrectable) fail("uncorrectable line read");
+    if (line_read_q && dut.fifo_line_uncorrectable && !fifo_errors_on)
+      fail("uncorrectable line read");
     line_read_q <= dut.walk_fifo_read;
   end
 
@@ -858,11 +879,20 @@ module tb_bcode;
       forever begin
         repeat (rand_range(20, 400)) @(posedge clk);
         if (upsets < upsets_wanted) begin
-          kind = rand_range(0, 3);
+          kind = rand_range(0, 4);
           // the line SRAM is hit just after a line is written, before its read
           if (kind == 3) begin
             while (!mode_bcode_line_valid) @(posedge clk);
             address = int'(dut.u_fifo.line_write_addr);
+          end
+          // the kind field of an end record that waits in the FIFO
+          if (kind == 4) begin
+            hdr_upset_slot = -1;
+            while (hdr_upset_slot < 0) begin
+              @(posedge clk);
+              #1;
+              hdr_upset_slot = queued_end_slot();
+            end
           end
           #1;
           case (kind)
@@ -881,6 +911,13 @@ module tb_bcode;
               force dut.u_pack.u_end_reg.g_tmr.copy0_q = upset_end;
               #1 release dut.u_pack.u_end_reg.g_tmr.copy0_q;
             end
+            4: begin
+              hdr_upset_copy = rand_range(0, 2);
+              hdr_upset_bit  = HdrW - KindW + rand_range(0, KindW - 1);
+              ->hdr_upset_now;
+              #1;
+              end_hdr_upsets++;
+            end
             default: begin
               position = rand_range(0, 95);
               upset_bit = !dut.u_fifo.u_line_ram.mem[address][position];
@@ -892,6 +929,285 @@ module tb_bcode;
       end
     end
   end
+
+  // slot of an end record pushed and not yet popped, or -1
+  function automatic int queued_end_slot();
+    int read_slot;
+    int used;
+    int slot;
+    read_slot = int'(dut.u_fifo.read_ptr_q) % CODER_FIFO;
+    used      = int'(dut.fifo_used);
+    for (int i = 0; i < used; i++) begin
+      slot = (read_slot + i) % CODER_FIFO;
+      if (dut.u_fifo.hdr_slot_q[slot].kind == REC_FRAME_END) return slot;
+    end
+    return -1;
+  endfunction
+
+  if (RAD_HARD) begin : g_hdr_upsets
+    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+      logic [HdrW-1:0] upset_hdr;
+      always @(hdr_upset_now) begin
+        if (hdr_upset_slot == slot) begin
+          case (hdr_upset_copy)
+            0: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q;
+            end
+            1: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q;
+            end
+            default: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // RAD_HARD=0 builds only: a parity flip in the header slot that the next
+  // push writes is reported once and leaves the stream unchanged. A slot is
+  // hit again only after a push, so that no flip undoes an earlier one.
+  if (!RAD_HARD) begin : g_hdr_parity
+    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+      logic [HdrW-1:0] upset_hdr;
+      always @(hdr_upset_now) begin
+        if (hdr_upset_slot == slot) begin
+          upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q ^ (HdrW'(1) << hdr_upset_bit);
+          force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q = upset_hdr;
+          #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q;
+        end
+      end
+    end
+
+    initial begin
+      int last_write;
+      last_write = -1;
+      forever begin
+        repeat (rand_range(20, 400)) @(posedge clk);
+        #1;
+        if (parity_flips < parity_wanted && rst_n && dut.fifo_used < CODER_FIFO &&
+            int'(dut.u_fifo.write_ptr_q) != last_write) begin
+          last_write     = int'(dut.u_fifo.write_ptr_q);
+          hdr_upset_slot = last_write % CODER_FIFO;
+          hdr_upset_bit  = rand_range(0, HdrW - 1);
+          ->hdr_upset_now;
+          parity_flips++;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Coder FIFO read errors
+  // ==========================================================================
+  // Words of the line SRAM are hit right after they are written. One flip is
+  // corrected in RAD_HARD builds. Two flips, or one flip of a parity word, are
+  // not, and each value of the line is coded as read but clamped to its
+  // mode's range (-767 to +767, or -128 to +127 for LATENT). One error in
+  // four is placed on a sign bit, so that clamping is reached in every run.
+  // Lines the coder never reads (SKIP
+  // blocks, LATENT lines 2 to 7) raise nothing. A block with uncorrectable
+  // lines is reported once, two cycles after its last value line is read,
+  // with the log code 0x0D and the same row owed to the sequencer.
+  localparam int FifoDataW = LINE_PIX * RES_W;
+  localparam int FifoStoreW = FifoDataW + (RAD_HARD ? 8 : 1);
+  localparam int CodeFifoUncorrectable = 'h0D;
+
+  class tb_fifo_report;
+    tb_block block;
+    int      brow;
+    int      bcol;
+    int      lines;
+  endclass
+
+  int            fifo_percent;
+  int            fifo_expect_corrected;
+  int            fifo_expect_uncorrectable;
+  int            fifo_hits_unread;
+  int            fifo_got_corrected;
+  int            fifo_got_uncorrectable;
+  int            fifo_got_reports;
+  int            fifo_multi_line_reports;
+  int            fifo_latent_hits;
+  int            fifo_clamped;
+  tb_fifo_report fifo_reports[$];
+
+  function automatic int fifo_bound(input int value, input bit latent);
+    int low;
+    int high;
+    low  = latent ? -128 : -767;
+    high = latent ? 127 : 767;
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic tb_block fifo_block(input sym_hdr_t hdr);
+    foreach (in_flight[f]) begin
+      if (in_flight[f].tag == int'(hdr.tag)) return in_flight[f].slices[hdr.brow].blocks[hdr.bcol];
+    end
+    return null;
+  endfunction
+
+  task automatic fifo_hit(input int address, input sym_hdr_t hdr, input int line);
+    tb_block                   block;
+    tb_fifo_report             report;
+    logic     [FifoStoreW-1:0] word;
+    int                        first;
+    int                        second;
+    bit                        double;
+    bit                        read;
+    int                        stored;
+
+    block = fifo_block(hdr);
+    if (block == null) begin
+      fail($sformatf("no frame in flight for a line of tag %0d", hdr.tag));
+      return;
+    end
+    read = (block.mode inside {ModeIntra, ModeRaw, ModeSubst}) ||
+           (block.mode == ModeLatent && line < 2);
+
+    word   = dut.u_fifo.u_line_ram.mem[address];
+    first  = rand_range(0, FifoStoreW - 1);
+    if (chance(25)) first = RES_W * rand_range(0, LINE_PIX - 1) + RES_W - 1;
+    double = !RAD_HARD || chance(60);
+    word[first] = !word[first];
+    if (RAD_HARD && double) begin
+      do second = rand_range(0, FifoStoreW - 1); while (second == first);
+      word[second] = !word[second];
+    end
+    dut.u_fifo.u_line_ram.mem[address] = word;
+
+    if (!read) begin
+      fifo_hits_unread++;
+      return;
+    end
+    if (RAD_HARD && !double) begin
+      fifo_expect_corrected++;
+      return;
+    end
+    fifo_expect_uncorrectable++;
+    if (block.mode == ModeLatent) fifo_latent_hits++;
+    for (int c = 0; c < LINE_PIX; c++) begin
+      stored = int'($signed(word[RES_W*c+:RES_W]));
+      block.values[8*line+c] = fifo_bound(stored, block.mode == ModeLatent);
+      if (block.values[8*line+c] != stored) fifo_clamped++;
+    end
+    if (fifo_reports.size() != 0 && fifo_reports[$].block == block) begin
+      fifo_reports[$].lines |= 1 << line;
+      return;
+    end
+    report       = new();
+    report.block = block;
+    report.brow  = int'(hdr.brow);
+    report.bcol  = int'(hdr.bcol);
+    report.lines = 1 << line;
+    fifo_reports.push_back(report);
+  endtask
+
+  // The write address and the line's block are taken before the edge that
+  // writes the word, the flip after it
+  initial begin
+    sym_hdr_t hdr;
+    int       line;
+    int       address;
+    forever begin
+      @(negedge clk);
+      #1;
+      if (rst_n && mode_bcode_line_valid) begin
+        if (mode_bcode_hdr_valid) begin
+          hdr  = mode_bcode_hdr;
+          line = 0;
+        end else begin
+          line++;
+        end
+        address = int'(dut.u_fifo.line_write_addr);
+        if (fifo_errors_on && chance(fifo_percent)) begin
+          @(posedge clk);
+          #1;
+          fifo_hit(address, hdr, line);
+        end
+      end
+    end
+  end
+
+  // Events and reports as they leave the coder
+  bit [1:0] fifo_final_read;
+
+  always @(posedge clk) begin
+    tb_fifo_report report;
+    int            detail;
+    if (!rst_n) begin
+      fifo_final_read = '0;
+    end else begin
+      if (bcode_mon_evt.cf_corrected) fifo_got_corrected++;
+      if (bcode_mon_evt.cf_uncorrectable) fifo_got_uncorrectable++;
+      if (bcode_mon_evt.cf_corrected && bcode_mon_evt.cf_uncorrectable)
+        fail("coder FIFO word both corrected and uncorrectable");
+      if (bcode_seq_owe.valid != bcode_mon_log.valid) begin
+        fail($sformatf("owed row %b and log request %b apart", bcode_seq_owe.valid,
+                       bcode_mon_log.valid));
+      end
+      if (bcode_mon_log.valid) begin
+        fifo_got_reports++;
+        detail = int'(bcode_mon_log.detail);
+        if (!fifo_errors_on) fail("coder FIFO report with no error injected");
+        if (!fifo_final_read[1])
+          fail("coder FIFO report not two cycles after a block's last line was read");
+        expect_field("coder FIFO log code", int'(bcode_mon_log.code), CodeFifoUncorrectable);
+        expect_field("coder FIFO owed row", int'(bcode_seq_owe.brow), detail & 'h1F);
+        if (fifo_reports.size() == 0) begin
+          fail($sformatf("coder FIFO report 0x%06h not expected", detail));
+        end else begin
+          report = fifo_reports.pop_front();
+          if (report.lines != (report.lines & -report.lines)) fifo_multi_line_reports++;
+          expect_field("coder FIFO report detail", detail,
+                       (report.lines << 10) | (report.bcol << 5) | report.brow);
+        end
+      end
+      fifo_final_read = {fifo_final_read[0], dut.walk_fifo_read && dut.walk_fifo_pop};
+    end
+  end
+
+  task automatic run_fifo_errors();
+    clear_model();
+    fifo_expect_corrected     = 0;
+    fifo_expect_uncorrectable = 0;
+    fifo_hits_unread          = 0;
+    fifo_got_corrected        = 0;
+    fifo_got_uncorrectable    = 0;
+    fifo_got_reports          = 0;
+    fifo_multi_line_reports   = 0;
+    fifo_latent_hits          = 0;
+    fifo_clamped              = 0;
+    fifo_reports.delete();
+    phase           = PHASE_RANDOM;
+    bubble_percent  = 20;
+    drain_per_cycle = 1;
+    drain_percent   = 90;
+    link_depth      = LinkDepth;
+    fifo_percent    = 6;
+    fifo_errors_on  = 1'b1;
+    run_frames(100, 400_000);
+    fifo_errors_on = 1'b0;
+    check_epoch("coder FIFO errors");
+    expect_field("corrected coder FIFO words", fifo_got_corrected, fifo_expect_corrected);
+    expect_field("uncorrectable coder FIFO words", fifo_got_uncorrectable,
+                 fifo_expect_uncorrectable);
+    expect_field("coder FIFO reports left over", fifo_reports.size(), 0);
+    $display("%s: coder FIFO: %0d corrected, %0d uncorrectable, %0d reports (%0d with several lines, %0d LATENT lines), %0d values clamped, %0d hits on unread lines",
+             Name, fifo_got_corrected, fifo_got_uncorrectable, fifo_got_reports,
+             fifo_multi_line_reports, fifo_latent_hits, fifo_clamped, fifo_hits_unread);
+    if (fifo_got_reports < 10 || fifo_multi_line_reports == 0 || fifo_latent_hits == 0 ||
+        fifo_clamped == 0 || fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
+      fail("coder FIFO error cases not all reached");
+    end
+  endtask
 
   // ==========================================================================
   // Sequence
@@ -949,7 +1265,12 @@ module tb_bcode;
     stimulus_on     = 1'b0;
     next_tag        = 0;
     upsets          = 0;
+    end_hdr_upsets  = 0;
+    parity_flips    = 0;
+    parity_wanted   = 0;
+    latent_extremes = 0;
     upsets_wanted   = 0;
+    fifo_errors_on  = 1'b0;
     lines_corrected = 0;
     tmr_events      = 0;
     phase           = PHASE_RANDOM;
@@ -1042,10 +1363,23 @@ module tb_bcode;
         fail($sformatf("%0d of %0d upsets injected", upsets, upsets_wanted));
       if (tmr_events == 0) fail("no TMR event seen for the injected upsets");
       if (lines_corrected == 0) fail("no corrected line read after the injected upsets");
-      $display("%s: %0d upsets, %0d TMR events, %0d corrected line reads", Name, upsets,
-               tmr_events, lines_corrected);
+      if (end_hdr_upsets == 0) fail("no upset in the header of a queued end record");
+      $display(
+          "%s: %0d upsets (%0d in queued end headers), %0d TMR events, %0d corrected line reads",
+          Name, upsets, end_hdr_upsets, tmr_events, lines_corrected);
+    end else begin
+      phase         = PHASE_RANDOM;
+      tmr_events    = 0;
+      parity_wanted = 20;
+      run_frames(80, 400_000);
+      if (parity_flips != parity_wanted)
+        fail($sformatf("%0d of %0d header parity flips injected", parity_flips, parity_wanted));
+      expect_field("header parity reports", tmr_events, parity_flips);
+      $display("%s: %0d header parity flips, %0d TMR events", Name, parity_flips, tmr_events);
     end
     check_epoch("random");
+    $display("%s: %0d latents of -128 or +127 read back", Name, latent_extremes);
+    if (latent_extremes == 0) fail("no latent of -128 or +127 read back");
 
     // throughput, with one free slot per slice as the input leaves it
     clear_model();
@@ -1057,6 +1391,8 @@ module tb_bcode;
     check_epoch("throughput");
     if (lost_slots != 0)
       fail($sformatf("%0d slots lost to credit at 1,022 bits per block", lost_slots));
+
+    run_fifo_errors();
 
     if (errors == 0) begin
       $display("PASS %s", Name);
