@@ -77,7 +77,10 @@ extern "C" {
 #define PM_STAT_DROPPED_BEATS   28   // input beats dropped by the parser (decoded frames)
 #define PM_STAT_BAD_ROWS        29   // bad or missing rows in present slices (decoded)
 #define PM_STAT_SNAPSHOTS_DROPPED 30 // reference snapshots of frames never decoded
-#define PM_STAT_COUNT           31
+#define PM_STAT_FRAME_HEADERS   31   // frame headers decoded, entries of pm_frame_note
+#define PM_STAT_LATENT_DEGRADED 32   // LATENT blocks in slices with L above 0
+#define PM_STAT_LATENT_SATURATED 33  // checked LATENT blocks with a latent clamped by sat8
+#define PM_STAT_COUNT           34
 
 // ----------------------------------------------------------------------------
 // Lifecycle and input side
@@ -115,6 +118,11 @@ int         pm_errors(void);
 const char* pm_error_text(int n);
 int         pm_frames_decoded(void);
 int         pm_stat(int which, long long* value);
+
+// Header fields and LATENT block counts of frame header n in stream order,
+// or -1 when there is no such header.
+int         pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* latent,
+                          int* latent_degraded, int* saturated);
 
 // ----------------------------------------------------------------------------
 // Workload generator and helpers

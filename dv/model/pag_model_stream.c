@@ -442,6 +442,79 @@ static int abortable(void) {
 }
 
 // ----------------------------------------------------------------------------
+// Frame notes
+// ----------------------------------------------------------------------------
+// The settings and LATENT blocks of each frame header decoded, in stream
+// order. PM_STAT_FRAME_HEADERS counts them, so pm_init empties the list.
+#define FRAME_NOTES 4096
+
+typedef struct {
+  uint32_t fn;
+  int      set_id;
+  int      e;
+  int      latent;
+  int      latent_degraded;
+  int      saturated;
+} frame_note;
+
+static frame_note notes[FRAME_NOTES];
+
+static frame_note* current_note(void) {
+  long long n = pmi.stat[PM_STAT_FRAME_HEADERS];
+  if (rx.f.provisional || n < 1 || n > FRAME_NOTES) return NULL;
+  return &notes[n - 1];
+}
+
+static void note_frame(void) {
+  frame_note* note;
+  pmi.stat[PM_STAT_FRAME_HEADERS]++;
+  note = current_note();
+  if (!note) return;
+  memset(note, 0, sizeof *note);
+  note->fn     = rx.f.fn;
+  note->set_id = rx.f.set_id;
+  note->e      = rx.f.e;
+}
+
+// x is the input block when checked is set. A saturated block has a latent
+// that sat8 clamped in the encoder.
+static void note_block(const pmi_block* rb, const uint16_t ref[64], const uint16_t x[64],
+                       int checked) {
+  frame_note* note = current_note();
+  int         saturated = 0;
+
+  if (rb->mode != PM_MODE_LATENT) return;
+  if (rx.f.level > 0) pmi.stat[PM_STAT_LATENT_DEGRADED]++;
+  if (checked) {
+    for (int k = 0; k < 16; k++) {
+      long a = 0;
+      long v;
+      int  s = rx.f.w->s[k];
+      for (int i = 0; i < 64; i++) a += ((long)x[i] - (long)ref[i]) * rx.f.w->w[k][i];
+      v = s ? pmi_asr(a + (1L << (s - 1)), s) : a;
+      if (v > 127 || v < -128) saturated = 1;
+    }
+    pmi.stat[PM_STAT_LATENT_SATURATED] += saturated;
+  }
+  if (!note) return;
+  note->latent++;
+  note->latent_degraded += rx.f.level > 0;
+  note->saturated += saturated;
+}
+
+int pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* latent,
+                  int* latent_degraded, int* saturated) {
+  if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
+  *frame_number    = (int)notes[n].fn;
+  *set_id          = notes[n].set_id;
+  *e               = notes[n].e;
+  *latent          = notes[n].latent;
+  *latent_degraded = notes[n].latent_degraded;
+  *saturated       = notes[n].saturated;
+  return 0;
+}
+
+// ----------------------------------------------------------------------------
 // Frame start and end
 // ----------------------------------------------------------------------------
 static int start_frame(const uint32_t* w) {
@@ -530,6 +603,7 @@ static int start_frame(const uint32_t* w) {
   rx.last_fn    = fn;
   rx.last_roi_w = 8 * wb;
   rx.last_roi_h = 8 * hb;
+  note_frame();
   return 0;
 }
 
@@ -843,6 +917,7 @@ static void decode_block(int c, pmi_block* rb) {
   } else {
     f->slice_checkable = 0;
   }
+  note_block(rb, ref, x, !f->provisional && f->check_blocks && !deviated && ref_known);
 
   for (int r = 0; r < 8; r++) {
     int i = (8 * s + r) * PMI_PIC + 8 * c;

@@ -39,6 +39,9 @@ package pag_model_dpi;
   localparam int PM_STAT_PAYLOAD_WORDS   = 27;
   localparam int PM_STAT_DROPPED_BEATS   = 28;
   localparam int PM_STAT_BAD_ROWS        = 29;
+  localparam int PM_STAT_FRAME_HEADERS   = 31;
+  localparam int PM_STAT_LATENT_DEGRADED = 32;
+  localparam int PM_STAT_LATENT_SATURATED = 33;
 
   // workload kinds
   localparam int PM_WL_BEAMLINE          = 0;
@@ -76,6 +79,9 @@ package pag_model_dpi;
   import "DPI-C" function string pm_error_text(input int n);
   import "DPI-C" function int pm_frames_decoded();
   import "DPI-C" function int pm_stat(input int which, output longint value);
+  import "DPI-C" function int pm_frame_note(input int n, output int frame_number, output int set_id,
+                                            output int e, output int latent_blocks,
+                                            output int latent_degraded, output int saturated_blocks);
 
   // --------------------------------------------------------------------------
   // Workload generator and helpers
