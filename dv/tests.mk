@@ -264,6 +264,29 @@ err_ob_double_rh0.timeout               := 120
 # -----------------------------------------------------------------------------
 # LATENT tests
 # -----------------------------------------------------------------------------
+TOP_TESTS                               += latent_e0
+latent_e0.timeout                       := 300
+
+TOP_TESTS                               += latent_e1
+latent_e1.timeout                       := 300
+
+TOP_TESTS                               += latent_e2
+latent_e2.timeout                       := 300
+
+TOP_TESTS                               += latent_e3
+latent_e3.timeout                       := 300
+
+TOP_TESTS                               += latent_custom_weights
+latent_custom_weights.timeout           := 300
+
+TOP_TESTS                               += latent_swap_in_flight
+latent_swap_in_flight.timeout           := 600
+
+TOP_TESTS                               += latent_swap_upset
+latent_swap_upset.timeout               := 300
+
+TOP_TESTS                               += latent_degraded
+latent_degraded.timeout                 := 600
 
 # -----------------------------------------------------------------------------
 # Upset campaign

@@ -60,6 +60,14 @@ task automatic test_workload(input int frames);
            frames, u_sink.packets, ratio16, ratio12, measure_in_stall, degraded,
            model_stat(PM_STAT_DEGRADED), peak_occupancy);
 
+  if (LATENT) begin
+    longint blocks;
+    blocks = model_stat(PM_STAT_BLK_INTRA) + model_stat(PM_STAT_BLK_RAW) + model_stat(PM_STAT_BLK_SKIP) +
+             model_stat(PM_STAT_BLK_LATENT) + model_stat(PM_STAT_BLK_SUBST);
+    $display("full build: frames %0d, ratio %.3f : 1, input stall cycles %0d, degraded slices %0d, model mismatches %0d (bound E = 1 on every pixel), LATENT blocks %0d of %0d",
+             frames, ratio16, measure_in_stall, degraded, pm_errors(), model_stat(PM_STAT_BLK_LATENT), blocks);
+    check(model_stat(PM_STAT_BLK_LATENT) > 0, "no LATENT block on the LATENT=1 build");
+  end
   check_clean_run(frames);
   check_value("input stall cycles after the first header", measure_in_stall, 0);
   check_value("DEGRADED_SLICES", degraded, 0);
