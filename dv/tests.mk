@@ -293,6 +293,15 @@ latent_swap_upset.timeout               := 300
 TOP_TESTS                               += latent_degraded
 latent_degraded.timeout                 := 600
 
+# Weight banks with parity in place of voting
+TOP_TESTS                               += latent_custom_weights_rh0
+latent_custom_weights_rh0.params        := RAD_HARD=0
+latent_custom_weights_rh0.timeout       := 300
+
+TOP_TESTS                               += latent_swap_in_flight_rh0
+latent_swap_in_flight_rh0.params        := RAD_HARD=0
+latent_swap_in_flight_rh0.timeout       := 600
+
 # -----------------------------------------------------------------------------
 # Upset campaign
 # -----------------------------------------------------------------------------
