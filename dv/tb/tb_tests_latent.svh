@@ -136,9 +136,9 @@ function automatic frame_note_t notes_total(input int first, input int last);
   for (int n = first; n <= last; n++) begin
     frame_note_t note;
     note = frame_note(n);
-    total.latent += note.latent;
+    total.latent          += note.latent;
     total.latent_degraded += note.latent_degraded;
-    total.saturated += note.saturated;
+    total.saturated       += note.saturated;
   end
   return total;
 endfunction
