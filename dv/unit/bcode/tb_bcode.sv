@@ -848,6 +848,17 @@ module tb_bcode;
   logic [6:0] upset_end;
   logic       upset_bit;
 
+  // one copy of a queued end record's header, by slot
+  localparam int HdrW = $bits(sym_hdr_t);
+  localparam int KindW = $bits(rec_kind_e);
+  int   hdr_upset_slot;
+  int   hdr_upset_copy;
+  int   hdr_upset_bit;
+  int   end_hdr_upsets;
+  int   parity_flips;
+  int   parity_wanted;
+  event hdr_upset_now;
+
   // corrected line reads, seen in the cycle after the read
   int         lines_corrected;
   bit         line_read_q;
@@ -868,11 +879,20 @@ module tb_bcode;
       forever begin
         repeat (rand_range(20, 400)) @(posedge clk);
         if (upsets < upsets_wanted) begin
-          kind = rand_range(0, 3);
+          kind = rand_range(0, 4);
           // the line SRAM is hit just after a line is written, before its read
           if (kind == 3) begin
             while (!mode_bcode_line_valid) @(posedge clk);
             address = int'(dut.u_fifo.line_write_addr);
+          end
+          // the kind field of an end record that waits in the FIFO
+          if (kind == 4) begin
+            hdr_upset_slot = -1;
+            while (hdr_upset_slot < 0) begin
+              @(posedge clk);
+              #1;
+              hdr_upset_slot = queued_end_slot();
+            end
           end
           #1;
           case (kind)
@@ -891,6 +911,13 @@ module tb_bcode;
               force dut.u_pack.u_end_reg.g_tmr.copy0_q = upset_end;
               #1 release dut.u_pack.u_end_reg.g_tmr.copy0_q;
             end
+            4: begin
+              hdr_upset_copy = rand_range(0, 2);
+              hdr_upset_bit  = HdrW - KindW + rand_range(0, KindW - 1);
+              ->hdr_upset_now;
+              #1;
+              end_hdr_upsets++;
+            end
             default: begin
               position = rand_range(0, 95);
               upset_bit = !dut.u_fifo.u_line_ram.mem[address][position];
@@ -903,12 +930,89 @@ module tb_bcode;
     end
   end
 
+  // slot of an end record pushed and not yet popped, or -1
+  function automatic int queued_end_slot();
+    int read_slot;
+    int used;
+    int slot;
+    read_slot = int'(dut.u_fifo.read_ptr_q) % CODER_FIFO;
+    used      = int'(dut.fifo_used);
+    for (int i = 0; i < used; i++) begin
+      slot = (read_slot + i) % CODER_FIFO;
+      if (dut.u_fifo.hdr_slot_q[slot].kind == REC_FRAME_END) return slot;
+    end
+    return -1;
+  endfunction
+
+  if (RAD_HARD) begin : g_hdr_upsets
+    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+      logic [HdrW-1:0] upset_hdr;
+      always @(hdr_upset_now) begin
+        if (hdr_upset_slot == slot) begin
+          case (hdr_upset_copy)
+            0: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy0_q;
+            end
+            1: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy1_q;
+            end
+            default: begin
+              upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q ^ (HdrW'(1) << hdr_upset_bit);
+              force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q = upset_hdr;
+              #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_tmr.copy2_q;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // RAD_HARD=0 builds only: a parity flip in the header slot that the next
+  // push writes is reported once and leaves the stream unchanged. A slot is
+  // hit again only after a push, so that no flip undoes an earlier one.
+  if (!RAD_HARD) begin : g_hdr_parity
+    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+      logic [HdrW-1:0] upset_hdr;
+      always @(hdr_upset_now) begin
+        if (hdr_upset_slot == slot) begin
+          upset_hdr = dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q ^ (HdrW'(1) << hdr_upset_bit);
+          force dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q = upset_hdr;
+          #1 release dut.u_fifo.g_hdr[slot].u_hdr_reg.g_parity.copy0_q;
+        end
+      end
+    end
+
+    initial begin
+      int last_write;
+      last_write = -1;
+      forever begin
+        repeat (rand_range(20, 400)) @(posedge clk);
+        #1;
+        if (parity_flips < parity_wanted && rst_n && dut.fifo_used < CODER_FIFO &&
+            int'(dut.u_fifo.write_ptr_q) != last_write) begin
+          last_write     = int'(dut.u_fifo.write_ptr_q);
+          hdr_upset_slot = last_write % CODER_FIFO;
+          hdr_upset_bit  = rand_range(0, HdrW - 1);
+          ->hdr_upset_now;
+          parity_flips++;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Coder FIFO read errors
   // ==========================================================================
   // Words of the line SRAM are hit right after they are written. One flip is
   // corrected in RAD_HARD builds. Two flips, or one flip of a parity word, are
-  // not, and the line is coded as read. Lines the coder never reads (SKIP
+  // not, and each value of the line is coded as read but clamped to its
+  // mode's range (-767 to +767, or -128 to +127 for LATENT). One error in
+  // four is placed on a sign bit, so that clamping is reached in every run.
+  // Lines the coder never reads (SKIP
   // blocks, LATENT lines 2 to 7) raise nothing. A block with uncorrectable
   // lines is reported once, two cycles after its last value line is read,
   // with the log code 0x0D and the same row owed to the sequencer.
@@ -932,7 +1036,16 @@ module tb_bcode;
   int            fifo_got_reports;
   int            fifo_multi_line_reports;
   int            fifo_latent_hits;
+  int            fifo_clamped;
   tb_fifo_report fifo_reports[$];
+
+  function automatic int fifo_bound(input int value, input bit latent);
+    int low;
+    int high;
+    low  = latent ? -128 : -767;
+    high = latent ? 127 : 767;
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
 
   function automatic tb_block fifo_block(input sym_hdr_t hdr);
     foreach (in_flight[f]) begin
@@ -949,6 +1062,7 @@ module tb_bcode;
     int                        second;
     bit                        double;
     bit                        read;
+    int                        stored;
 
     block = fifo_block(hdr);
     if (block == null) begin
@@ -960,6 +1074,7 @@ module tb_bcode;
 
     word   = dut.u_fifo.u_line_ram.mem[address];
     first  = rand_range(0, FifoStoreW - 1);
+    if (chance(25)) first = RES_W * rand_range(0, LINE_PIX - 1) + RES_W - 1;
     double = !RAD_HARD || chance(60);
     word[first] = !word[first];
     if (RAD_HARD && double) begin
@@ -979,7 +1094,9 @@ module tb_bcode;
     fifo_expect_uncorrectable++;
     if (block.mode == ModeLatent) fifo_latent_hits++;
     for (int c = 0; c < LINE_PIX; c++) begin
-      block.values[8*line+c] = int'($signed(word[RES_W*c+:RES_W]));
+      stored = int'($signed(word[RES_W*c+:RES_W]));
+      block.values[8*line+c] = fifo_bound(stored, block.mode == ModeLatent);
+      if (block.values[8*line+c] != stored) fifo_clamped++;
     end
     if (fifo_reports.size() != 0 && fifo_reports[$].block == block) begin
       fifo_reports[$].lines |= 1 << line;
@@ -1067,6 +1184,7 @@ module tb_bcode;
     fifo_got_reports          = 0;
     fifo_multi_line_reports   = 0;
     fifo_latent_hits          = 0;
+    fifo_clamped              = 0;
     fifo_reports.delete();
     phase           = PHASE_RANDOM;
     bubble_percent  = 20;
@@ -1082,11 +1200,11 @@ module tb_bcode;
     expect_field("uncorrectable coder FIFO words", fifo_got_uncorrectable,
                  fifo_expect_uncorrectable);
     expect_field("coder FIFO reports left over", fifo_reports.size(), 0);
-    $display("%s: coder FIFO: %0d corrected, %0d uncorrectable, %0d reports (%0d with several lines, %0d LATENT lines), %0d hits on unread lines",
+    $display("%s: coder FIFO: %0d corrected, %0d uncorrectable, %0d reports (%0d with several lines, %0d LATENT lines), %0d values clamped, %0d hits on unread lines",
              Name, fifo_got_corrected, fifo_got_uncorrectable, fifo_got_reports,
-             fifo_multi_line_reports, fifo_latent_hits, fifo_hits_unread);
+             fifo_multi_line_reports, fifo_latent_hits, fifo_clamped, fifo_hits_unread);
     if (fifo_got_reports < 10 || fifo_multi_line_reports == 0 || fifo_latent_hits == 0 ||
-        fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
+        fifo_clamped == 0 || fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
       fail("coder FIFO error cases not all reached");
     end
   endtask
@@ -1147,6 +1265,9 @@ module tb_bcode;
     stimulus_on     = 1'b0;
     next_tag        = 0;
     upsets          = 0;
+    end_hdr_upsets  = 0;
+    parity_flips    = 0;
+    parity_wanted   = 0;
     latent_extremes = 0;
     upsets_wanted   = 0;
     fifo_errors_on  = 1'b0;
@@ -1242,8 +1363,19 @@ module tb_bcode;
         fail($sformatf("%0d of %0d upsets injected", upsets, upsets_wanted));
       if (tmr_events == 0) fail("no TMR event seen for the injected upsets");
       if (lines_corrected == 0) fail("no corrected line read after the injected upsets");
-      $display("%s: %0d upsets, %0d TMR events, %0d corrected line reads", Name, upsets,
-               tmr_events, lines_corrected);
+      if (end_hdr_upsets == 0) fail("no upset in the header of a queued end record");
+      $display(
+          "%s: %0d upsets (%0d in queued end headers), %0d TMR events, %0d corrected line reads",
+          Name, upsets, end_hdr_upsets, tmr_events, lines_corrected);
+    end else begin
+      phase         = PHASE_RANDOM;
+      tmr_events    = 0;
+      parity_wanted = 20;
+      run_frames(80, 400_000);
+      if (parity_flips != parity_wanted)
+        fail($sformatf("%0d of %0d header parity flips injected", parity_flips, parity_wanted));
+      expect_field("header parity reports", tmr_events, parity_flips);
+      $display("%s: %0d header parity flips, %0d TMR events", Name, parity_flips, tmr_events);
     end
     check_epoch("random");
     $display("%s: %0d latents of -128 or +127 read back", Name, latent_extremes);
