@@ -274,11 +274,12 @@ RAD_HARD=1) at seed 1 are listed in the following table.
 ========================== ==================================== ========= ======
 Class                      Registers or RAM                     Bits      Upsets
 ========================== ==================================== ========= ======
-weight copies              both weight banks of ``pag_wstore``  50,046    54
+weight copies              both weight banks of ``pag_wstore``  50,442    55
 configuration copies       the rest of ``pag_wstore``           792       1
 sequencer state            ``pag_seq`` state and descriptors    2,589     2
 parser state               ``pag_ingest`` parser and row        330       1
-packer state               ``pag_bcode`` walker and packer      48        1
+packer state               ``pag_bcode`` walker, packer and     1,032     1
+                           coder FIFO record headers
 packetizer state           ``pag_link`` packetizer and          396       1
                            header offsets
 credit counts              coder credit, link occupancy and     288       1
@@ -289,11 +290,11 @@ poison map                 ``pag_refstore``                     3,072     3
 owed and fresh row bits    ``pag_seq`` state                    192       1
 reset synchronizer chains  ``pag_rst_sync``                     6         1
 line-buffer words          ``pag_blockscan``                    45,056    49
-reference words            ``pag_refstore``                     720,896   790
+reference words            ``pag_refstore``                     720,896   789
 coder-FIFO words           ``pag_bcode``                        6,144     6
 output-buffer words        ``pag_link``                         79,872    87
 monitor state              ``pag_mon``                          135       1
-Total                                                           910,051   1,000
+Total                                                           911,431   1,000
 ========================== ==================================== ========= ======
 
 The weight copies feed only the MAC arrays, which compute the latents of
@@ -345,11 +346,11 @@ table. The run times were taken on a shared and loaded machine.
 ================== ============================================== =========
 Test               Result on the full build                       Run time
 ================== ============================================== =========
-upset_campaign_0   250 of 250 changed no output bit               171 s
-upset_campaign_1   250 of 250 changed no output bit               117 s
-upset_campaign_2   250 of 250 changed no output bit               104 s
-upset_campaign_3   250 of 250 changed no output bit               94 s
-upset_unprotected  42 runs left every frame right, 8 recovered    74 s
+upset_campaign_0   250 of 250 changed no output bit               89 s
+upset_campaign_1   250 of 250 changed no output bit               91 s
+upset_campaign_2   250 of 250 changed no output bit               83 s
+upset_campaign_3   250 of 250 changed no output bit               80 s
+upset_unprotected  42 runs left every frame right, 8 recovered    27 s
                    within five frames, none failed
 ================== ============================================== =========
 
@@ -361,6 +362,7 @@ build. In both it came from a corrupted slice, after which the receiver
 dropped the rest of the packet and resumed at the next one.
 
 Verilator draws the same upsets as the team's simulator, because the draw
-uses a generator of its own and the sites in path order. On both builds it
-gave the same results as the team's simulator, in 31 to 39 s a share and
-17 to 20 s for ``upset_unprotected``.
+uses a generator of its own and the sites in path order. It ran both builds
+before the coder FIFO record headers were triplicated, and gave the same
+results as the team's simulator there, in 31 to 39 s a share and 17 to 20 s
+for ``upset_unprotected``.
