@@ -144,21 +144,22 @@ test_args    = +test=$1 +seed=$(call test_seed,$1) $($1.plusargs)
 pass_names   = $1 $(if $(call is_top,$1),,$(call test_top,$1))
 test_options = $(strip $(addprefix -D,$($1.defines)) $($1.options))
 
-# Top-level tests share one compiled testbench per set of parameters unless
-# they change its other inputs. The image of parameters P is named _topP.
+# Top-level tests share one compiled testbench per set of parameters and
+# defines unless they change its other inputs. The image of parameters and
+# defines P is named _topP.
 empty          :=
 space          := $(empty) $(empty)
-test_own_image = $(or $(if $(call is_top,$1),,1),$($1.files),$($1.top),$($1.c),$(call test_options,$1))
-top_image      = _top$(subst $(space),_,$(subst =,,$(strip $($1.params))))
+test_own_image = $(or $(if $(call is_top,$1),,1),$($1.files),$($1.top),$($1.c),$($1.options))
+top_image      = _top$(subst $(space),_,$(subst =,,$(strip $($1.params) $($1.defines))))
 test_image     = $(if $(call test_own_image,$1),$1,$(call top_image,$1))
 is_top_image   = $(filter _top%,$1)
 image_files    = $(if $(call is_top_image,$1),$(TB_TOP_FILES),$(call test_files,$1))
 image_top      = $(if $(call is_top_image,$1),$(TB_TOP),$(call test_top,$1))
 image_c        = $(if $(call is_top_image,$1),$(TB_MODEL_C),$(call test_c,$1))
 image_params   = $(if $(call is_top_image,$1),$(image$1.params),$($1.params))
-image_options  = $(if $(call is_top_image,$1),,$(call test_options,$1))
+image_options  = $(if $(call is_top_image,$1),$(image$1.options),$(call test_options,$1))
 
-$(foreach t,$(TOP_TESTS),$(if $(call test_own_image,$t),,$(eval image$(call top_image,$t).params := $($t.params))))
+$(foreach t,$(TOP_TESTS),$(if $(call test_own_image,$t),,$(eval image$(call top_image,$t).params := $($t.params))$(eval image$(call top_image,$t).options := $(call test_options,$t))))
 image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdir $(c:.c=.o))))
 
 TEST_RUN_NAMES := $(foreach t,$(ALL_TESTS),$(addprefix $t.,$(SIMULATORS)))
