@@ -346,22 +346,27 @@ latent_swap_in_flight_rh0.timeout       := 600
 
 TOP_TESTS                               += upset_campaign_0
 upset_campaign_0.plusargs               := +upset_first=0 +upset_count=250
+upset_campaign_0.defines                := PAG_UPSET_INJECTORS
 upset_campaign_0.timeout                := 900
 
 TOP_TESTS                               += upset_campaign_1
 upset_campaign_1.plusargs               := +upset_first=250 +upset_count=250
+upset_campaign_1.defines                := PAG_UPSET_INJECTORS
 upset_campaign_1.timeout                := 900
 
 TOP_TESTS                               += upset_campaign_2
 upset_campaign_2.plusargs               := +upset_first=500 +upset_count=250
+upset_campaign_2.defines                := PAG_UPSET_INJECTORS
 upset_campaign_2.timeout                := 900
 
 TOP_TESTS                               += upset_campaign_3
 upset_campaign_3.plusargs               := +upset_first=750 +upset_count=250
+upset_campaign_3.defines                := PAG_UPSET_INJECTORS
 upset_campaign_3.timeout                := 900
 
 # one upset in each of 50 runs into unprotected flip-flops
 TOP_TESTS                               += upset_unprotected
+upset_unprotected.defines               := PAG_UPSET_INJECTORS
 upset_unprotected.timeout               := 900
 
 # -----------------------------------------------------------------------------

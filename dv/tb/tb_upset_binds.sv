@@ -2,6 +2,10 @@
 // tb_upset_binds.sv : upset injectors bound into the design
 // ============================================================================
 
+// The injectors roughly double the size of the compiled testbench, so only the
+// upset tests build them in.
+`ifdef PAG_UPSET_INJECTORS
+
 bind pag_tmr_reg tb_upset_tmr #(
     .WIDTH   (WIDTH),
     .RAD_HARD(RAD_HARD)
@@ -30,3 +34,5 @@ bind pag_ram_tp tb_upset_ram_tp #(
     .we_i   (we_i),
     .waddr_i(waddr_i)
 );
+
+`endif
