@@ -12,7 +12,10 @@ Pagosa-AE Design Review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan against the requirements
-added findings 11 to 16. Each finding below gives the failing case, its
+added findings 11 to 16. The release that added the LATENT path, coder FIFO
+error containment and one feedback voter per triplicated copy was read again
+by a reviewer with no part in those changes, who had only the requirements,
+the specification and the microarchitecture, and added findings 17 to 27. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -43,8 +46,10 @@ The findings are listed in the following table.
      - ``swap_lock``: swap in a frame's last cycle under held backpressure,
        shadow writes refused while the swap is pending and while the bank is
        in use, upset deposited in a shadow copy with the stream unchanged.
-       LATENT blocks are not in this release, so the half-new-weights case
-       itself is not run.
+       ``latent_swap_in_flight``: LATENT blocks of the old set still in
+       flight across the swap, shadow writes refused, stream and reference
+       bit-exact. ``latent_swap_upset``: the same with an upset in the
+       shadow copy.
    * - 2
      - The source stops mid-frame without a trailer. The open slice never
        completes, and zero-filling the remaining 20 slices when the next header
@@ -76,8 +81,9 @@ The findings are listed in the following table.
        order of comparison.
      - medium
      - Two-step decision with one outcome (section 7.2).
-     - ``mode`` unit test, tie cases and cover points. The LATENT step is
-       not in this release.
+     - ``mode`` unit test, tie cases and cover points. ``mode_latent``:
+       LATENT bits equal to, one below and one above the winner of each
+       kind.
    * - 6
      - A coder FIFO sized at the pipeline depth refuses credit one slot in
        four, so the core runs at 75 % and the input stalls every slice.
@@ -135,8 +141,9 @@ The findings are listed in the following table.
      - high
      - Three synchronizers, one per TMR copy domain, and a voted reset for
        unreplicated logic.
-     - ``common_rst_sync`` unit test (one chain glitched). Upset injection
-       on the synchronizer flops at the top level is not run yet.
+     - ``common_rst_sync`` unit test (one chain glitched). The upset
+       campaign (``upset_campaign_0`` to ``_3``) flips synchronizer flops at
+       the top level.
    * - 14
      - Synthesis may merge the three copies of a triplicated bit, and every
        check in the plan would still pass.
@@ -144,8 +151,9 @@ The findings are listed in the following table.
      - Copies carry keep attributes. The synthesized netlist is checked for
        three flops per protected bit.
      - ``make synth`` (triplication check: every protected bit has three
-       flops; with the attributes removed the check fails). The routed
-       netlist and upset injection on it are not run yet.
+       flops and three feedback voters; with the attributes removed the check
+       fails). The routed netlist and upset injection on it are not run
+       yet.
    * - 15
      - An upset in unprotected credit or pointer state loses blocks at every
        later stall or hangs the block.
@@ -153,8 +161,9 @@ The findings are listed in the following table.
      - Every control state that outlives a slice (credit counts, FIFO and
        buffer pointers, parser and packer state) is held in triplicated
        registers.
-     - Not covered yet: upset injection on these registers is not run in this
-       release.
+     - The upset campaign draws credit counts, FIFO and buffer pointers,
+       parser, packer and packetizer state among its classes, and none of
+       its 1,000 upsets changes an output bit.
    * - 16
      - A frame without a last block (idle timeout before any row, or a
        restart) leaves its weight bank locked.
@@ -162,3 +171,84 @@ The findings are listed in the following table.
      - A bank's count follows the frame's descriptor, which retires when the
        frame's end record has been coded or the frame is discarded.
      - ``bank_count_empty_frame``
+   * - 17
+     - A restart written just after frame f's end record was issued could be
+       read as discarding f, which would free f's weight bank while its last
+       LATENT block is still being decoded.
+     - medium
+     - The sequencer discards only frames none of whose records were issued,
+       and the specification now says so (section 10.3).
+     - ``restart_mid_frame`` restarts under traffic. The exact case (restart
+       right after an end record, shadow writes tried in every cycle) is not
+       run.
+   * - 18
+     - The coder FIFO held record headers in plain flops. One upset in the
+       kind of a queued end record loses the end word, so the frame never
+       retires, its bank stays locked and four such frames stop the input.
+     - medium
+     - Record headers are triplicated registers, parity in RAD_HARD=0.
+     - ``bcode`` unit test: an upset in one copy of a queued end record
+       changes nothing. ``bcode_rh0``: one report per parity flip.
+   * - 19
+     - In RAD_HARD=0 a parity flip in a register that the hardware computes
+       from its own value (phase, pointer, count) regains good parity but
+       keeps the wrong value.
+     - medium
+     - Not fixed. The specification states the consequence (section 11), and
+       it is in the known-issues list.
+     - None.
+   * - 20
+     - An upset in the output voter of a triplicated register in a cycle in
+       which the register is loaded reaches all three copies. Registers whose
+       enable is tied high take every next state from one voter.
+     - medium
+     - Not fixed. Weight bank counts are derived from the descriptor table
+       and cannot drift. The remaining registers are in the known-issues
+       list, and the synthesis check lists the tied registers apart.
+     - None.
+   * - 21
+     - In RAD_HARD=0 with LATENT, a flipped active weight makes every later
+       LATENT block decode differently from the receiver until software acts,
+       and the active registers are read-only.
+     - medium
+     - The specification gives the repair: write the shadow set and swap.
+       Not otherwise fixed, and in the known-issues list.
+     - None.
+   * - 22
+     - A double error in the sign bit of a coder FIFO value makes a value of
+       -1024 or a latent of -896, which a receiver sized from the
+       specification cannot decode.
+     - medium
+     - Values of an uncorrectable line are clamped to the mode's range before
+       coding (section 11).
+     - ``bcode`` unit test: sign-bit double errors are coded clamped.
+       ``err_cf_double``.
+   * - 23
+     - The bound of eight records between a coder FIFO error and its report
+       has one cycle of margin.
+     - low
+     - The specification states the bound as it is built (section 8.3).
+     - Not run as a directed case.
+   * - 24
+     - TMR_CORRECTIONS was defined both per cycle and per parity flip.
+     - low
+     - Counted once per parity flip (section 12.3).
+     - ``reg_parity_once_rh0``
+   * - 25
+     - The synthesis check would fail, or need an unstated exemption, for
+       triplicated registers whose enable is tied high.
+     - low
+     - The check reports those registers separately.
+     - ``make synth``
+   * - 26
+     - The error section claimed protection of state that outlives a block,
+       where the triplication covers state that outlives a slice.
+     - low
+     - Wording corrected. The SKIP-run length is triplicated, and the slice
+       level travels in the triplicated record header.
+     - ``upset_unprotected`` (pipeline registers)
+   * - 27
+     - The documents still described the LATENT build as absent.
+     - low
+     - Documents updated.
+     - None needed.
