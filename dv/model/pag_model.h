@@ -93,6 +93,13 @@ void pm_note_lb_ded(int frame_number, int slice, int row, int half_col);
 // CRC.
 void pm_note_ob_ded(void);
 
+// Uncorrectable coder-FIFO word planted in a line of block (slice, bcol) of
+// a frame. The block's code may differ from the re-encode and its decoded
+// pixels are not known until the row's INTRA refresh. The next frame must
+// owe it, which the specification gives for ROIs of seven or more block
+// rows.
+void pm_note_cf_ded(int frame_number, int slice, int bcol);
+
 // Weight set loaded into the shadow bank. index 0 to 255 are the SH_WEIGHT
 // words, 256 SH_W_SHIFT0, 257 SH_W_SHIFT1, 258 SH_W_DEC_SHIFT. Set ID 0 holds
 // the default table after pm_init.
@@ -115,6 +122,11 @@ int         pm_errors(void);
 const char* pm_error_text(int n);
 int         pm_frames_decoded(void);
 int         pm_stat(int which, long long* value);
+
+// Value of the symbol PAG_<name> of the software register header, or -1
+// when the header has none. Function-like macros are named with their
+// arguments, as in "COUNTER(27)".
+long long   pm_regs_value(const char* name);
 
 // ----------------------------------------------------------------------------
 // Workload generator and helpers

@@ -56,6 +56,7 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
     int level   = f->level[s];
     int aborted = f->abort_slice >= 0 && s >= f->abort_slice;
     int stop    = wb;
+    int owe     = 0;
 
     if (aborted && (s > f->abort_slice || f->abort_block == 0)) {
       emit(enc, pmi_slice_header(f->frame_number, s, 0, 1, enc->owed[s], 0), 1);
@@ -93,6 +94,12 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
         memcpy(&enc->ref[(8 * s + r) * PMI_PIC + 8 * c], &blocks[c].rec[8 * r],
                8 * sizeof(uint16_t));
       }
+
+      // coder FIFO error: the value leaves changed, the reference keeps it
+      if (f->cf_ded[s][c]) {
+        if (blocks[c].mode != PM_MODE_SKIP) blocks[c].val[9] += blocks[c].val[9] > 0 ? -1 : 1;
+        owe = 1;
+      }
     }
 
     // slice words
@@ -102,7 +109,7 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
     pmi_put_blocks(&bw, blocks, wb);
     pmi_bw_align(&bw);
     for (int k = 0; k < bw.n; k++) emit(enc, bw.words[k], k == 0);
-    enc->owed[s] = 0;
+    enc->owed[s] = (uint8_t)owe;
   }
   pmi_bw_free(&bw);
 

@@ -145,6 +145,21 @@ void pm_note_ob_ded(void) {
   pmi.ob_ded++;
 }
 
+void pm_note_cf_ded(int frame_number, int slice, int bcol) {
+  pmi_cf_note* note;
+
+  if (slice < 0 || slice >= PMI_BLOCKS || bcol < 0 || bcol >= PMI_BLOCKS) return;
+  if (pmi.ncf == PMI_CF_NOTES) {
+    pmi_error(PM_ERR_ORDER, "more than %d coder-FIFO notes", PMI_CF_NOTES);
+    return;
+  }
+  note               = &pmi.cf_notes[pmi.ncf++];
+  note->frame_number = (uint32_t)frame_number;
+  note->slice        = slice;
+  note->bcol         = bcol;
+  note->met          = 0;
+}
+
 // ----------------------------------------------------------------------------
 // Row parser, run once the frame's ROI is known from the stream
 // ----------------------------------------------------------------------------

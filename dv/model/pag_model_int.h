@@ -147,6 +147,7 @@ typedef struct {
   uint8_t            level[32];
   uint8_t            subst[32][32];
   uint8_t            ref_ded[32][32];
+  uint8_t            cf_ded[32][32];  // value 9 leaves wrong, row owed after
   int                abort_slice;     // -1 when the frame ends normally
   int                abort_block;     // 0: abort_slice onward missing
   int                truncated;
@@ -235,6 +236,15 @@ typedef struct {
   int   used;
 } pmi_lb_note;
 
+#define PMI_CF_NOTES 16
+
+typedef struct {
+  uint32_t frame_number;
+  int      slice;
+  int      bcol;
+  int      met;
+} pmi_cf_note;
+
 typedef struct {
   int           latent_build;
   int           rad_hard;
@@ -266,6 +276,8 @@ typedef struct {
   int           nlb;
   int           cap_lb;
   int           ob_ded;
+  pmi_cf_note   cf_notes[PMI_CF_NOTES];
+  int           ncf;
 } pmi_state;
 
 extern pmi_state pmi;

@@ -43,6 +43,7 @@ typedef struct {
   pmi_inframe*       in;
   pmi_lb_note*       lb;
   int                loss;
+  uint32_t           cf_owe;        // slices with a coder-FIFO note met
 
   // slice in progress
   int                slice;
@@ -264,6 +265,27 @@ static void owed_frame_end(int hb) {
   if (!rx.refresh_known && rx.candidates == 1) {
     rx.refresh       = rx.candidate == hb - 1 ? 0 : rx.candidate + 1;
     rx.refresh_known = 1;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Coder-FIFO notes
+// ----------------------------------------------------------------------------
+static pmi_cf_note* cf_note(uint32_t fn, int s, int c) {
+  for (int k = 0; k < pmi.ncf; k++) {
+    pmi_cf_note* note = &pmi.cf_notes[k];
+    if (note->frame_number == fn && note->slice == s && note->bcol == c) return note;
+  }
+  return NULL;
+}
+
+static void cf_notes_unmet(uint32_t fn) {
+  for (int k = 0; k < pmi.ncf; k++) {
+    pmi_cf_note* note = &pmi.cf_notes[k];
+    if (note->frame_number != fn || note->met) continue;
+    note->met = 1;
+    pmi_error(PM_ERR_ORDER, "frame %u: coder-FIFO note of slice %d block %d met no coded block",
+              fn, note->slice, note->bcol);
   }
 }
 
@@ -567,6 +589,7 @@ static void end_frame(uint32_t w) {
     if (f->in) {
       pmi.stat[PM_STAT_DROPPED_BEATS] += f->in->dropped;
     }
+    cf_notes_unmet(f->fn);
     pmi.stat[PM_STAT_FRAMES]++;
     pmi.stat[PM_STAT_ROI_PIXELS] += 64LL * f->wb * f->hb;
     owed_frame_end(f->hb);
@@ -805,6 +828,7 @@ static void decode_block(int c, pmi_block* rb) {
   uint16_t   x[64];
   int        ref_known = 1;
   int        deviated;
+  pmi_cf_note* cf = f->provisional ? NULL : cf_note(f->fn, s, c);
 
   for (int r = 0; r < 8; r++) {
     for (int k = 0; k < 8; k++) {
@@ -815,7 +839,7 @@ static void decode_block(int c, pmi_block* rb) {
     }
   }
 
-  if (pmi_block_rebuild(rb, ref, f->level, f->w) && !f->provisional) {
+  if (pmi_block_rebuild(rb, ref, f->level, f->w) && !f->provisional && !cf) {
     pmi_error(PM_ERR_SYNTAX, "frame %u slice %d block %d: %s value outside the coder's range",
               f->fn, s, c, mode_name(rb->mode));
   }
@@ -830,7 +854,14 @@ static void decode_block(int c, pmi_block* rb) {
   // checks against the input
   deviated = f->abort_state != 0;
   if (deviated && rb->mode != PM_MODE_SKIP) deviation_broken();
-  if (!f->provisional && f->check_blocks && !deviated) {
+  if (cf) {
+    // coded from a corrupted line: unknown to the receiver until its row is
+    // refreshed, which the row owes from this slice on
+    cf->met = 1;
+    memset(kn, 0, sizeof kn);
+    f->slice_checkable = 0;
+    f->cf_owe |= 1u << s;
+  } else if (!f->provisional && f->check_blocks && !deviated) {
     int subst = f->lb ? f->lb->mask[s][c] : 0;
     for (int r = 0; r < 8; r++) {
       for (int k = 0; k < 8; k++) {
@@ -872,6 +903,10 @@ static void finish_slice(long end_word) {
     pmi_bw_free(&bw);
   }
   owed_slice_done(f->slice, 1, f->owed_flag);
+  if (f->cf_owe & (1u << f->slice)) {
+    rx.owed[f->slice]       = 1;
+    rx.owed_known[f->slice] = 1;
+  }
   f->slice++;
 }
 

@@ -749,6 +749,16 @@ static void error_run(void) {
     fn++, frame++;
   }
 
+  // coder FIFO double error: the row owes its refresh to the next frame
+  NEXT_FRAME();
+  feed_frame(&fs, &ef);
+  pm_note_cf_ded((int)fn, 3, 4);
+  ef.cf_ded[3][4] = 1;
+  pmi_enc_code_frame(&enc, &ef);
+  snapshot(fn, rc.width, rc.height, 0);
+  drain(1, -1, 0);
+  fn++, frame++;
+
   // the refresh period brings every row back
   rc.kind = 0;
   for (int k = 0; k < 18; k++) {
@@ -800,6 +810,8 @@ typedef enum {
   BREAK_OWED,
   BREAK_CAUSE,
   BREAK_TRUNCATED,
+  BREAK_CF_UNNOTED,
+  BREAK_CF_NOT_OWED,
 } break_kind;
 
 static void broken_run(break_kind what, const char* name, int expect_code) {
@@ -825,7 +837,10 @@ static void broken_run(break_kind what, const char* name, int expect_code) {
     if (i == 2 && what == BREAK_OWED) enc.owed[5] = 1;
     if (i == 2 && what == BREAK_CAUSE) ef.causes = PMI_CAUSE_GAP;
     if (i == 2 && what == BREAK_TRUNCATED) ef.truncated = 0;
+    if (i == 2 && (what == BREAK_CF_UNNOTED || what == BREAK_CF_NOT_OWED)) ef.cf_ded[2][3] = 1;
+    if (i == 2 && what == BREAK_CF_NOT_OWED) pm_note_cf_ded((int)fn, 2, 3);
     pmi_enc_code_frame(&enc, &ef);
+    if (i == 2 && what == BREAK_CF_NOT_OWED) enc.owed[2] = 0;
     snapshot(fn, rc.width, rc.height, i == 2 && what == BREAK_REFERENCE);
     if (i == 2 && what == BREAK_GARBAGE) send_word(0x12345678u);
     if (i == 2 && what == BREAK_FLIP) drain(1, 0, PKT_FLIP);
@@ -914,6 +929,8 @@ int main(void) {
   broken_run(BREAK_OWED, "row forced INTRA without a cause", PM_ERR_HEADER);
   broken_run(BREAK_CAUSE, "gap cause without a gap", PM_ERR_HEADER);
   broken_run(BREAK_TRUNCATED, "truncated bit missing", PM_ERR_HEADER);
+  broken_run(BREAK_CF_UNNOTED, "coder FIFO error not announced", 0);
+  broken_run(BREAK_CF_NOT_OWED, "coder FIFO error without the owed refresh", PM_ERR_HEADER);
 
   ratio_run(0, 1, &ratio, &peak);
   printf("beamline 200 frames 256x256, E=1, LATENT off, L=0: ratio %.3f (16-bit), %.3f (12-bit), "

@@ -57,6 +57,7 @@ package pag_model_dpi;
   import "DPI-C" function void pm_note_lb_ded(input int frame_number, input int slice,
                                               input int row, input int half_col);
   import "DPI-C" function void pm_note_ob_ded();
+  import "DPI-C" function void pm_note_cf_ded(input int frame_number, input int slice, input int bcol);
   import "DPI-C" function void pm_weight_word(input int set_id, input int index,
                                               input int unsigned word);
 
@@ -76,6 +77,7 @@ package pag_model_dpi;
   import "DPI-C" function string pm_error_text(input int n);
   import "DPI-C" function int pm_frames_decoded();
   import "DPI-C" function int pm_stat(input int which, output longint value);
+  import "DPI-C" function longint pm_regs_value(input string name);
 
   // --------------------------------------------------------------------------
   // Workload generator and helpers
