@@ -24,6 +24,80 @@ function automatic void default_set(output bit [31:0] words[260]);
 endfunction
 
 // ----------------------------------------------------------------------------
+// Software register header
+// ----------------------------------------------------------------------------
+function automatic void header_expect(input string name, input longint value);
+  longint actual;
+  actual = pm_regs_value(name);
+  if (actual < 0) fail($sformatf("the register header has no PAG_%s", name));
+  else if (actual != value)
+    fail($sformatf("the register header gives PAG_%s = 0x%0h, the map 0x%0h", name, actual, value));
+endfunction
+
+// Every symbol of the header against the map of the specification
+function automatic void header_check(input reg_desc_t table_rows[$]);
+  string log_names[$];
+  int    log_codes[$];
+  foreach (table_rows[i]) header_expect(table_rows[i].name, table_rows[i].addr);
+  header_expect("SH_W_CRC", A_SH_W_CRC);
+  header_expect("ACT_W_CRC", A_ACT_W_CRC);
+  header_expect("SH_WEIGHT(0)", A_SH_WEIGHT);
+  header_expect("SH_WEIGHT(255)", A_SH_WEIGHT + 4 * 255);
+  header_expect("ACT_WEIGHT(0)", A_ACT_WEIGHT);
+  header_expect("ACT_WEIGHT(255)", A_ACT_WEIGHT + 4 * 255);
+  header_expect("WEIGHT_WORDS", WEIGHT_WORDS);
+  header_expect("WEIGHT_WORD(0,0)", 0);
+  header_expect("WEIGHT_WORD(15,63)", 255);
+  header_expect("COUNTER(0)", A_COUNTER);
+  header_expect("COUNTER(27)", A_COUNTER + 4 * 27);
+  header_expect("LOG_WORD0(0)", A_LOG);
+  header_expect("LOG_WORD0(15)", A_LOG + 8 * 15);
+  header_expect("LOG_WORD1(0)", A_LOG + 4);
+  header_expect("LOG_WORD1(15)", A_LOG + 8 * 15 + 4);
+  header_expect("LOG_ENTRIES", LOG_ENTRIES);
+
+  // fields
+  header_expect("ID_VALUE", 32'h5041_4145);
+  header_expect("VERSION_LATENT", 32'h1);
+  header_expect("VERSION_RAD_HARD", 32'h2);
+  header_expect("VERSION_MAJOR_SHIFT", 16);
+  header_expect("CTRL_WDOG_RESTART_EN", 32'h1);
+  header_expect("COMMAND_RESTART", 32'h1);
+  header_expect("COMMAND_SWAP", 32'h2);
+  header_expect("STATUS_ACTIVE_BANK", 32'h1);
+  header_expect("STATUS_FRAME_OPEN", 32'h2);
+  header_expect("STATUS_RESTART_BUSY", 32'h4);
+  header_expect("STATUS_SWAP_PENDING", 32'h8);
+  header_expect("STATUS_OCCUPANCY", 32'hFFF);
+  header_expect("BANK_COUNT_BANK0", 32'hF);
+  header_expect("BANK_COUNT_BANK1", 32'hF);
+  header_expect("ROI(24,16)", (32'd16 << 16) | 32'd24);
+  header_expect("RC_PAIR(1024,1280)", 32'h0500_0400);
+  header_expect("IRQ_INPUT_ERROR", 32'(1) << IRQ_INPUT_ERROR);
+  header_expect("IRQ_MEM_UNCORRECTABLE", 32'(1) << IRQ_MEM_UNCORRECTABLE);
+  header_expect("IRQ_WATCHDOG", 32'(1) << IRQ_WATCHDOG);
+  header_expect("IRQ_DEGRADED", 32'(1) << IRQ_DEGRADED);
+  header_expect("IRQ_LOG_OVERFLOW", 32'(1) << IRQ_LOG_OVERFLOW);
+  header_expect("IRQ_RESTART_DONE", 32'(1) << IRQ_RESTART_DONE);
+  header_expect("IRQ_SEU_CORRECTED", 32'(1) << IRQ_SEU_CORRECTED);
+  header_expect("LOG_CODE", 32'hFF);
+  header_expect("LOG_DETAIL", 32'hFF_FFFF);
+  header_expect("LOG_COUNT", 32'h1F);
+  header_expect("LOG_OVERFLOW", 32'h100);
+
+  // counters and log codes
+  for (int n = 0; n < NUM_COUNTERS; n++) header_expect({"CNT_", COUNTER_NAMES[n]}, n);
+  header_expect("NUM_COUNTERS", NUM_COUNTERS);
+  log_names = '{"ROW_CRC", "ROW_LENGTH", "ROW_INDEX", "TRUNCATED", "FRAME_GAP", "TRAILER_MISMATCH",
+                "LB_UNCORRECTABLE", "REF_UNCORRECTABLE", "OB_UNCORRECTABLE", "WATCHDOG", "RESTART",
+                "REG_PARITY"};
+  log_codes = '{LOG_ROW_CRC, LOG_ROW_LENGTH, LOG_ROW_INDEX, LOG_TRUNCATED, LOG_FRAME_GAP,
+                LOG_TRAILER_MISMATCH, LOG_LB_UNCORR, LOG_REF_UNCORR, LOG_OB_UNCORR, LOG_WATCHDOG,
+                LOG_RESTART, LOG_REG_PARITY};
+  foreach (log_names[i]) header_expect({"LOG_", log_names[i]}, log_codes[i]);
+endfunction
+
+// ----------------------------------------------------------------------------
 // registers
 // ----------------------------------------------------------------------------
 task automatic test_registers();
@@ -41,6 +115,7 @@ task automatic test_registers();
 
   // reset values
   register_table(LATENT, RAD_HARD, table_rows);
+  header_check(table_rows);
   foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset, table_rows[i].name);
   for (int n = 0; n < NUM_COUNTERS; n++) begin
     if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) live_counter_check(n);
@@ -122,11 +197,13 @@ task automatic test_registers();
   words[77]  = 32'hDEAD_BEEF;
   words[255] = 32'h0000_0001;
   words[257] = 32'h1234_5678;
+  words[258] = 32'h0000_0007;
   words[259] = 32'h0000_00A7;
   reg_write(A_SH_WEIGHT + 12'(4 * 0), words[0]);
   reg_write(A_SH_WEIGHT + 12'(4 * 77), words[77]);
   reg_write(A_SH_WEIGHT + 12'(4 * 255), words[255]);
   reg_write(A_SH_W_SHIFT1, words[257]);
+  reg_write(A_SH_W_DEC_SHIFT, words[258]);
   reg_write(A_SH_W_SET_ID, words[259]);
   foreach (words[j]) if (j < 259) pm_weight_word(32'hA7, j, words[j]);
   wait_cycles(600);
@@ -149,6 +226,8 @@ task automatic test_registers();
   // swap: the shadow set is complete before the request, a second request
   // adds nothing, and every shadow write is refused until a header takes it
   reg_write(A_SH_ROI, (32'd32 << 16) | 32'd64);
+  reg_write(A_SH_CODING, 32'h0000_0002);
+  reg_check(A_SH_CODING, LATENT ? 32'h2 : 32'h0, "SH_CODING after writing E = 2");
   reg_write(A_SH_RC_T7, 32'h0000_0123);
   reg_write(A_COMMAND, 32'h2);
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending");
@@ -184,6 +263,8 @@ task automatic test_registers();
   reg_check(A_STATUS, 32'h1, "STATUS with bank 1 active");
   reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd64, "ACT_ROI after the swap");
   reg_check(A_ACT_RC_T7, 32'h0000_0123, "ACT_RC_T7 after the swap");
+  reg_check(A_ACT_CODING, LATENT ? 32'h2 : 32'h0, "ACT_CODING after the swap");
+  reg_check(A_ACT_W_DEC_SHIFT, 32'h0000_0007, "ACT_W_DEC_SHIFT after the swap");
   reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after the swap copied it");
   reg_check(A_ACT_W_SET_ID, 32'hA7, "ACT_W_SET_ID after the swap");
   reg_check(A_ACT_W_SHIFT0, shadow_words[256], "ACT_W_SHIFT0 after the swap");
