@@ -104,6 +104,7 @@ err_ob_double                  output-buffer double error, packet lost
 reset_mid_frame                ``rst_n`` under traffic, ports open on time
 restart_mid_frame              software restart under traffic, aborted frame
 registers                      reset values and access types of every register
+                               and the software register header against the map
 swap_lock                      swap in a frame's last cycle, refused shadow
                                write under held backpressure
 counters_irq                   counters and alarm driven by their events
@@ -116,6 +117,15 @@ smoke_rh0,                     the same tests on the RAD_HARD=0 build
 err_ref_double_skip_rh0,
 err_lb_double_rh0,
 err_ob_double_rh0
+watchdog_restart               core stalled with input waiting and the link
+                               ready: expiry after WDOG_LIMIT cycles, counter,
+                               log and alarm, restart by the watchdog once the
+                               stall ends, model agreement after it
+watchdog_hold                  the same stall with restart on expiry disabled:
+                               one expiry, the alarm held, no restart until
+                               software writes one
+reg_parity_once_rh0            register parity error counted and logged once
+                               per flip, cleared by a rewrite
 ============================== =================================================
 
 4. Cover Points

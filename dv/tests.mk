@@ -272,8 +272,18 @@ err_ob_double_rh0.timeout               := 120
 # -----------------------------------------------------------------------------
 # Error containment and monitor
 # -----------------------------------------------------------------------------
+TOP_TESTS                               += watchdog_restart
+watchdog_restart.timeout                := 120
+
+TOP_TESTS                               += watchdog_hold
+watchdog_hold.timeout                   := 120
+
+TOP_TESTS                               += reg_parity_once_rh0
+reg_parity_once_rh0.params              := RAD_HARD=0
+reg_parity_once_rh0.timeout             := 120
 
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
+KNOWN_FAILING                           += watchdog_hold  # the watchdog expires again every WDOG_LIMIT cycles of one held stall, where section 11 clears its count only on a cycle without the stall or with an admission

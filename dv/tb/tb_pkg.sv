@@ -137,6 +137,7 @@ package tb_pkg;
   localparam int LOG_OB_UNCORR        = 8'h09;
   localparam int LOG_WATCHDOG         = 8'h0A;
   localparam int LOG_RESTART          = 8'h0B;
+  localparam int LOG_REG_PARITY       = 8'h0C;
 
   localparam int TRUNC_HEADER  = 1;
   localparam int TRUNC_IDLE    = 2;

@@ -3,11 +3,318 @@
 // ============================================================================
 
 // ----------------------------------------------------------------------------
+// Core stall
+// ----------------------------------------------------------------------------
+// The coder's credit to the sequencer is forced low, so no record is
+// admitted while the input waits and the link is ready. The run of such
+// cycles is counted here as the watchdog counts it.
+localparam int WDOG_TEST_LIMIT = 400;
+localparam int WDOG_LATENCY    = 4;    // expiry to irq, registered stages
+
+bit     stall_forced     = 1'b0;
+int     stall_limit      = 0;
+longint stall_run        = 0;
+longint stall_reached    = -1;  // edge at which the run reached the limit
+longint irq_rise         = -1;
+bit     irq_last         = 1'b0;
+
+always @(posedge clk) begin
+  if (stall_forced && s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0 && m_axis_tready === 1'b1) begin
+    stall_run++;
+    if (stall_run == stall_limit && stall_reached < 0) stall_reached = cycle;
+  end else begin
+    stall_run = 0;
+  end
+  if (stall_forced && irq === 1'b1 && !irq_last && irq_rise < 0) irq_rise = cycle;
+  irq_last = (irq === 1'b1);
+end
+
+// The coder's own checker compares the credit it sees with its FIFO count,
+// so it is off while the net is forced. A simulator may take it for every
+// checker.
+task automatic stall_core(input int limit);
+  stall_limit   = limit;
+  stall_run     = 0;
+  stall_reached = -1;
+  irq_rise      = -1;
+  $assertoff(0, u_dut.u_bcode.u_assert);
+  force u_dut.bcode_seq_credit = 1'b0;
+  stall_forced = 1'b1;
+endtask
+
+task automatic release_core();
+  release u_dut.bcode_seq_credit;
+  next_cycle();
+  $asserton(0, u_dut.u_bcode.u_assert);
+  stall_forced = 1'b0;
+endtask
+
+// Waits for irq after the stall has lasted the limit, and checks that it
+// rose only then.
+task automatic wait_expiry(input int limit);
+  int waited;
+  waited = 0;
+  while (irq_rise < 0 && waited < 20 * limit) begin
+    next_cycle();
+    waited++;
+  end
+  if (irq_rise < 0) begin
+    fail($sformatf("irq did not rise within %0d cycles of the core stall", 20 * limit));
+  end else if (stall_reached < 0) begin
+    fail($sformatf("irq rose at cycle %0d before the stall lasted %0d cycles (run %0d)",
+                   irq_rise, limit, stall_run));
+  end else begin
+    $display("stall reached %0d cycles at cycle %0d, irq rose at cycle %0d", limit, stall_reached, irq_rise);
+    if (irq_rise - stall_reached > WDOG_LATENCY)
+      fail($sformatf("irq rose %0d cycles after the stall reached WDOG_LIMIT, expected at most %0d",
+                     irq_rise - stall_reached, WDOG_LATENCY));
+  end
+endtask
+
+// A restart started by the watchdog is seen by the model where a software
+// restart would be. The input is stalled from the expiry on, so no beat is
+// accepted between the two.
+task automatic note_watchdog_restart();
+  pm_in_restart();
+  restarts_written++;
+  restart_beats            = input_beats;
+  restart_cycle            = cycle;
+  first_beat_after_restart = -1;
+  frame_open               = 1'b0;
+endtask
+
+// Polls COMMAND until the restart in progress completes
+task automatic wait_restart_done();
+  bit [31:0] value;
+  int        polls;
+  polls = 0;
+  do begin
+    reg_read(A_COMMAND, value);
+    polls++;
+  end while (value[0] && polls < 5000);
+  check(!value[0], "the restart did not complete in 5000 polls after the stall was released");
+endtask
+
+// Beats of the cut frame after the restart up to the next header
+function automatic longint beats_dropped_after_restart();
+  foreach (header_beats[i]) if (header_beats[i] >= restart_beats) return header_beats[i] - restart_beats;
+  return -1;
+endfunction
+
+// Frame 0 runs clean. The credit is forced low in frame 1 once slice 1 has
+// arrived, so frame 1 is started and only its abort can end a restart.
+task automatic watchdog_start(input bit restart_enable, output int frames);
+  frames = 4;
+  setup(64, 64);
+  reg_write(A_WDOG_LIMIT, 32'(WDOG_TEST_LIMIT));
+  reg_write(A_CTRL, 32'(restart_enable));
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+  reg_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after a clean frame");
+  fork
+    send_workload(PM_WL_BEAMLINE, 1, frames - 1, 64, 64);
+  join_none
+  wait (headers_accepted >= 2 && u_source.frame_row >= 16);
+  next_cycle();
+  stall_core(WDOG_TEST_LIMIT);
+  wait_expiry(WDOG_TEST_LIMIT);
+endtask
+
+task automatic watchdog_finish(input int frames, input int expiries = 1);
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain();
+  report_stats();
+  check_frames_decoded(frames);
+  check_value("aborted end-of-frame words", model_stat(PM_STAT_ABORTED), 1);
+  check_value("frames skipped by the model", model_stat(PM_STAT_FRAMES_SKIPPED), 0);
+  counter_check(C_FRAMES_IN, frames);
+  counter_check(C_FRAMES_OUT, frames);
+  counter_check(C_PACKETS, u_sink.packets);
+  counter_check(C_RESTARTS, 1);
+  counter_check(C_WATCHDOG_EXPIRIES, expiries);
+  counter_check(C_DROPPED_BEATS, beats_dropped_after_restart());
+  check_sequence(0);
+  error_counters_zero((32'(1) << C_DROPPED_BEATS) | (32'(1) << C_RESTARTS) |
+                      (32'(1) << C_WATCHDOG_EXPIRIES) | (32'(1) << C_TRUNCATED_FRAMES) |
+                      (32'(1) << C_MISSING_ROWS) | (32'(1) << C_MISSING_SLICES));
+  reg_check(A_STATUS, 32'h0, "STATUS.restart in progress at the end", 32'h4);
+endtask
+
+// ----------------------------------------------------------------------------
+// watchdog_restart
+// ----------------------------------------------------------------------------
+// CTRL.WDOG_RESTART_EN is set, so the expiry starts a restart. It cannot
+// end while the credit is held low, because the aborted frame's remaining
+// blocks still have to be issued, and ends by itself once it is released.
+task automatic test_watchdog_restart();
+  int frames;
+  watchdog_start(1'b1, frames);
+  note_watchdog_restart();
+
+  counter_check(C_WATCHDOG_EXPIRIES, 1);
+  counter_check(C_RESTARTS, 0);
+  log_count_check(1);
+  log_check(0, LOG_WATCHDOG, 0, 1);
+  irq_status_check(7'h04);
+  reg_check(A_STATUS, 32'h4, "STATUS.restart in progress after the expiry", 32'h4);
+  reg_check(A_COMMAND, 32'h1, "COMMAND.RESTART after the expiry", 32'h1);
+
+  // still held: the restart waits for the aborted frame
+  wait_cycles(WDOG_TEST_LIMIT / 2);
+  check(s_axis_tready === 1'b0, "input open while the restart waits for the stalled core");
+  counter_check(C_RESTARTS, 0);
+  counter_check(C_WATCHDOG_EXPIRIES, 1);
+
+  release_core();
+  wait_restart_done();
+  counter_check(C_RESTARTS, 1);
+  log_count_check(2);
+  log_check(1, LOG_RESTART, 1, 1, 24'h00_0001);
+  irq_status_check(7'h24);
+  check(irq === 1'b1, "irq low with IRQ_STATUS.WATCHDOG set and enabled");
+
+  watchdog_finish(frames);
+  log_count_check(2);
+  irq_status_check(7'h24);
+endtask
+
+// ----------------------------------------------------------------------------
+// watchdog_hold
+// ----------------------------------------------------------------------------
+// CTRL.WDOG_RESTART_EN is clear: the stall is held for three times the
+// limit after the expiry and nothing restarts. The count is not cleared by
+// its own expiry, so the watchdog expires once. A software restart written
+// with the core still stalled ends once the stall is released.
+task automatic test_watchdog_hold();
+  int        frames;
+  longint    expiries;
+  bit [31:0] status;
+  watchdog_start(1'b0, frames);
+
+  counter_check(C_WATCHDOG_EXPIRIES, 1);
+  log_count_check(1);
+  log_check(0, LOG_WATCHDOG, 0, 1);
+  irq_status_check(7'h04);
+
+  wait_cycles(3 * WDOG_TEST_LIMIT);
+  check(irq === 1'b1, "irq fell while the alarm was held");
+  check(s_axis_tready === 1'b0, "input open with the core stalled");
+  counter_check(C_RESTARTS, 0);
+  irq_status_check(7'h04);
+  reg_check(A_STATUS, 32'h0, "STATUS.restart in progress with restart on expiry disabled", 32'h4);
+  reg_check(A_COMMAND, 32'h0, "COMMAND.RESTART with restart on expiry disabled");
+
+  // a further expiry is reported once, and the later checks go on from
+  // what was logged
+  read_counter(C_WATCHDOG_EXPIRIES, expiries);
+  check_value("WATCHDOG_EXPIRIES with the stall held for three times the limit", expiries, 1);
+  reg_read(A_LOG_STATUS, status);
+  check_value("log entries with the stall held for three times the limit", status[4:0], 1);
+  for (int n = 1; n < int'(status[4:0]); n++) log_check(n, LOG_WATCHDOG, 0, 1);
+
+  reg_write(A_COMMAND, 32'h1);
+  wait_cycles(50);
+  reg_check(A_COMMAND, 32'h1, "COMMAND.RESTART while the core is stalled", 32'h1);
+  counter_check(C_RESTARTS, 0);
+  reg_read(A_LOG_STATUS, status);
+
+  release_core();
+  wait_restart_done();
+  counter_check(C_RESTARTS, 1);
+  log_count_check(int'(status[4:0]) + 1);
+  log_check(int'(status[4:0]), LOG_RESTART, 0, 1, 24'h00_0001);
+  irq_status_check(7'h24);
+
+  watchdog_finish(frames, int'(expiries) > 0 ? int'(expiries) : 1);
+  log_count_check(int'(status[4:0]) + 1);
+  irq_status_check(7'h24);
+endtask
+
+// ----------------------------------------------------------------------------
+// reg_parity_once
+// ----------------------------------------------------------------------------
+// WDOG_LIMIT is written only by software. Its single copy and its parity
+// flop exist in the RAD_HARD=0 build only, so the flip runs in a generate
+// branch started by an event and the RAD_HARD=1 image still elaborates.
+localparam int PARITY_UPSET_BIT = 4;
+
+event parity_upset;
+bit   parity_upset_on_parity = 1'b0;  // flip the parity flop, not the data
+int   parity_upsets          = 0;
+
+if (!RAD_HARD) begin : g_parity_upset
+  always @(parity_upset) begin
+    if (parity_upset_on_parity) begin
+      u_dut.u_wstore.u_cfg.u_wdog_limit.g_parity.parity_q = ~u_dut.u_wstore.u_cfg.u_wdog_limit.g_parity.parity_q;
+    end else begin
+      u_dut.u_wstore.u_cfg.u_wdog_limit.g_parity.copy0_q[PARITY_UPSET_BIT] =
+          ~u_dut.u_wstore.u_cfg.u_wdog_limit.g_parity.copy0_q[PARITY_UPSET_BIT];
+    end
+    parity_upsets++;
+  end
+end
+
+// One flip: one count, one log entry, IRQ bit 1 and irq, and no more of them
+// while the register keeps the error
+task automatic parity_flip_check(input bit on_parity, input int flips);
+  parity_upset_on_parity = on_parity;
+  -> parity_upset;
+  wait_cycles(100);
+  check_value("register upsets deposited", parity_upsets, flips);
+  counter_check(C_TMR_CORRECTIONS, flips);
+  log_count_check(flips);
+  log_check(flips - 1, LOG_REG_PARITY, 0, 1);
+  irq_status_check(7'h02);
+  check(irq === 1'b1, "irq low with IRQ_STATUS.MEM_UNCORRECTABLE set and enabled");
+  wait_cycles(300);
+  counter_check(C_TMR_CORRECTIONS, flips);
+  log_count_check(flips);
+
+  // the rewrite clears the error, so nothing more is reported
+  reg_write(A_WDOG_LIMIT, 32'h0001_0000);
+  reg_write(A_IRQ_STATUS, 32'h02);
+  wait_cycles(300);
+  counter_check(C_TMR_CORRECTIONS, flips);
+  log_count_check(flips);
+  irq_status_check(7'h00);
+  check(irq === 1'b0, "irq high after the register was rewritten and IRQ_STATUS cleared");
+endtask
+
+task automatic test_reg_parity_once();
+  if (RAD_HARD) begin
+    fail("the register parity test needs the RAD_HARD=0 build");
+    return;
+  end
+  setup(64, 64);
+  send_workload(PM_WL_BEAMLINE, 0, 2, 64, 64);
+  drain(2);
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h00);
+
+  parity_flip_check(1'b0, 1);
+  parity_flip_check(1'b1, 2);
+  reg_check(A_WDOG_LIMIT, 32'h0001_0000, "WDOG_LIMIT after the rewrites");
+
+  // coding goes on untouched
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 64, 64));
+  drain(3);
+  report_stats();
+  check_clean_run(3);
+  counter_check(C_TMR_CORRECTIONS, 2);
+  error_counters_zero(32'(1) << C_TMR_CORRECTIONS);
+  log_count_check(2);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_monitor(output bit found);
   found = 1'b1;
   case (base_name)
+    "watchdog_restart": fork test_watchdog_restart(); join
+    "watchdog_hold":    fork test_watchdog_hold(); join
+    "reg_parity_once":  fork test_reg_parity_once(); join
     default: found = 1'b0;
   endcase
 endtask
