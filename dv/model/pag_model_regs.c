@@ -38,6 +38,9 @@ static const header_value header_values[] = {
   {"STATUS_OCCUPANCY",        PAG_STATUS_OCCUPANCY(0xFFFFFFFFu)},
   {"BANK_COUNT_BANK0",        PAG_BANK_COUNT_BANK0(0xFFFFFFFFu)},
   {"BANK_COUNT_BANK1",        PAG_BANK_COUNT_BANK1(0xFFFFFFFFu)},
+  {"IDLE_TIMEOUT_MASK",       PAG_IDLE_TIMEOUT_MASK},
+  {"FLUSH_TIMEOUT_MASK",      PAG_FLUSH_TIMEOUT_MASK},
+  {"WDOG_LIMIT_MASK",         PAG_WDOG_LIMIT_MASK},
 
   // frame configuration
   {"SH_ROI",                  PAG_SH_ROI},
@@ -54,6 +57,7 @@ static const header_value header_values[] = {
   {"ACT_RC_T7",               PAG_ACT_RC_T7},
   {"ROI(24,16)",              PAG_ROI(24, 16)},
   {"RC_PAIR(1024,1280)",      PAG_RC_PAIR(1024, 1280)},
+  {"CODING_E",                PAG_CODING_E(0xFFFFFFFFu)},
 
   // weight sets
   {"SH_W_SHIFT0",             PAG_SH_W_SHIFT0},
@@ -73,6 +77,10 @@ static const header_value header_values[] = {
   {"WEIGHT_WORDS",            PAG_WEIGHT_WORDS},
   {"WEIGHT_WORD(0,0)",        PAG_WEIGHT_WORD(0, 0)},
   {"WEIGHT_WORD(15,63)",      PAG_WEIGHT_WORD(15, 63)},
+  {"W_SHIFT(0x87654321,2)",   PAG_W_SHIFT(0x87654321u, 2)},
+  {"W_SHIFT(0x87654321,15)",  PAG_W_SHIFT(0x87654321u, 15)},
+  {"W_DEC_SHIFT_MASK",        PAG_W_DEC_SHIFT_MASK},
+  {"W_SET_ID_MASK",           PAG_W_SET_ID_MASK},
 
   // alarm
   {"IRQ_STATUS",              PAG_IRQ_STATUS},
@@ -87,8 +95,9 @@ static const header_value header_values[] = {
 
   // counters
   {"COUNTER(0)",              PAG_COUNTER(0)},
-  {"COUNTER(27)",             PAG_COUNTER(27)},
+  {"COUNTER(29)",             PAG_COUNTER(29)},
   {"COUNTER_CLEAR",           PAG_COUNTER_CLEAR},
+  {"COUNTER_CLEAR_ALL",       PAG_COUNTER_CLEAR_ALL},
   {"CNT_ROW_CRC_ERRORS",      PAG_CNT_ROW_CRC_ERRORS},
   {"CNT_ROW_LENGTH_ERRORS",   PAG_CNT_ROW_LENGTH_ERRORS},
   {"CNT_ROW_INDEX_ERRORS",    PAG_CNT_ROW_INDEX_ERRORS},
@@ -117,12 +126,8 @@ static const header_value header_values[] = {
   {"CNT_OUT_STALL_CYCLES",    PAG_CNT_OUT_STALL_CYCLES},
   {"CNT_RESTARTS",            PAG_CNT_RESTARTS},
   {"CNT_WATCHDOG_EXPIRIES",   PAG_CNT_WATCHDOG_EXPIRIES},
-#ifdef PAG_CNT_CF_CORRECTED
   {"CNT_CF_CORRECTED",        PAG_CNT_CF_CORRECTED},
-#endif
-#ifdef PAG_CNT_CF_UNCORRECTABLE
   {"CNT_CF_UNCORRECTABLE",    PAG_CNT_CF_UNCORRECTABLE},
-#endif
   {"NUM_COUNTERS",            PAG_NUM_COUNTERS},
 
   // error log
@@ -149,9 +154,11 @@ static const header_value header_values[] = {
   {"LOG_WATCHDOG",            PAG_LOG_WATCHDOG},
   {"LOG_RESTART",             PAG_LOG_RESTART},
   {"LOG_REG_PARITY",          PAG_LOG_REG_PARITY},
-#ifdef PAG_LOG_CF_UNCORRECTABLE
   {"LOG_CF_UNCORRECTABLE",    PAG_LOG_CF_UNCORRECTABLE},
-#endif
+  {"LOG_BLOCK_ROW",           PAG_LOG_BLOCK_ROW(0xFFFFFFFFu)},
+  {"LOG_BLOCK_COL",           PAG_LOG_BLOCK_COL(0xFFFFFFFFu)},
+  {"LOG_LINES",               PAG_LOG_LINES(0xFFFFFFFFu)},
+  {"LOG_CLEAR_ALL",           PAG_LOG_CLEAR_ALL},
 };
 
 // Value of the header symbol PAG_<name>, or -1 when the header has none.

@@ -49,7 +49,7 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("WEIGHT_WORD(0,0)", 0);
   header_expect("WEIGHT_WORD(15,63)", 255);
   header_expect("COUNTER(0)", A_COUNTER);
-  header_expect("COUNTER(27)", A_COUNTER + 4 * 27);
+  header_expect("COUNTER(29)", A_COUNTER + 4 * 29);
   header_expect("LOG_WORD0(0)", A_LOG);
   header_expect("LOG_WORD0(15)", A_LOG + 8 * 15);
   header_expect("LOG_WORD1(0)", A_LOG + 4);
@@ -84,16 +84,29 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("LOG_DETAIL", 32'hFF_FFFF);
   header_expect("LOG_COUNT", 32'h1F);
   header_expect("LOG_OVERFLOW", 32'h100);
+  header_expect("LOG_BLOCK_ROW", 32'h1F);
+  header_expect("LOG_BLOCK_COL", 32'h1F);
+  header_expect("LOG_LINES", 32'hFF);
+  header_expect("LOG_CLEAR_ALL", 32'h1);
+  header_expect("COUNTER_CLEAR_ALL", 32'h1);
+  header_expect("IDLE_TIMEOUT_MASK", 32'h00FF_FFFF);
+  header_expect("FLUSH_TIMEOUT_MASK", 32'h0000_FFFF);
+  header_expect("WDOG_LIMIT_MASK", 32'h00FF_FFFF);
+  header_expect("CODING_E", 32'h3);
+  header_expect("W_SHIFT(0x87654321,2)", 32'h3);
+  header_expect("W_SHIFT(0x87654321,15)", 32'h8);
+  header_expect("W_DEC_SHIFT_MASK", 32'hF);
+  header_expect("W_SET_ID_MASK", 32'hFF);
 
   // counters and log codes
   for (int n = 0; n < NUM_COUNTERS; n++) header_expect({"CNT_", COUNTER_NAMES[n]}, n);
   header_expect("NUM_COUNTERS", NUM_COUNTERS);
   log_names = '{"ROW_CRC", "ROW_LENGTH", "ROW_INDEX", "TRUNCATED", "FRAME_GAP", "TRAILER_MISMATCH",
                 "LB_UNCORRECTABLE", "REF_UNCORRECTABLE", "OB_UNCORRECTABLE", "WATCHDOG", "RESTART",
-                "REG_PARITY"};
+                "REG_PARITY", "CF_UNCORRECTABLE"};
   log_codes = '{LOG_ROW_CRC, LOG_ROW_LENGTH, LOG_ROW_INDEX, LOG_TRUNCATED, LOG_FRAME_GAP,
                 LOG_TRAILER_MISMATCH, LOG_LB_UNCORR, LOG_REF_UNCORR, LOG_OB_UNCORR, LOG_WATCHDOG,
-                LOG_RESTART, LOG_REG_PARITY};
+                LOG_RESTART, LOG_REG_PARITY, LOG_CF_UNCORR};
   foreach (log_names[i]) header_expect({"LOG_", log_names[i]}, log_codes[i]);
 endfunction
 
@@ -143,6 +156,8 @@ task automatic test_registers();
   reg_write(A_ACT_W_CRC, 32'h0, 1'b1);
   reg_write(A_COUNTER + 12'(4 * C_ROW_CRC_ERRORS), 32'h5, 1'b1);
   counter_check(C_ROW_CRC_ERRORS, 0);
+  reg_write(A_COUNTER + 12'(4 * C_CF_UNCORRECTABLE), 32'h5, 1'b1);
+  counter_check(C_CF_UNCORRECTABLE, 0);
   reg_write(A_LOG + 12'h8, 32'h1234, 1'b1);
   reg_check(A_LOG + 12'h8, 32'h0, "LOG word 2 after a refused write");
   reg_write(A_ACT_WEIGHT + 12'h10, 32'h0102_0304, 1'b1);
