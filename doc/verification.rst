@@ -126,6 +126,12 @@ watchdog_hold                  the same stall with restart on expiry disabled:
                                software writes one
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
+err_cf_double,                 uncorrectable coder FIFO words in two blocks of
+err_cf_double_rh0              a frame, one the last of its slice: counters,
+                               log, alarm, only those blocks coded otherwise,
+                               both rows refreshed in the next frame
+err_cf_single                  corrected coder FIFO word, packets identical to
+                               a run without it
 ============================== =================================================
 
 4. Cover Points

@@ -287,6 +287,16 @@ TOP_TESTS                               += reg_parity_once_rh0
 reg_parity_once_rh0.params              := RAD_HARD=0
 reg_parity_once_rh0.timeout             := 120
 
+TOP_TESTS                               += err_cf_double
+err_cf_double.timeout                   := 120
+
+TOP_TESTS                               += err_cf_single
+err_cf_single.timeout                   := 120
+
+TOP_TESTS                               += err_cf_double_rh0
+err_cf_double_rh0.params                := RAD_HARD=0
+err_cf_double_rh0.timeout               := 120
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

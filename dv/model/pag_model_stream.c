@@ -801,6 +801,31 @@ static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_kn
   f->slice_checkable = 0;
 }
 
+// A block coded from a corrupted line keeps the mode of its decision and
+// leaves with other values, because the coder codes the line as read.
+static void cf_check(int c, const pmi_block* rb, const uint16_t ref[64], int ref_known,
+                     const uint16_t x[64]) {
+  frame_ctx* f  = &rx.f;
+  pmi_block* mb = &f->model[c];
+  int        n  = rb->mode == PM_MODE_LATENT ? 16 : 64;
+  int        same;
+
+  if (!f->forced_pred && !ref_known) return;
+  pmi_block_decide(x, ref, f->bound, f->level, f->forced_pred, 0, pmi.latent_build, f->w, mb);
+  pmi.stat[PM_STAT_BLOCKS_CHECKED]++;
+  if (rb->mode != mb->mode) {
+    pmi_error(PM_ERR_CODE, "frame %u slice %d block %d: coder-FIFO note, mode %s, model %s", f->fn,
+              f->slice, c, mode_name(rb->mode), mode_name(mb->mode));
+    return;
+  }
+  same = rb->mode != PM_MODE_SKIP;
+  for (int i = 0; same && i < n; i++) same = rb->val[i] == mb->val[i];
+  if (same) {
+    pmi_error(PM_ERR_CODE, "frame %u slice %d block %d: coder-FIFO note, block coded as the model codes it",
+              f->fn, f->slice, c);
+  }
+}
+
 static void check_bound(int c, const pmi_block* rb, const uint8_t kn[64], const uint16_t x[64]) {
   frame_ctx* f     = &rx.f;
   int        exact = f->level == 0 && rb->mode != PM_MODE_SKIP && rb->mode != PM_MODE_LATENT;
@@ -854,14 +879,7 @@ static void decode_block(int c, pmi_block* rb) {
   // checks against the input
   deviated = f->abort_state != 0;
   if (deviated && rb->mode != PM_MODE_SKIP) deviation_broken();
-  if (cf) {
-    // coded from a corrupted line: unknown to the receiver until its row is
-    // refreshed, which the row owes from this slice on
-    cf->met = 1;
-    memset(kn, 0, sizeof kn);
-    f->slice_checkable = 0;
-    f->cf_owe |= 1u << s;
-  } else if (!f->provisional && f->check_blocks && !deviated) {
+  if (!f->provisional && f->check_blocks && !deviated) {
     int subst = f->lb ? f->lb->mask[s][c] : 0;
     for (int r = 0; r < 8; r++) {
       for (int k = 0; k < 8; k++) {
@@ -869,10 +887,23 @@ static void decode_block(int c, pmi_block* rb) {
         x[8 * r + k] = (subst >> r) & 1 ? 0 : f->in->x[i];
       }
     }
-    check_block(c, rb, ref, ref_known, x);
-    if (!f->abort_state) check_bound(c, rb, kn, x);
+    if (cf) {
+      cf_check(c, rb, ref, ref_known, x);
+    } else {
+      check_block(c, rb, ref, ref_known, x);
+      if (!f->abort_state) check_bound(c, rb, kn, x);
+    }
   } else {
     f->slice_checkable = 0;
+  }
+
+  // coded from a corrupted line: unknown to the receiver until its row is
+  // refreshed, which the row owes from this slice on
+  if (cf) {
+    cf->met = 1;
+    memset(kn, 0, sizeof kn);
+    f->slice_checkable = 0;
+    f->cf_owe |= 1u << s;
   }
 
   for (int r = 0; r < 8; r++) {

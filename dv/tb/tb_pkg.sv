@@ -72,7 +72,7 @@ package tb_pkg;
   localparam bit [11:0] A_SH_WEIGHT       = 12'h400;
   localparam bit [11:0] A_ACT_WEIGHT      = 12'h800;
 
-  localparam int NUM_COUNTERS = 28;
+  localparam int NUM_COUNTERS = 30;
   localparam int LOG_ENTRIES  = 16;
   localparam int WEIGHT_WORDS = 256;
 
@@ -105,6 +105,8 @@ package tb_pkg;
   localparam int C_OUT_STALL_CYCLES    = 25;
   localparam int C_RESTARTS            = 26;
   localparam int C_WATCHDOG_EXPIRIES   = 27;
+  localparam int C_CF_CORRECTED        = 28;
+  localparam int C_CF_UNCORRECTABLE    = 29;
 
   localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
     "ROW_CRC_ERRORS", "ROW_LENGTH_ERRORS", "ROW_INDEX_ERRORS", "MISSING_ROWS",
@@ -113,7 +115,8 @@ package tb_pkg;
     "DEGRADED_SLICES", "FORCED_INTRA_BLOCKS", "SUBSTITUTED_BLOCKS", "LB_CORRECTED",
     "LB_UNCORRECTABLE", "REF_CORRECTED", "REF_UNCORRECTABLE", "OB_CORRECTED",
     "OB_UNCORRECTABLE", "TMR_CORRECTIONS", "PACKETS", "IDLE_WORDS",
-    "IN_STALL_CYCLES", "OUT_STALL_CYCLES", "RESTARTS", "WATCHDOG_EXPIRIES"
+    "IN_STALL_CYCLES", "OUT_STALL_CYCLES", "RESTARTS", "WATCHDOG_EXPIRIES",
+    "CF_CORRECTED", "CF_UNCORRECTABLE"
   };
 
   // IRQ_STATUS bits
@@ -138,6 +141,7 @@ package tb_pkg;
   localparam int LOG_WATCHDOG         = 8'h0A;
   localparam int LOG_RESTART          = 8'h0B;
   localparam int LOG_REG_PARITY       = 8'h0C;
+  localparam int LOG_CF_UNCORR        = 8'h0D;
 
   localparam int TRUNC_HEADER  = 1;
   localparam int TRUNC_IDLE    = 2;

@@ -3,6 +3,171 @@
 // ============================================================================
 
 // ----------------------------------------------------------------------------
+// Coder FIFO upsets
+// ----------------------------------------------------------------------------
+// The watcher serves its targets in order. A target is the first block of
+// its frame and slice, at or right of its column, that is not SKIP. Line
+// CF_UPSET_LINE of it is upset in the coder FIFO RAM at the falling edge
+// after the line is written, before the coder can read it, and the model is
+// told of the block. Line 1 holds values 8 to 15 in every mode with values,
+// latents included.
+localparam int CF_UPSET_LINE = 1;
+localparam int CF_FIRST_BIT  = 13;
+localparam int CF_SECOND_BIT = 40;
+
+typedef struct {
+  int frame_number;
+  int slice;
+  int first_col;
+} cf_target_t;
+
+cf_target_t cf_targets[$];
+int         cf_flips       = 0;
+bit         cf_tracking    = 1'b0;
+int         cf_line        = 0;
+int         cf_pending     = -1;
+cf_target_t cf_current;
+int         cf_hit_slices[$];
+int         cf_hit_cols[$];
+
+task automatic cf_arm(input int frame_number, input int slice, input int first_col, input int flips);
+  cf_target_t target;
+  target.frame_number = frame_number;
+  target.slice        = slice;
+  target.first_col    = first_col;
+  cf_flips            = flips;
+  cf_targets.push_back(target);
+endtask
+
+function automatic bit cf_header_matches(input cf_target_t target);
+  return u_dut.mode_bcode_hdr.kind == pag_pkg::REC_BLOCK && u_dut.mode_bcode_hdr.mode != pag_pkg::MODE_SKIP &&
+         int'(u_dut.mode_bcode_hdr.brow) == target.slice &&
+         int'(u_dut.mode_bcode_hdr.bcol) >= target.first_col &&
+         int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].frame_number) == target.frame_number;
+endfunction
+
+always @(posedge clk) begin
+  if (cf_targets.size() > 0 && u_dut.mode_bcode_hdr_valid === 1'b1) begin
+    cf_tracking = 1'b0;
+    if (cf_header_matches(cf_targets[0])) begin
+      cf_current  = cf_targets.pop_front();
+      cf_tracking = 1'b1;
+      cf_line     = 0;
+      cf_hit_slices.push_back(cf_current.slice);
+      cf_hit_cols.push_back(int'(u_dut.mode_bcode_hdr.bcol));
+      if (cf_flips >= 2 || !RAD_HARD)
+        pm_note_cf_ded(cf_current.frame_number, cf_current.slice, int'(u_dut.mode_bcode_hdr.bcol));
+    end
+  end
+  if (cf_tracking && u_dut.mode_bcode_line_valid === 1'b1) begin
+    if (cf_line == CF_UPSET_LINE) begin
+      cf_pending  = int'(u_dut.u_bcode.u_fifo.u_line_ram.waddr_i);
+      cf_tracking = 1'b0;
+    end
+    cf_line++;
+  end
+end
+
+always @(negedge clk) begin
+  if (cf_pending >= 0) begin
+    u_dut.u_bcode.u_fifo.u_line_ram.mem[cf_pending][CF_FIRST_BIT] =
+        ~u_dut.u_bcode.u_fifo.u_line_ram.mem[cf_pending][CF_FIRST_BIT];
+    if (cf_flips >= 2)
+      u_dut.u_bcode.u_fifo.u_line_ram.mem[cf_pending][CF_SECOND_BIT] =
+          ~u_dut.u_bcode.u_fifo.u_line_ram.mem[cf_pending][CF_SECOND_BIT];
+    $display("coder FIFO word %0d upset in %0d bits: frame %0d slice %0d block %0d line %0d", cf_pending,
+             cf_flips, cf_current.frame_number, cf_current.slice, cf_hit_cols[$], CF_UPSET_LINE);
+    cf_pending = -1;
+  end
+end
+
+// Frame 0 runs clean, frame 1 carries the upsets and drains alone, so the
+// log names it, and frames 2 and 3 follow.
+task automatic cf_upset_run(input int flips, input int targets, output int unsigned words[$]);
+  setup(64, 64);
+  u_sink.recorded.delete();
+  u_sink.record = 1'b1;
+  cf_targets.delete();
+  cf_hit_slices.delete();
+  cf_hit_cols.delete();
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+  if (targets > 0) cf_arm(1, 3, 2, flips);
+  if (targets > 1) cf_arm(1, 5, 7, flips);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 1, 64, 64));
+  drain(2);
+  check_value("coder FIFO upsets made", cf_hit_cols.size(), targets);
+  cf_targets.delete();
+  send_workload(PM_WL_BEAMLINE, 2, 2, 64, 64);
+  drain(4);
+  report_stats();
+  check_clean_run(4);
+  u_sink.record = 1'b0;
+  words = u_sink.recorded;
+endtask
+
+// ----------------------------------------------------------------------------
+// err_cf_double
+// ----------------------------------------------------------------------------
+// Uncorrectable: two bits under SECDED, one under parity, in a block of
+// slice 3 and in the last block of slice 5 of frame 1. Only those blocks may
+// differ in the stream, and slices 3 and 5 of frame 2 owe their INTRA
+// refresh, after which the model knows every pixel again.
+task automatic test_err_cf_double();
+  int unsigned words[$];
+  cf_upset_run(RAD_HARD ? 2 : 1, 2, words);
+  check_value("decoder pixels unknown after the refresh", model_stat(PM_STAT_UNKNOWN_PIXELS), 0);
+  counter_check(C_CF_UNCORRECTABLE, 2);
+  counter_check(C_CF_CORRECTED, 0);
+  error_counters_zero();
+  // forced: frame 0 all, the refresh row of each frame, rows 3 and 5 again
+  // in frame 2
+  counter_check(C_FORCED_INTRA_BLOCKS, 64 + 3 * 8 + 2 * 8);
+  log_count_check(2);
+  foreach (cf_hit_cols[n]) begin
+    log_check(n, LOG_CF_UNCORR, cf_hit_slices[n] | (cf_hit_cols[n] << 5) | ((1 << CF_UPSET_LINE) << 10), 1);
+  end
+  irq_status_check(7'h02);
+  check(irq === 1'b1, "irq low with IRQ_STATUS.MEM_UNCORRECTABLE set and enabled");
+endtask
+
+// ----------------------------------------------------------------------------
+// err_cf_single
+// ----------------------------------------------------------------------------
+// The same stimulus twice from reset, the second time with one bit of the
+// line upset. The packets of both runs must be identical.
+task automatic test_err_cf_single();
+  int unsigned clean[$];
+  int unsigned upset[$];
+  if (!RAD_HARD) begin
+    fail("single-bit correction needs the RAD_HARD=1 build");
+    return;
+  end
+  cf_upset_run(1, 0, clean);
+  if (pm_errors() != 0) begin
+    fail($sformatf("the model found %0d mismatches in the run without upsets", pm_errors()));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+  end
+  counter_check(C_CF_CORRECTED, 0);
+
+  cf_upset_run(1, 1, upset);
+  counter_check(C_CF_CORRECTED, 1);
+  counter_check(C_CF_UNCORRECTABLE, 0);
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h40);
+  check(clean.size() > 0, "no packet words were recorded");
+  check_value("packet words with the upset against without", upset.size(), clean.size());
+  foreach (clean[i]) begin
+    if (i >= upset.size()) break;
+    if (upset[i] != clean[i]) begin
+      fail($sformatf("packet word %0d is %08h with the upset, %08h without", i, upset[i], clean[i]));
+      break;
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Core stall
 // ----------------------------------------------------------------------------
 // The coder's credit to the sequencer is forced low, so no record is
@@ -102,11 +267,13 @@ function automatic longint beats_dropped_after_restart();
 endfunction
 
 // Frame 0 runs clean. The credit is forced low in frame 1 once slice 1 has
-// arrived, so frame 1 is started and only its abort can end a restart.
-task automatic watchdog_start(input bit restart_enable, output int frames);
+// arrived, so frame 1 is started and only its abort can end a restart. With
+// disabled_first, the same stall is first held with WDOG_LIMIT at 0 and
+// released, and the limit is written once records flow again.
+task automatic watchdog_start(input bit restart_enable, input bit disabled_first, output int frames);
   frames = 4;
   setup(64, 64);
-  reg_write(A_WDOG_LIMIT, 32'(WDOG_TEST_LIMIT));
+  reg_write(A_WDOG_LIMIT, disabled_first ? 32'h0 : 32'(WDOG_TEST_LIMIT));
   reg_write(A_CTRL, 32'(restart_enable));
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
   drain(1);
@@ -116,6 +283,21 @@ task automatic watchdog_start(input bit restart_enable, output int frames);
   join_none
   wait (headers_accepted >= 2 && u_source.frame_row >= 16);
   next_cycle();
+
+  if (disabled_first) begin
+    longint reached;
+    stall_core(WDOG_TEST_LIMIT);
+    wait_cycles(3 * WDOG_TEST_LIMIT);
+    reached = stall_reached;
+    check(reached >= 0, "the core stall with WDOG_LIMIT at 0 did not last the test limit");
+    check(irq === 1'b0, "irq rose in a core stall with WDOG_LIMIT at 0");
+    counter_check(C_WATCHDOG_EXPIRIES, 0);
+    release_core();
+    wait (u_source.frame_row >= 32);
+    reg_write(A_WDOG_LIMIT, 32'(WDOG_TEST_LIMIT));
+    next_cycle();
+  end
+
   stall_core(WDOG_TEST_LIMIT);
   wait_expiry(WDOG_TEST_LIMIT);
 endtask
@@ -143,12 +325,13 @@ endtask
 // ----------------------------------------------------------------------------
 // watchdog_restart
 // ----------------------------------------------------------------------------
-// CTRL.WDOG_RESTART_EN is set, so the expiry starts a restart. It cannot
-// end while the credit is held low, because the aborted frame's remaining
-// blocks still have to be issued, and ends by itself once it is released.
+// CTRL.WDOG_RESTART_EN is set. A stall with WDOG_LIMIT at 0 raises nothing,
+// and the expiry of the next stall starts a restart. The restart cannot end
+// while the credit is held low, because the aborted frame's remaining blocks
+// still have to be issued, and ends by itself once the credit is released.
 task automatic test_watchdog_restart();
   int frames;
-  watchdog_start(1'b1, frames);
+  watchdog_start(1'b1, 1'b1, frames);
   note_watchdog_restart();
 
   counter_check(C_WATCHDOG_EXPIRIES, 1);
@@ -189,7 +372,7 @@ task automatic test_watchdog_hold();
   int        frames;
   longint    expiries;
   bit [31:0] status;
-  watchdog_start(1'b0, frames);
+  watchdog_start(1'b0, 1'b0, frames);
 
   counter_check(C_WATCHDOG_EXPIRIES, 1);
   log_count_check(1);
@@ -315,6 +498,8 @@ task automatic run_tests_monitor(output bit found);
     "watchdog_restart": fork test_watchdog_restart(); join
     "watchdog_hold":    fork test_watchdog_hold(); join
     "reg_parity_once":  fork test_reg_parity_once(); join
+    "err_cf_double":    fork test_err_cf_double(); join
+    "err_cf_single":    fork test_err_cf_single(); join
     default: found = 1'b0;
   endcase
 endtask
