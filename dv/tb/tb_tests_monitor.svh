@@ -285,12 +285,10 @@ task automatic watchdog_start(input bit restart_enable, input bit disabled_first
   next_cycle();
 
   if (disabled_first) begin
-    longint reached;
     stall_core(WDOG_TEST_LIMIT);
     wait_cycles(3 * WDOG_TEST_LIMIT);
-    reached = stall_reached;
-    check(reached >= 0, "the core stall with WDOG_LIMIT at 0 did not last the test limit");
-    check(irq === 1'b0, "irq rose in a core stall with WDOG_LIMIT at 0");
+    check(stall_reached >= 0, "the core stall with WDOG_LIMIT at 0 did not last the test limit");
+    check(irq_rise < 0, "irq rose in a core stall with WDOG_LIMIT at 0");
     counter_check(C_WATCHDOG_EXPIRIES, 0);
     release_core();
     wait (u_source.frame_row >= 32);
@@ -387,8 +385,8 @@ task automatic test_watchdog_hold();
   reg_check(A_STATUS, 32'h0, "STATUS.restart in progress with restart on expiry disabled", 32'h4);
   reg_check(A_COMMAND, 32'h0, "COMMAND.RESTART with restart on expiry disabled");
 
-  // a further expiry is reported once, and the later checks go on from
-  // what was logged
+  // the later checks take the entries that were logged, so a repeated
+  // expiry fails here only
   read_counter(C_WATCHDOG_EXPIRIES, expiries);
   check_value("WATCHDOG_EXPIRIES with the stall held for three times the limit", expiries, 1);
   reg_read(A_LOG_STATUS, status);
