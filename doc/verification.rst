@@ -193,9 +193,11 @@ Each known issue is listed with its reason in the following table.
        the path from the reference SRAM through SECDED to the poison index.
        Place and route has not been run, so the margin after layout is not
        known.
-   * - Watchdog expiry not driven at the top level
-     - No top-level stimulus stalls the core while the link is ready, so the
-       watchdog and its restart are checked only in the ``mon`` unit test.
+   * - Watchdog expires again in one held stall
+     - With the stall held and restart on expiry disabled, the watchdog
+       expires, counts and logs once every WDOG_LIMIT cycles, where the
+       specification clears its count only on a cycle without the stall or
+       with an admission. ``watchdog_hold`` fails on it.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
