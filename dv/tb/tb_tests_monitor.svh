@@ -129,6 +129,12 @@ task automatic test_err_cf_double();
   end
   irq_status_check(7'h02);
   check(irq === 1'b1, "irq low with IRQ_STATUS.MEM_UNCORRECTABLE set and enabled");
+  reg_write(A_IRQ_MASK, 32'h7D);
+  wait_cycles(2);
+  check(irq === 1'b0, "irq high with IRQ_STATUS.MEM_UNCORRECTABLE masked");
+  reg_write(A_IRQ_MASK, 32'h02);
+  wait_cycles(2);
+  check(irq === 1'b1, "irq low with IRQ_STATUS.MEM_UNCORRECTABLE enabled alone");
 endtask
 
 // ----------------------------------------------------------------------------
@@ -156,6 +162,10 @@ task automatic test_err_cf_single();
   error_counters_zero();
   log_count_check(0);
   irq_status_check(7'h40);
+  check(irq === 1'b0, "irq high with only IRQ_STATUS.SEU_CORRECTED set, which the reset mask leaves out");
+  reg_write(A_IRQ_MASK, 32'h40);
+  wait_cycles(2);
+  check(irq === 1'b1, "irq low with IRQ_STATUS.SEU_CORRECTED set and enabled");
   check(clean.size() > 0, "no packet words were recorded");
   check_value("packet words with the upset against without", upset.size(), clean.size());
   foreach (clean[i]) begin
