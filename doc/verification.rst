@@ -124,6 +124,7 @@ watchdog_restart               core stalled with input waiting and the link
 watchdog_hold                  the same stall with restart on expiry disabled:
                                one expiry, the alarm held, no restart until
                                software writes one
+watchdog_link_held             input stalled behind a held link: no expiry
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
 err_cf_double,                 uncorrectable coder FIFO words in two blocks of

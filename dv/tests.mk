@@ -283,6 +283,9 @@ watchdog_restart.timeout                := 120
 TOP_TESTS                               += watchdog_hold
 watchdog_hold.timeout                   := 120
 
+TOP_TESTS                               += watchdog_link_held
+watchdog_link_held.timeout              := 180
+
 TOP_TESTS                               += reg_parity_once_rh0
 reg_parity_once_rh0.params              := RAD_HARD=0
 reg_parity_once_rh0.timeout             := 120

@@ -422,6 +422,45 @@ task automatic test_watchdog_hold();
 endtask
 
 // ----------------------------------------------------------------------------
+// watchdog_link_held
+// ----------------------------------------------------------------------------
+// The link is held while a full-ROI INTRA frame fills the output buffer, so
+// the core and then the input stall. The watchdog counts only while the link
+// is ready, so it must not expire however long the input waits.
+task automatic test_watchdog_link_held();
+  int run;
+  int waited;
+  setup();
+  reg_write(A_WDOG_LIMIT, 32'(WDOG_TEST_LIMIT));
+  u_sink.mode = READY_HOLD;
+  fork
+    u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 256, 256));
+  join_none
+  run    = 0;
+  waited = 0;
+  while (run < 3 * WDOG_TEST_LIMIT && waited < 40_000) begin
+    next_cycle();
+    waited++;
+    if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0 && m_axis_tready === 1'b0) run++;
+    else run = 0;
+  end
+  check(run >= 3 * WDOG_TEST_LIMIT,
+        $sformatf("the input did not stall for %0d cycles behind the held link", 3 * WDOG_TEST_LIMIT));
+  check(irq === 1'b0, "irq high with the input stalled behind the held link");
+  counter_check(C_WATCHDOG_EXPIRIES, 0);
+  log_count_check(0);
+
+  u_sink.mode = READY_ALWAYS;
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(1);
+  report_stats();
+  check_clean_run(1);
+  error_counters_zero();
+  counter_check(C_WATCHDOG_EXPIRIES, 0);
+  irq_status_check(7'h00);
+endtask
+
+// ----------------------------------------------------------------------------
 // reg_parity_once
 // ----------------------------------------------------------------------------
 // WDOG_LIMIT is written only by software. Its single copy and its parity
@@ -503,11 +542,12 @@ endtask
 task automatic run_tests_monitor(output bit found);
   found = 1'b1;
   case (base_name)
-    "watchdog_restart": fork test_watchdog_restart(); join
-    "watchdog_hold":    fork test_watchdog_hold(); join
-    "reg_parity_once":  fork test_reg_parity_once(); join
-    "err_cf_double":    fork test_err_cf_double(); join
-    "err_cf_single":    fork test_err_cf_single(); join
+    "watchdog_restart":   fork test_watchdog_restart(); join
+    "watchdog_hold":      fork test_watchdog_hold(); join
+    "watchdog_link_held": fork test_watchdog_link_held(); join
+    "reg_parity_once":    fork test_reg_parity_once(); join
+    "err_cf_double":      fork test_err_cf_double(); join
+    "err_cf_single":      fork test_err_cf_single(); join
     default: found = 1'b0;
   endcase
 endtask
