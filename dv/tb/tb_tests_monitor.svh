@@ -350,11 +350,15 @@ task automatic test_watchdog_restart();
   reg_check(A_STATUS, 32'h4, "STATUS.restart in progress after the expiry", 32'h4);
   reg_check(A_COMMAND, 32'h1, "COMMAND.RESTART after the expiry", 32'h1);
 
-  // still held: the restart waits for the aborted frame
+  // still held: the restart waits for the aborted frame, and a software
+  // restart written meanwhile adds nothing
   wait_cycles(WDOG_TEST_LIMIT / 2);
   check(s_axis_tready === 1'b0, "input open while the restart waits for the stalled core");
   counter_check(C_RESTARTS, 0);
   counter_check(C_WATCHDOG_EXPIRIES, 1);
+  reg_write(A_COMMAND, 32'h1);
+  wait_cycles(20);
+  counter_check(C_RESTARTS, 0);
 
   release_core();
   wait_restart_done();
