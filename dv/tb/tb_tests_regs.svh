@@ -228,9 +228,13 @@ task automatic test_registers();
   default_set(words);
   reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC after shadow writes");
 
-  // write-one-to-set with nothing to do
+  // write-one-to-set with nothing to do, and without the strobe of its byte
   reg_write(A_COMMAND, 32'h0);
   reg_check(A_COMMAND, 32'h0, "COMMAND after writing 0");
+  reg_write(A_COMMAND, 32'h3, 1'b0, 4'b1110);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after writing RESTART and SWAP without the strobe of byte 0");
+  reg_check(A_STATUS, 32'h0, "STATUS after writing COMMAND without the strobe of byte 0", 32'hF);
+  counter_check(C_RESTARTS, 0);
   clear_counters();
   reg_check(A_COUNTER_CLEAR, 32'h0, "COUNTER_CLEAR");
   reg_write(A_LOG_CLEAR, 32'h1);
