@@ -127,10 +127,11 @@ watchdog_hold                  the same stall with restart on expiry disabled:
 watchdog_link_held             input stalled behind a held link: no expiry
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
-err_cf_double,                 uncorrectable coder FIFO words in two blocks of
-err_cf_double_rh0              a frame, one the last of its slice: counters,
-                               log, alarm, only those blocks coded otherwise,
-                               both rows refreshed in the next frame
+err_cf_double,                 uncorrectable coder FIFO words in three blocks
+err_cf_double_rh0              of a frame, among them the last of a slice and
+                               of the frame: counters, log, alarm, only those
+                               blocks coded otherwise, their rows refreshed in
+                               the next frame
 err_cf_single                  corrected coder FIFO word, packets identical to
                                a run without it
 ============================== =================================================

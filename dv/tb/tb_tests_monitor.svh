@@ -94,6 +94,7 @@ task automatic cf_upset_run(input int flips, input int targets, output int unsig
   drain(1);
   if (targets > 0) cf_arm(1, 3, 2, flips);
   if (targets > 1) cf_arm(1, 5, 7, flips);
+  if (targets > 2) cf_arm(1, 7, 7, flips);
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 1, 64, 64));
   drain(2);
   check_value("coder FIFO upsets made", cf_hit_cols.size(), targets);
@@ -110,20 +111,21 @@ endtask
 // err_cf_double
 // ----------------------------------------------------------------------------
 // Uncorrectable: two bits under SECDED, one under parity, in a block of
-// slice 3 and in the last block of slice 5 of frame 1. Only those blocks may
-// differ in the stream, and slices 3 and 5 of frame 2 owe their INTRA
-// refresh, after which the model knows every pixel again.
+// slice 3, in the last block of slice 5 and in the last block of frame 1.
+// Only those blocks may differ in the stream, and slices 3, 5 and 7 of
+// frame 2 owe their INTRA refresh, after which the model knows every pixel
+// again.
 task automatic test_err_cf_double();
   int unsigned words[$];
-  cf_upset_run(RAD_HARD ? 2 : 1, 2, words);
+  cf_upset_run(RAD_HARD ? 2 : 1, 3, words);
   check_value("decoder pixels unknown after the refresh", model_stat(PM_STAT_UNKNOWN_PIXELS), 0);
-  counter_check(C_CF_UNCORRECTABLE, 2);
+  counter_check(C_CF_UNCORRECTABLE, 3);
   counter_check(C_CF_CORRECTED, 0);
   error_counters_zero();
-  // forced: frame 0 all, the refresh row of each frame, rows 3 and 5 again
-  // in frame 2
-  counter_check(C_FORCED_INTRA_BLOCKS, 64 + 3 * 8 + 2 * 8);
-  log_count_check(2);
+  // forced: frame 0 all, the refresh row of each frame, rows 3, 5 and 7
+  // again in frame 2
+  counter_check(C_FORCED_INTRA_BLOCKS, 64 + 3 * 8 + 3 * 8);
+  log_count_check(3);
   foreach (cf_hit_cols[n]) begin
     log_check(n, LOG_CF_UNCORR, cf_hit_slices[n] | (cf_hit_cols[n] << 5) | ((1 << CF_UPSET_LINE) << 10), 1);
   end
