@@ -123,11 +123,6 @@ const char* pm_error_text(int n);
 int         pm_frames_decoded(void);
 int         pm_stat(int which, long long* value);
 
-// Value of the symbol PAG_<name> of the software register header, or -1
-// when the header has none. Function-like macros are named with their
-// arguments, as in "COUNTER(27)".
-long long   pm_regs_value(const char* name);
-
 // ----------------------------------------------------------------------------
 // Workload generator and helpers
 // ----------------------------------------------------------------------------
@@ -137,6 +132,11 @@ void         pm_wl_frame(int kind, int seed, int index, int width, int height);
 int          pm_wl_container(int y, int x);
 unsigned int pm_crc32(unsigned int crc, unsigned int byte);
 int          pm_compand(int container);
+
+// Value of the symbol PAG_<name> of the software register header, or -1
+// when the header has none. Function-like macros are named with their
+// arguments, as in "COUNTER(29)".
+long long    pm_regs_value(const char* name);
 
 #ifdef __cplusplus
 }

@@ -272,12 +272,12 @@ typedef struct {
 
   // planted errors
   uint8_t       ref_ded[32][32];  // occurrences still allowed to be forced
+  pmi_cf_note   cf_notes[PMI_CF_NOTES];
+  int           ncf;
   pmi_lb_note*  lb_notes;
   int           nlb;
   int           cap_lb;
   int           ob_ded;
-  pmi_cf_note   cf_notes[PMI_CF_NOTES];
-  int           ncf;
 } pmi_state;
 
 extern pmi_state pmi;

@@ -77,7 +77,6 @@ package pag_model_dpi;
   import "DPI-C" function string pm_error_text(input int n);
   import "DPI-C" function int pm_frames_decoded();
   import "DPI-C" function int pm_stat(input int which, output longint value);
-  import "DPI-C" function longint pm_regs_value(input string name);
 
   // --------------------------------------------------------------------------
   // Workload generator and helpers
@@ -87,5 +86,6 @@ package pag_model_dpi;
   import "DPI-C" function int pm_wl_container(input int y, input int x);
   import "DPI-C" function int unsigned pm_crc32(input int unsigned crc, input int unsigned byte_value);
   import "DPI-C" function int pm_compand(input int container);
+  import "DPI-C" function longint pm_regs_value(input string name);
 
 endpackage
