@@ -352,7 +352,3 @@ KNOWN_FAILING             += latent
 # section 11 clears its count only on a cycle without the stall or with an
 # admission.
 KNOWN_FAILING             += watchdog_hold
-
-# A register parity error is counted and logged in every cycle while the
-# register holds it, the known issue of parity error floods in RAD_HARD=0.
-KNOWN_FAILING             += reg_parity_once_rh0

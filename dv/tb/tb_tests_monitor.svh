@@ -491,12 +491,15 @@ if (!RAD_HARD) begin : g_parity_upset
 end
 
 // One flip: one count, one log entry, IRQ bit 1 and irq, and no more of them
-// while the register keeps the error
+// while the register keeps the error. The register holds the flipped value
+// until it is written.
 task automatic parity_flip_check(input bit on_parity, input int flips);
   parity_upset_on_parity = on_parity;
   -> parity_upset;
   wait_cycles(100);
   check_value("register upsets deposited", parity_upsets, flips);
+  reg_check(A_WDOG_LIMIT, on_parity ? 32'h0001_0000 : 32'h0001_0000 ^ (32'(1) << PARITY_UPSET_BIT),
+            "WDOG_LIMIT holding the flip");
   counter_check(C_TMR_CORRECTIONS, flips);
   log_count_check(flips);
   log_check(flips - 1, LOG_REG_PARITY, 0, 1);
