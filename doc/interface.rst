@@ -668,7 +668,8 @@ output-buffer word, 1 bit           corrected, counted, IRQ bit 6
 output-buffer word, 2 bits          packet sent with inverted CRC, counted,
                                     logged, IRQ bit 1
 coder FIFO word, 1 bit              corrected, counted, IRQ bit 6
-coder FIFO word, 2 bits             line coded as stored, row owes an INTRA
+coder FIFO word, 2 bits             line coded with each value clamped to
+                                    its mode's range, row owes an INTRA
                                     refresh (section 8.3), counted, logged,
                                     IRQ bit 1
 triplicated bit upset               voted out and rewritten, counted
@@ -680,6 +681,12 @@ watchdog expiry                     counted, logged, IRQ bit 2, restart when
 A coder FIFO word is read only for the value lines that the block's mode codes
 (eight lines for INTRA, RAW and substituted INTRA, lines 0 and 1 for LATENT,
 none for SKIP), so an error in any other line has no effect and is not seen.
+Each value of an uncorrectable line is clamped before it is coded, to the
+range -767 to +767 for RAW, INTRA and substituted INTRA and to the range -128
+to +127 for LATENT, so that every value in the stream stays inside the limits
+of sections 5.2 and 6. Values already in range are coded as stored. The record headers of the coder
+FIFO are triplicated registers, so an upset in a queued header is voted out
+and changes no output bit.
 Until the refresh of its row, a block coded from an uncorrectable FIFO word
 differs between the receiver's copy and the on-chip reference. With an ROI of
 seven or more block rows the refresh is in the next frame that delivers the
@@ -810,9 +817,12 @@ value is 0x0001_0003 in the default build.
 12.3 Counters
 -------------
 
-Each counter is 32 bits wide and stops at 0xFFFF_FFFF. A read in the cycle of
-an increment returns the value before it. A clear in the cycle of an increment
-leaves the counter at 0. The counters are listed in the following table.
+Each counter is 32 bits wide and stops at 0xFFFF_FFFF. The monitor registers
+the events before it counts them, which puts one cycle between an event at the
+monitor and its increment. A read in the cycle of an increment returns the
+value before it. A clear in the cycle of an increment leaves the counter at 0,
+and an event at the monitor in the cycle of a clear is counted after it. The
+counters are listed in the following table.
 
 === ======================== ====================================================
 n   Name                     Counts
@@ -947,6 +957,7 @@ shadow weight write and bank lock      refused when the count before the cycle
                                        is not zero
 counter read and increment             read returns the value before
 counter clear and increment            counter reads 0 afterwards
+counter clear and event                event counted after the clear
 IRQ W1C and the cause                  bit stays set
 log clear and an error                 log empty afterwards, error not logged
 restart write and an input beat        beat accepted in the write's cycle is

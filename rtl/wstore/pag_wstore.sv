@@ -59,13 +59,14 @@ module pag_wstore
   bus_req_t                                      request_q;
   logic                                          setup_done_q;
   logic                                          bus_valid;
-  logic                                          setup_read_bank;
-  logic       [  NumBanks-1:0]                   bank_read_d;
-  logic       [  NumBanks-1:0]                   bank_read_q;
+  logic                                          setup_weight;
+  logic                                          setup_read;
+  logic       [           2:0]                   read_source_d;
+  logic       [           2:0]                   read_source_q;
+  logic                                          weight_bank;
   logic       [APB_DATA_W-1:0]                   weight_word;
   logic                                          bank_locked;
   logic                                          access_error;
-  logic                                          read_error;
   logic                                          write_ok;
   logic       [APB_DATA_W-1:0]                   read_data;
   logic                                          bank_write;
@@ -76,7 +77,6 @@ module pag_wstore
   logic                                          cfg_bus_roi_invalid;
   frame_cfg_t                                    cfg_hdr_cfg;
   logic                                          cfg_active;
-  logic                                          cfg_active_next;
   logic                                          cfg_swap_pending;
   logic                                          cfg_tmr_error;
   logic                                          shadow;
@@ -84,11 +84,10 @@ module pag_wstore
   // banks and CRC passes
   wbank_t     [  NumBanks-1:0]                   bank;
   logic       [  NumBanks-1:0]                   bank_write_en;
-  logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] read_index;
-  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] read_word;
+  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] bus_read_word;
+  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] crc_read_word;
   logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
   logic       [  NumBanks-1:0][            31:0] crc_result;
-  logic       [  NumBanks-1:0]                   apb_port;
   logic       [  NumBanks-1:0]                   bank_tmr_error;
   logic       [  NumBanks-1:0]                   crc_tmr_error;
   logic                                          port_tmr_error;
@@ -118,9 +117,10 @@ module pag_wstore
   // ==========================================================================
   // APB holds paddr, pwrite, pwdata and pstrb from the setup phase on, so the
   // transfer is decoded and registered there and the access phase runs from
-  // registers alone. This keeps the bus pins off the paths into the banks,
-  // the CRC passes and the header configuration. A transfer waiting for the
-  // port to open is captured again in every cycle it waits.
+  // registers alone. This keeps the bus pins off the bank writes, the CRC
+  // passes and the header configuration, and only paddr reaches the banks'
+  // bus word muxes. A transfer waiting for the port to open is captured again
+  // in every cycle it waits.
   assign access     = psel && penable && port_open_q;
   assign capture    = psel && !access;
   assign setup_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
@@ -167,7 +167,7 @@ module pag_wstore
   assign setup_req.addr   = setup_addr;
   assign setup_req.wdata  = pwdata;
   assign setup_req.strb   = pstrb;
-  assign setup_req.weight = (setup_addr >= REG_SH_WEIGHT_BASE) && (setup_addr <= ActWeightLast);
+  assign setup_weight     = (setup_addr >= REG_SH_WEIGHT_BASE) && (setup_addr <= ActWeightLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,22 +190,18 @@ module pag_wstore
 
   assign bus_valid = setup_done_q && port_open_q;
 
-  // A weight read takes the word port of its bank in the cycle after the
-  // capture, and the CRC pass of that bank waits for the cycle. The bank is
-  // picked with the active bank of that cycle, so a swap taken in the setup
-  // phase is seen.
-  assign setup_read_bank = (setup_addr >= REG_ACT_WEIGHT_BASE) ? cfg_active_next : !cfg_active_next;
-
-  for (genvar index = 0; index < NumBanks; index++) begin : g_read
-    assign bank_read_d[index] = capture && !pwrite && setup_req.weight &&
-                                (setup_read_bank == 1'(index));
-  end
+  // Source of the read data, one-hot and registered, so that the access
+  // phase only selects between words: monitor, weight bank or register
+  assign setup_read       = capture && !pwrite && (setup_req.kind != ACCESS_NONE);
+  assign read_source_d[0] = setup_read && (setup_req.kind == ACCESS_MON);
+  assign read_source_d[1] = setup_read && (setup_req.kind != ACCESS_MON) && setup_weight;
+  assign read_source_d[2] = setup_read && (setup_req.kind != ACCESS_MON) && !setup_weight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_read_q <= '0;
+      read_source_q <= '0;
     end else begin
-      bank_read_q <= bank_read_d;
+      read_source_q <= read_source_d;
     end
   end
 
@@ -228,11 +224,6 @@ module pag_wstore
       default:       access_error = 1'b1;
     endcase
   end
-
-  // Reads fail only on unmapped or monitor addresses. Gating prdata with this
-  // term keeps the write checks (ROI, bank count, swap) off the read path.
-  assign read_error = (request_q.kind == ACCESS_NONE) ||
-                      ((request_q.kind == ACCESS_MON) && mon_wstore_err);
 
   assign write_ok = bus_valid && request_q.write && !access_error;
   assign bank_write = write_ok && (request_q.kind == ACCESS_BANK);
@@ -260,7 +251,6 @@ module pag_wstore
       .cfg_hdr_cfg             (cfg_hdr_cfg),
       .wstore_misc_cfg         (wstore_misc_cfg),
       .cfg_active              (cfg_active),
-      .cfg_active_next         (cfg_active_next),
       .cfg_swap_pending        (cfg_swap_pending),
       .cfg_tmr_error           (cfg_tmr_error)
   );
@@ -270,22 +260,22 @@ module pag_wstore
   // ==========================================================================
   for (genvar index = 0; index < NumBanks; index++) begin : g_bank
     assign bank_write_en[index] = bank_write && (shadow == 1'(index));
-    assign apb_port[index]      = bank_read_q[index];
-    assign read_index[index]    = apb_port[index] ? request_q.bank_index : crc_index[index];
 
     pag_wstore_bank #(
         .RAD_HARD(RAD_HARD)
     ) u_bank (
-        .clk           (clk),
-        .rst_tmr_n     (rst_tmr_n),
-        .bus_bank_write(bank_write_en[index]),
-        .bus_bank_index(request_q.bank_index),
-        .bus_bank_wdata(request_q.wdata),
-        .bus_bank_strb (request_q.strb),
-        .read_index    (read_index[index]),
-        .read_word     (read_word[index]),
-        .bank          (bank[index]),
-        .bank_tmr_error(bank_tmr_error[index])
+        .clk                (clk),
+        .rst_tmr_n          (rst_tmr_n),
+        .bus_bank_write     (bank_write_en[index]),
+        .bus_bank_index     (request_q.bank_index),
+        .bus_bank_wdata     (request_q.wdata),
+        .bus_bank_strb      (request_q.strb),
+        .bus_bank_read_index(setup_addr[WeightIndexW+1:2]),
+        .bank_bus_read_word (bus_read_word[index]),
+        .crc_bank_read_index(crc_index[index]),
+        .bank_crc_read_word (crc_read_word[index]),
+        .bank               (bank[index]),
+        .bank_tmr_error     (bank_tmr_error[index])
     );
 
     pag_wstore_crc #(
@@ -294,16 +284,19 @@ module pag_wstore
         .clk          (clk),
         .rst_tmr_n    (rst_tmr_n),
         .crc_restart  (bank_write_en[index]),
-        .crc_advance  (!apb_port[index]),
-        .crc_word     (read_word[index]),
+        .crc_word     (crc_read_word[index]),
         .crc_index    (crc_index[index]),
         .crc_result   (crc_result[index]),
         .crc_tmr_error(crc_tmr_error[index])
     );
   end
 
+  // Both banks read the word at the bus address in every cycle, and the
+  // access phase picks the one of the setup phase's address. The bank is
+  // picked then, so a swap taken in the setup phase is seen.
   assign wstore_core_bank = bank;
-  assign weight_word = bank_read_q[1] ? read_word[1] : read_word[0];
+  assign weight_bank = (request_q.addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
+  assign weight_word = weight_bank ? bus_read_word[1] : bus_read_word[0];
 
   // ==========================================================================
   // Header capture
@@ -356,17 +349,14 @@ module pag_wstore
           strb: request_q.strb
       };
 
-  // Weight words join last, behind the bank word mux
+  // Reads fail only on unmapped or monitor addresses, so the write checks
+  // (ROI, bank count, swap) stay off the read path. The bus pins do too.
   always_comb begin
     prdata = '0;
-    if (access && !request_q.write && !read_error) begin
-      if (request_q.kind == ACCESS_MON) begin
-        prdata = mon_wstore_rdata;
-      end else if (request_q.weight) begin
-        prdata = weight_word;
-      end else begin
-        prdata = read_data;
-      end
+    if (port_open_q) begin
+      prdata = ({APB_DATA_W{read_source_q[0] && !mon_wstore_err}} & mon_wstore_rdata) |
+               ({APB_DATA_W{read_source_q[1]}} & weight_word) |
+               ({APB_DATA_W{read_source_q[2]}} & read_data);
     end
   end
 
