@@ -130,8 +130,8 @@ reg_parity_once_rh0            register parity error counted and logged once
 err_cf_double,                 uncorrectable coder FIFO words in three blocks
 err_cf_double_rh0              of a frame, among them the last of a slice and
                                of the frame: counters, log, alarm, only those
-                               blocks coded otherwise, their rows refreshed in
-                               the next frame
+                               blocks coded otherwise with values clamped,
+                               their rows refreshed in the next frame
 err_cf_single                  corrected coder FIFO word, packets identical to
                                a run without it
 ============================== =================================================

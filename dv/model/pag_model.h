@@ -95,9 +95,10 @@ void pm_note_ob_ded(void);
 
 // Uncorrectable coder-FIFO word planted in a value line of block (slice,
 // bcol) of a frame, with data bits flipped. The block must keep its mode and
-// leave with other values, and its decoded pixels are not known until the
-// row's INTRA refresh. The next frame must owe it, which the specification
-// gives for ROIs of seven or more block rows.
+// leave with other values, clamped to the mode's range, and its decoded
+// pixels are not known until the row's INTRA refresh. The next frame must
+// owe it, which the specification gives for ROIs of seven or more block
+// rows.
 void pm_note_cf_ded(int frame_number, int slice, int bcol);
 
 // Weight set loaded into the shadow bank. index 0 to 255 are the SH_WEIGHT

@@ -897,9 +897,20 @@ static void decode_block(int c, pmi_block* rb) {
     f->slice_checkable = 0;
   }
 
-  // coded from a corrupted line: unknown to the receiver until its row is
-  // refreshed, which the row owes from this slice on
+  // coded from a corrupted line, each value clamped to its mode's range:
+  // unknown to the receiver until its row is refreshed, which the row owes
+  // from this slice on
   if (cf) {
+    int n    = rb->mode == PM_MODE_LATENT ? 16 : rb->mode == PM_MODE_SKIP ? 0 : 64;
+    int vmax = rb->mode == PM_MODE_LATENT ? 127 : PMI_IDX_MAX;
+    int vmin = rb->mode == PM_MODE_LATENT ? -128 : -PMI_IDX_MAX;
+    for (int i = 0; i < n; i++) {
+      if (rb->val[i] < vmin || rb->val[i] > vmax) {
+        pmi_error(PM_ERR_SYNTAX, "frame %u slice %d block %d: %s value %d is %d, outside the clamp range",
+                  f->fn, s, c, mode_name(rb->mode), i, rb->val[i]);
+        break;
+      }
+    }
     cf->met = 1;
     memset(kn, 0, sizeof kn);
     f->slice_checkable = 0;

@@ -10,9 +10,10 @@
 // CF_UPSET_LINE of it is upset in the coder FIFO RAM at the falling edge
 // after the line is written, before the coder can read it, and the model is
 // told of the block. Line 1 holds values 8 to 15 in every mode with values,
-// latents included.
+// latents included. The first bit is the sign of value 9, so an
+// uncorrectable line always carries a value outside its mode's range.
 localparam int CF_UPSET_LINE = 1;
-localparam int CF_FIRST_BIT  = 13;
+localparam int CF_FIRST_BIT  = 21;
 localparam int CF_SECOND_BIT = 40;
 
 typedef struct {
