@@ -306,10 +306,63 @@ smoke_lite_rh0.timeout                  := 120
 # -----------------------------------------------------------------------------
 # LATENT tests
 # -----------------------------------------------------------------------------
+TOP_TESTS                               += latent_e0
+latent_e0.timeout                       := 300
+
+TOP_TESTS                               += latent_e1
+latent_e1.timeout                       := 300
+
+TOP_TESTS                               += latent_e2
+latent_e2.timeout                       := 300
+
+TOP_TESTS                               += latent_e3
+latent_e3.timeout                       := 300
+
+TOP_TESTS                               += latent_custom_weights
+latent_custom_weights.timeout           := 300
+
+TOP_TESTS                               += latent_swap_in_flight
+latent_swap_in_flight.timeout           := 600
+
+TOP_TESTS                               += latent_swap_upset
+latent_swap_upset.timeout               := 300
+
+TOP_TESTS                               += latent_degraded
+latent_degraded.timeout                 := 600
+
+# Weight banks with parity in place of voting
+TOP_TESTS                               += latent_custom_weights_rh0
+latent_custom_weights_rh0.params        := RAD_HARD=0
+latent_custom_weights_rh0.timeout       := 300
+
+TOP_TESTS                               += latent_swap_in_flight_rh0
+latent_swap_in_flight_rh0.params        := RAD_HARD=0
+latent_swap_in_flight_rh0.timeout       := 600
 
 # -----------------------------------------------------------------------------
 # Upset campaign
 # -----------------------------------------------------------------------------
+# 1,000 upsets in four shares of 250, each run by a test of its own
+
+TOP_TESTS                               += upset_campaign_0
+upset_campaign_0.plusargs               := +upset_first=0 +upset_count=250
+upset_campaign_0.timeout                := 900
+
+TOP_TESTS                               += upset_campaign_1
+upset_campaign_1.plusargs               := +upset_first=250 +upset_count=250
+upset_campaign_1.timeout                := 900
+
+TOP_TESTS                               += upset_campaign_2
+upset_campaign_2.plusargs               := +upset_first=500 +upset_count=250
+upset_campaign_2.timeout                := 900
+
+TOP_TESTS                               += upset_campaign_3
+upset_campaign_3.plusargs               := +upset_first=750 +upset_count=250
+upset_campaign_3.timeout                := 900
+
+# one upset in each of 50 runs into unprotected flip-flops
+TOP_TESTS                               += upset_unprotected
+upset_unprotected.timeout               := 900
 
 # -----------------------------------------------------------------------------
 # Error containment and monitor
@@ -341,12 +394,6 @@ err_cf_double_rh0.timeout               := 120
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
-
-# The line checkers of pag_enc and pag_dec take a line offered in the last
-# cycle of a reset for a transfer: their disable condition is read after the
-# release and the antecedent before it. The team simulator reports it and
-# Verilator does not. Every checked value matches the model.
-KNOWN_FAILING             += latent
 
 # A held stall makes the watchdog expire once per WDOG_LIMIT cycles, where
 # section 11 clears its count only on a cycle without the stall or with an
