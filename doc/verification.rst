@@ -104,6 +104,7 @@ err_ob_double                  output-buffer double error, packet lost
 reset_mid_frame                ``rst_n`` under traffic, ports open on time
 restart_mid_frame              software restart under traffic, aborted frame
 registers                      reset values and access types of every register
+                               and the software register header against the map
 swap_lock                      swap in a frame's last cycle, refused shadow
                                write under held backpressure
 counters_irq                   counters and alarm driven by their events
@@ -116,6 +117,23 @@ smoke_rh0,                     the same tests on the RAD_HARD=0 build
 err_ref_double_skip_rh0,
 err_lb_double_rh0,
 err_ob_double_rh0
+watchdog_restart               core stalled with input waiting and the link
+                               ready: expiry after WDOG_LIMIT cycles, counter,
+                               log and alarm, restart by the watchdog once the
+                               stall ends, model agreement after it
+watchdog_hold                  the same stall with restart on expiry disabled:
+                               one expiry, the alarm held, no restart until
+                               software writes one
+watchdog_link_held             input stalled behind a held link: no expiry
+reg_parity_once_rh0            register parity error counted and logged once
+                               per flip, cleared by a rewrite
+err_cf_double,                 uncorrectable coder FIFO words in three blocks
+err_cf_double_rh0              of a frame, among them the last of a slice and
+                               of the frame: counters, log, alarm, only those
+                               blocks coded otherwise with values clamped,
+                               their rows refreshed in the next frame
+err_cf_single                  corrected coder FIFO word, packets identical to
+                               a run without it
 ============================== =================================================
 
 4. Cover Points
@@ -203,9 +221,11 @@ Each known issue is listed with its reason in the following table.
        the path from the reference SRAM through SECDED to the poison index.
        Place and route has not been run, so the margin after layout is not
        known.
-   * - Watchdog expiry not driven at the top level
-     - No top-level stimulus stalls the core while the link is ready, so the
-       watchdog and its restart are checked only in the ``mon`` unit test.
+   * - Watchdog expires again in one held stall
+     - With the stall held and restart on expiry disabled, the watchdog
+       expires, counts and logs once every WDOG_LIMIT cycles, where the
+       specification clears its count only on a cycle without the stall or
+       with an admission. ``watchdog_hold`` fails on it.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the

@@ -372,8 +372,35 @@ upset_unprotected.timeout               := 900
 # -----------------------------------------------------------------------------
 # Error containment and monitor
 # -----------------------------------------------------------------------------
+TOP_TESTS                               += watchdog_restart
+watchdog_restart.timeout                := 120
+
+TOP_TESTS                               += watchdog_hold
+watchdog_hold.timeout                   := 120
+
+TOP_TESTS                               += watchdog_link_held
+watchdog_link_held.timeout              := 180
+
+TOP_TESTS                               += reg_parity_once_rh0
+reg_parity_once_rh0.params              := RAD_HARD=0
+reg_parity_once_rh0.timeout             := 120
+
+TOP_TESTS                               += err_cf_double
+err_cf_double.timeout                   := 120
+
+TOP_TESTS                               += err_cf_single
+err_cf_single.timeout                   := 120
+
+TOP_TESTS                               += err_cf_double_rh0
+err_cf_double_rh0.params                := RAD_HARD=0
+err_cf_double_rh0.timeout               := 120
 
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
+
+# A held stall makes the watchdog expire once per WDOG_LIMIT cycles, where
+# section 11 clears its count only on a cycle without the stall or with an
+# admission.
+KNOWN_FAILING             += watchdog_hold

@@ -96,6 +96,14 @@ void pm_note_lb_ded(int frame_number, int slice, int row, int half_col);
 // CRC.
 void pm_note_ob_ded(void);
 
+// Uncorrectable coder-FIFO word planted in a value line of block (slice,
+// bcol) of a frame, with data bits flipped. The block must keep its mode and
+// leave with other values, clamped to the mode's range, and its decoded
+// pixels are not known until the row's INTRA refresh. The next frame must
+// owe it, which the specification gives for ROIs of seven or more block
+// rows.
+void pm_note_cf_ded(int frame_number, int slice, int bcol);
+
 // Weight set loaded into the shadow bank. index 0 to 255 are the SH_WEIGHT
 // words, 256 SH_W_SHIFT0, 257 SH_W_SHIFT1, 258 SH_W_DEC_SHIFT. Set ID 0 holds
 // the default table after pm_init.
@@ -137,6 +145,11 @@ void         pm_wl_frame(int kind, int seed, int index, int width, int height);
 int          pm_wl_container(int y, int x);
 unsigned int pm_crc32(unsigned int crc, unsigned int byte);
 int          pm_compand(int container);
+
+// Value of the symbol PAG_<name> of the software register header, or -1
+// when the header has none. Function-like macros are named with their
+// arguments, as in "COUNTER(29)".
+long long    pm_regs_value(const char* name);
 
 #ifdef __cplusplus
 }

@@ -43,6 +43,7 @@ typedef struct {
   pmi_inframe*       in;
   pmi_lb_note*       lb;
   int                loss;
+  uint32_t           cf_owe;        // slices with a coder-FIFO note met
 
   // slice in progress
   int                slice;
@@ -264,6 +265,27 @@ static void owed_frame_end(int hb) {
   if (!rx.refresh_known && rx.candidates == 1) {
     rx.refresh       = rx.candidate == hb - 1 ? 0 : rx.candidate + 1;
     rx.refresh_known = 1;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Coder-FIFO notes
+// ----------------------------------------------------------------------------
+static pmi_cf_note* cf_note(uint32_t fn, int s, int c) {
+  for (int k = 0; k < pmi.ncf; k++) {
+    pmi_cf_note* note = &pmi.cf_notes[k];
+    if (note->frame_number == fn && note->slice == s && note->bcol == c) return note;
+  }
+  return NULL;
+}
+
+static void cf_notes_unmet(uint32_t fn) {
+  for (int k = 0; k < pmi.ncf; k++) {
+    pmi_cf_note* note = &pmi.cf_notes[k];
+    if (note->frame_number != fn || note->met) continue;
+    note->met = 1;
+    pmi_error(PM_ERR_ORDER, "frame %u: coder-FIFO note of slice %d block %d met no coded block",
+              fn, note->slice, note->bcol);
   }
 }
 
@@ -641,6 +663,7 @@ static void end_frame(uint32_t w) {
     if (f->in) {
       pmi.stat[PM_STAT_DROPPED_BEATS] += f->in->dropped;
     }
+    cf_notes_unmet(f->fn);
     pmi.stat[PM_STAT_FRAMES]++;
     if (f->fn < 64) pmi.decoded_numbers |= 1ull << f->fn;
     pmi.stat[PM_STAT_ROI_PIXELS] += 64LL * f->wb * f->hb;
@@ -853,6 +876,31 @@ static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_kn
   f->slice_checkable = 0;
 }
 
+// A block coded from a corrupted line keeps the mode of its decision and
+// leaves with other values, because the coder codes the line as read.
+static void cf_check(int c, const pmi_block* rb, const uint16_t ref[64], int ref_known,
+                     const uint16_t x[64]) {
+  frame_ctx* f  = &rx.f;
+  pmi_block* mb = &f->model[c];
+  int        n  = rb->mode == PM_MODE_LATENT ? 16 : 64;
+  int        same;
+
+  if (!f->forced_pred && !ref_known) return;
+  pmi_block_decide(x, ref, f->bound, f->level, f->forced_pred, 0, pmi.latent_build, f->w, mb);
+  pmi.stat[PM_STAT_BLOCKS_CHECKED]++;
+  if (rb->mode != mb->mode) {
+    pmi_error(PM_ERR_CODE, "frame %u slice %d block %d: coder-FIFO note, mode %s, model %s", f->fn,
+              f->slice, c, mode_name(rb->mode), mode_name(mb->mode));
+    return;
+  }
+  same = rb->mode != PM_MODE_SKIP;
+  for (int i = 0; same && i < n; i++) same = rb->val[i] == mb->val[i];
+  if (same) {
+    pmi_error(PM_ERR_CODE, "frame %u slice %d block %d: coder-FIFO note, block coded as the model codes it",
+              f->fn, f->slice, c);
+  }
+}
+
 static void check_bound(int c, const pmi_block* rb, const uint8_t kn[64], const uint16_t x[64]) {
   frame_ctx* f     = &rx.f;
   int        exact = f->level == 0 && rb->mode != PM_MODE_SKIP && rb->mode != PM_MODE_LATENT;
@@ -880,6 +928,7 @@ static void decode_block(int c, pmi_block* rb) {
   uint16_t   x[64];
   int        ref_known = 1;
   int        deviated;
+  pmi_cf_note* cf = f->provisional ? NULL : cf_note(f->fn, s, c);
 
   for (int r = 0; r < 8; r++) {
     for (int k = 0; k < 8; k++) {
@@ -890,7 +939,7 @@ static void decode_block(int c, pmi_block* rb) {
     }
   }
 
-  if (pmi_block_rebuild(rb, ref, f->level, f->w) && !f->provisional) {
+  if (pmi_block_rebuild(rb, ref, f->level, f->w) && !f->provisional && !cf) {
     pmi_error(PM_ERR_SYNTAX, "frame %u slice %d block %d: %s value outside the coder's range",
               f->fn, s, c, mode_name(rb->mode));
   }
@@ -913,12 +962,36 @@ static void decode_block(int c, pmi_block* rb) {
         x[8 * r + k] = (subst >> r) & 1 ? 0 : f->in->x[i];
       }
     }
-    check_block(c, rb, ref, ref_known, x);
-    if (!f->abort_state) check_bound(c, rb, kn, x);
+    if (cf) {
+      cf_check(c, rb, ref, ref_known, x);
+    } else {
+      check_block(c, rb, ref, ref_known, x);
+      if (!f->abort_state) check_bound(c, rb, kn, x);
+    }
   } else {
     f->slice_checkable = 0;
   }
   note_block(rb, ref, x, !f->provisional && f->check_blocks && !deviated && ref_known);
+
+  // coded from a corrupted line, each value clamped to its mode's range:
+  // unknown to the receiver until its row is refreshed, which the row owes
+  // from this slice on
+  if (cf) {
+    int n    = rb->mode == PM_MODE_LATENT ? 16 : rb->mode == PM_MODE_SKIP ? 0 : 64;
+    int vmax = rb->mode == PM_MODE_LATENT ? 127 : PMI_IDX_MAX;
+    int vmin = rb->mode == PM_MODE_LATENT ? -128 : -PMI_IDX_MAX;
+    for (int i = 0; i < n; i++) {
+      if (rb->val[i] < vmin || rb->val[i] > vmax) {
+        pmi_error(PM_ERR_SYNTAX, "frame %u slice %d block %d: %s value %d is %d, outside the clamp range",
+                  f->fn, s, c, mode_name(rb->mode), i, rb->val[i]);
+        break;
+      }
+    }
+    cf->met = 1;
+    memset(kn, 0, sizeof kn);
+    f->slice_checkable = 0;
+    f->cf_owe |= 1u << s;
+  }
 
   for (int r = 0; r < 8; r++) {
     int i = (8 * s + r) * PMI_PIC + 8 * c;
@@ -948,6 +1021,10 @@ static void finish_slice(long end_word) {
     pmi_bw_free(&bw);
   }
   owed_slice_done(f->slice, 1, f->owed_flag);
+  if (f->cf_owe & (1u << f->slice)) {
+    rx.owed[f->slice]       = 1;
+    rx.owed_known[f->slice] = 1;
+  }
   f->slice++;
 }
 

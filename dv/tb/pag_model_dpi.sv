@@ -60,6 +60,7 @@ package pag_model_dpi;
   import "DPI-C" function void pm_note_lb_ded(input int frame_number, input int slice,
                                               input int row, input int half_col);
   import "DPI-C" function void pm_note_ob_ded();
+  import "DPI-C" function void pm_note_cf_ded(input int frame_number, input int slice, input int bcol);
   import "DPI-C" function void pm_weight_word(input int set_id, input int index,
                                               input int unsigned word);
 
@@ -92,5 +93,6 @@ package pag_model_dpi;
   import "DPI-C" function int pm_wl_container(input int y, input int x);
   import "DPI-C" function int unsigned pm_crc32(input int unsigned crc, input int unsigned byte_value);
   import "DPI-C" function int pm_compand(input int container);
+  import "DPI-C" function longint pm_regs_value(input string name);
 
 endpackage
