@@ -719,7 +719,8 @@ configuration and weights, so it repairs neither.
 The watchdog counts cycles in which ``s_axis_tvalid`` is high,
 ``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.
 Any cycle without those conditions or with an admission clears the count. It
-expires when the count reaches WDOG_LIMIT (0 disables it).
+expires when the count reaches WDOG_LIMIT (0 disables it), once for each stall:
+the count starts again only after a cycle that clears it.
 
 12. Registers
 =============

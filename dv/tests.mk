@@ -400,7 +400,3 @@ err_cf_double_rh0.timeout               := 120
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
 
-# A held stall makes the watchdog expire once per WDOG_LIMIT cycles, where
-# section 11 clears its count only on a cycle without the stall or with an
-# admission.
-KNOWN_FAILING             += watchdog_hold

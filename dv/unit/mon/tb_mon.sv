@@ -179,6 +179,7 @@ module tb_mon;
   logic          m_overflow;
   longint        m_wdog_count;
   logic          m_wdog_expire;
+  logic          m_wdog_fired;
   bit            m_cleared;
 
   // statistics
@@ -224,6 +225,7 @@ module tb_mon;
     m_overflow    = 1'b0;
     m_wdog_count  = 0;
     m_wdog_expire = 1'b0;
+    m_wdog_fired  = 1'b0;
   endfunction
 
   function automatic bit any_tmr_error();
@@ -405,12 +407,14 @@ module tb_mon;
     if (m_wdog_expire) expiries_seen++;
     stalled = s_axis_tvalid && !s_axis_tready && m_axis_tready && !seq_mon_admit &&
               (misc_cfg.wdog_limit != 0);
-    if (stalled && m_wdog_count + 1 >= longint'(misc_cfg.wdog_limit)) begin
+    if (stalled && !m_wdog_fired && m_wdog_count + 1 >= longint'(misc_cfg.wdog_limit)) begin
       m_wdog_expire = 1'b1;
+      m_wdog_fired  = 1'b1;
       m_wdog_count  = 0;
     end else begin
       m_wdog_expire = 1'b0;
-      m_wdog_count  = stalled ? m_wdog_count + 1 : 0;
+      m_wdog_fired  = stalled && m_wdog_fired;
+      m_wdog_count  = (stalled && !m_wdog_fired) ? m_wdog_count + 1 : 0;
     end
   endfunction
 
@@ -1056,18 +1060,18 @@ module tb_mon;
     misc_cfg.wdog_limit      = 24'd5;
     misc_cfg.wdog_restart_en = 1'b1;
 
-    // expiry after five stalled cycles, and again five later. The restart
-    // pulse is seen in the cycle after the fifth stalled cycle.
+    // expiry after five stalled cycles, and none more while the stall holds.
+    // The restart pulse is seen in the cycle after the fifth stalled cycle.
     stall(1'b1);
     expect_restart_after("first expiry", 4, 1'b1);
-    expect_restart_after("second expiry", 4, 1'b1);
+    expect_restart_after("stall held", 4, 1'b0);
+    expect_restart_after("stall held longer", 4, 1'b0);
     stall(1'b0);
     idle_cycles(2);
-    expect_read("WATCHDOG_EXPIRIES", counter_addr(CntWatchdog), 32'd2);
+    expect_read("WATCHDOG_EXPIRIES", counter_addr(CntWatchdog), 32'd1);
     expect_read("IRQ_STATUS watchdog", AddrIrqStatus, 32'h1 << BitWatchdog);
-    expect_read("LOG_STATUS two expiries", AddrLogStatus, 32'd2);
+    expect_read("LOG_STATUS one expiry", AddrLogStatus, 32'd1);
     expect_read("LOG[0] watchdog", log_addr(0, 0), {CodeWatchdog, 24'd0});
-    expect_read("LOG[1] watchdog", log_addr(1, 0), {CodeWatchdog, 24'd0});
     reg_write(AddrIrqStatus, 32'h7F);
 
     // each broken condition starts the count again
@@ -1087,7 +1091,7 @@ module tb_mon;
       tick();
     end
     tick();
-    expect_read("WATCHDOG_EXPIRIES after restarts", counter_addr(CntWatchdog), 32'd6);
+    expect_read("WATCHDOG_EXPIRIES after restarts", counter_addr(CntWatchdog), 32'd5);
 
     // no restart request when it is not enabled
     misc_cfg.wdog_restart_en = 1'b0;
@@ -1095,7 +1099,7 @@ module tb_mon;
     expect_restart_after("restart disabled", 4, 1'b0);
     stall(1'b0);
     idle_cycles(2);
-    expect_read("WATCHDOG_EXPIRIES restart disabled", counter_addr(CntWatchdog), 32'd7);
+    expect_read("WATCHDOG_EXPIRIES restart disabled", counter_addr(CntWatchdog), 32'd6);
 
     // a limit of 0 disables the watchdog
     misc_cfg.wdog_limit      = 24'd0;
@@ -1107,21 +1111,23 @@ module tb_mon;
     end
     stall(1'b0);
     reg_read(counter_addr(CntWatchdog), data, err);
-    expect_equal("WATCHDOG_EXPIRIES limit 0", longint'(data), 7);
+    expect_equal("WATCHDOG_EXPIRIES limit 0", longint'(data), 6);
 
-    // a limit of 1 expires on every stalled cycle
+    // a limit of 1 expires on the first stalled cycle, once per stall
     misc_cfg.wdog_limit = 24'd1;
     stall(1'b1);
-    repeat (4) begin
+    tick();
+    expect_equal("restart with limit 1", longint'(mon_seq_wdog_restart), 1);
+    repeat (3) begin
       tick();
-      expect_equal("restart with limit 1", longint'(mon_seq_wdog_restart), 1);
+      expect_equal("restart with limit 1, stall held", longint'(mon_seq_wdog_restart), 0);
     end
     stall(1'b0);
     tick();
     tick();
     expect_equal("restart after limit 1", longint'(mon_seq_wdog_restart), 0);
     reg_read(counter_addr(CntWatchdog), data, err);
-    expect_equal("WATCHDOG_EXPIRIES limit 1", longint'(data), 7 + 4);
+    expect_equal("WATCHDOG_EXPIRIES limit 1", longint'(data), 6 + 1);
     misc_cfg.wdog_limit = WDOG_LIMIT_RESET;
     reg_write(AddrIrqStatus, 32'h7F);
   endtask
