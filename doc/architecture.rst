@@ -126,6 +126,13 @@ holds eight, and ``pag_bcode`` grants credit while fewer than eight records are
 admitted and not yet taken from the FIFO. Credit is registered. At steady state
 a record is admitted in every slot.
 
+The FIFO keeps each record's value lines in SRAM and its header in
+triplicated registers. When a value line that the coder reads is
+uncorrectable, ``pag_bcode`` codes the block with the line's values clamped
+to the mode's range and reports the block row to ``pag_seq``, which sets the
+row's owed bit so that the next slice of the row is coded INTRA. This is the
+only path from the coder back to the sequencer besides credit.
+
 4. Memories
 ===========
 
@@ -140,6 +147,8 @@ Memory         Words x bits  Wrapper          Protection
 line buffer    512 x 88      two-port         SECDED 80 + 8, parity in RAD_HARD=0
 reference      2 x 4096 x 88 single-port      SECDED 80 + 8, parity in RAD_HARD=0
 output buffer  4 x 512 x 39  two-port         SECDED 32 + 7, parity in RAD_HARD=0
+coder FIFO     64 x 96       two-port         SECDED 88 + 8 on value lines, parity
+                                              in RAD_HARD=0, record headers TMR
 poison map     1,024 bits    flops            TMR
 weights        2 banks       flops            TMR
 ============== ============= ================ ===================================

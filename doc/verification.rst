@@ -23,8 +23,9 @@ a backdoor snapshot of the on-chip reference taken at every frame end.
 The hardest units have testbenches of their own with expected values from
 independent models in the testbench: ``pag_refstore``, ``pag_seq``,
 ``pag_mode``, ``pag_bcode``, ``pag_link``, ``pag_wstore``, ``pag_mon``,
-``pag_ingest`` with ``pag_blockscan``, and the shared pieces in
-``rtl/common``.
+``pag_ingest`` with ``pag_blockscan``, ``pag_enc`` with ``pag_dec``, and the
+shared pieces in ``rtl/common``. The bench of ``pag_enc`` and ``pag_dec``
+takes its expected values from the reference model's LATENT arithmetic.
 
 Every test runs on both simulators from a random initial state, with
 assertions on, on fixed seeds, and ends in a cycle watchdog if it stalls.
@@ -53,9 +54,20 @@ seq                    yes         records, credit and hazard bubbles, owed and
                                    fresh rows, refresh row, restart, bank counts
 mode                   yes         decision and ties, bounds at every level and E,
                                    forcing causes, reconstruction, rate level
+mode_latent            yes         step 5 against a model of the decoder result:
+                                   LATENT bits equal to, one below and one above
+                                   each winner, invalid results, forced, SKIP and
+                                   abort blocks, write-back and coder lines
+latent                 no          ``pag_enc`` with ``pag_dec`` against the model:
+                                   random and extreme residuals and weights,
+                                   saturation, every shift, rounding at halves,
+                                   clamp at 0 and 767, every bound met and missed
+                                   by one, both banks, reset under traffic
 bcode                  yes         every mode, runs, headers, padding, link space,
                                    throughput, upsets, stream read back by an
-                                   independent reader
+                                   independent reader, extreme latents, coder
+                                   FIFO errors with clamped values, upsets in
+                                   queued record headers
 mon                    yes         counters, meeting rules, log, alarm, watchdog
 link                   yes         packets, idle fill, flush, held backpressure,
                                    output-buffer double error
@@ -68,8 +80,10 @@ ingest_blockscan       yes         parser faults, truncation, missing slices,
 3. Top-level Tests
 ==================
 
-The top-level tests are listed in the following table. The design-review
-findings they cover are named in ``doc/design_review.rst``.
+Every top-level test runs on the full build (LATENT=1, RAD_HARD=1) unless
+its name ends in ``_rh0`` (RAD_HARD=0), ``_lite`` (LATENT=0) or both. The
+top-level tests are listed in the following table. The design-review findings
+they cover are named in ``doc/design_review.rst``.
 
 ============================== =================================================
 Test                           Stimulus and checks
@@ -117,6 +131,28 @@ smoke_rh0,                     the same tests on the RAD_HARD=0 build
 err_ref_double_skip_rh0,
 err_lb_double_rh0,
 err_ob_double_rh0
+smoke_lite, workload_20_lite,  the same tests on the LATENT=0 build, and
+err_lb_double_lite,            smoke on LATENT=0 with RAD_HARD=0
+restart_mid_frame_lite,
+registers_lite, smoke_lite_rh0
+latent_e0, latent_e1,          beamline and flat frames at E = 0 to 3 set by a
+latent_e2, latent_e3           swap: E and set ID in every frame header, LATENT
+                               blocks present, every pixel within E
+latent_custom_weights,         scaled and saturating weight sets written over
+latent_custom_weights_rh0      APB and swapped in: registers, set CRCs,
+                               saturated latents in the stream, bit-exact
+latent_swap_in_flight,         swap while LATENT blocks of the old set are in
+latent_swap_in_flight_rh0      flight behind a held link: shadow writes
+                               refused, both frames bit-exact
+latent_swap_upset              swap in a frame's last cycle with an upset in
+                               the shadow copy: stream identical to the run
+                               without it, LATENT blocks on both sides
+latent_degraded                LATENT blocks in slices above level 0, bound
+                               max(E, 2^(L-1)) on every pixel
+upset_campaign_0 to _3         1,000 single upsets in four shares of 250,
+                               section 8
+upset_unprotected              50 upsets in unprotected pipeline registers,
+                               section 8
 watchdog_restart               core stalled with input waiting and the link
                                ready: expiry after WDOG_LIMIT cycles, counter,
                                log and alarm, restart by the watchdog once the
@@ -192,10 +228,11 @@ m037   ``pag_dec`` resets                waived                     The field ``
 ==============
 
 The following parts of the sign-off flow are not run in this release: line
-and branch coverage, the upset-injection campaign of 1,000 upsets (including
-the reset synchronizer flops and the credit and pointer registers), place and
-route with its netlist test and upset run, and equivalence checking. The
-LATENT=1 build does not exist yet, so no LATENT test is run.
+and branch coverage, place and route (``make pnr``) with its netlist test,
+netlist start from X and netlist upset run, and equivalence checking of a
+routed netlist. ``make synth`` is run outside CI. The concurrent assertions
+of the bound checkers are switched off during ``upset_unprotected``, on
+Verilator for the whole design.
 
 7. Known Issues
 ===============
@@ -208,32 +245,54 @@ Each known issue is listed with its reason in the following table.
 
    * - Issue
      - Reason
-   * - LATENT=1 build absent
-     - ``pag_enc`` and ``pag_dec`` are not written, so the LATENT mode, its
-       decision step and the weight-swap case with LATENT blocks are not run.
-   * - Coder FIFO SRAM errors not counted
-     - ``pag_bcode`` corrects single errors in its input FIFO and codes an
-       uncorrectable line as read. Neither case reaches a counter or the log,
-       and the receiver's reference for that block stays wrong until the
-       row's next refresh.
-   * - Thin synthesis timing margin
-     - The synthesis estimate meets 64 MHz at the slow corner by 0.05 ns, on
-       the path from the reference SRAM through SECDED to the poison index.
-       Place and route has not been run, so the margin after layout is not
-       known.
-   * - Watchdog expires again in one held stall
-     - With the stall held and restart on expiry disabled, the watchdog
-       expires, counts and logs once every WDOG_LIMIT cycles, where the
-       specification clears its count only on a cycle without the stall or
-       with an admission. ``watchdog_hold`` fails on it.
+   * - Thin synthesis margin before repair
+     - ``make synth`` of the full build meets 64 MHz at the slow corner. With
+       ideal clocks before repair, the reference SRAM to SECDED flag path
+       misses by 0.54 ns, and the path from the link's space register through
+       the packer's stall chain into the coder (50 levels) by 0.53 ns. After
+       repair the estimate leaves 0.11 ns on the reference read paths against
+       their budget of the period less 1 ns, and at least 1.1 ns elsewhere.
+       Place and route has not been run.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
        frame is not reachable and not tested.
-   * - Parity error floods in RAD_HARD=0
-     - A parity error in a register written only by software stays until
-       the register is written again, so it is counted and logged in every
-       cycle and fills the error log.
+   * - One voter reaches all copies in a loaded cycle
+     - A triplicated register loads all three copies from logic fed by its
+       single output voter whenever its enable is high. Nine registers (192
+       bits: sequencer state and phase, watchdog count, coder credit, link
+       quiet count and port flags) have their enable tied high, so a transient
+       in that voter can reach all copies (design review finding 20).
+   * - RAD_HARD=0 parity cannot repair computed state
+     - A parity flip in a count, pointer or state register of the RAD_HARD=0
+       build is reported once, but the register keeps computing from its
+       flipped value until ``rst_n`` (finding 19). A flipped active weight
+       makes LATENT blocks decode differently from the receiver until
+       software swaps in a rewritten set (finding 21).
+   * - Coder FIFO refresh one frame late on small ROIs
+     - With fewer than seven block rows, the refresh owed for an uncorrectable
+       coder FIFO word can come one frame later than the next frame (section
+       8.3). The model expects the next frame, so no test runs it on such an
+       ROI. No coder FIFO error in a LATENT block is injected at the top level.
+   * - Packer accumulator unprotected
+     - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
+       registers. An upset there corrupts the stream until the next header;
+       ``upset_unprotected`` saw at most three frames decoded wrong.
+   * - Restart just after an end record not run
+     - The case of design review finding 17 is specified but not run as a
+       directed test.
+   * - Checkers sample reset before its release
+     - Most bound checkers disable their properties with ``!rst_n`` as seen
+       after the release edge. At the top level every unit shares one
+       synchronized reset, so no property can fire falsely, but a unit bench
+       that offers traffic in the last reset cycle can see false failures.
+       The LATENT checkers use a reset flop that clears one edge later.
+   * - Upset classes by bits
+     - The campaign draws in proportion to bits, so 93 % of its upsets land in
+       SRAM words and most register classes get one or two upsets each.
+   * - Mutant proof time
+     - The equivalence proof of mutant m036 takes about 20 minutes on two
+       cores, a large share of ``make mutants``.
 
 8. Upset Campaign
 =================
@@ -248,7 +307,8 @@ change no output bit.
 
 An injector module is bound into every ``pag_tmr_reg``, ``pag_rst_sync``,
 ``pag_ram_sp`` and ``pag_ram_tp`` instance of the RAD_HARD build
-(``dv/tb/tb_upset_binds.sv``). At time zero it enters its path, width and depth
+(``dv/tb/tb_upset_binds.sv``). The injectors are compiled only into the
+testbench of the upset tests, which define ``PAG_UPSET_INJECTORS``. At time zero it enters its path, width and depth
 in a table of the testbench, and it inverts one bit when the test names it. A
 register upset inverts one bit of one copy, or of one reset synchronizer
 chain, one time unit after a clock edge. The design rewrites the copy at the
