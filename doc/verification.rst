@@ -245,24 +245,27 @@ Each known issue is listed with its reason in the following table.
 
    * - Issue
      - Reason
-   * - Thin synthesis margin before repair
-     - ``make synth`` of the full build meets 64 MHz at the slow corner. With
-       ideal clocks before repair, the reference SRAM to SECDED flag path
-       misses by 0.54 ns, and the path from the link's space register through
-       the packer's stall chain into the coder (50 levels) by 0.53 ns. After
-       repair the estimate leaves 0.11 ns on the reference read paths against
-       their budget of the period less 1 ns, and at least 1.1 ns elsewhere.
-       Place and route has not been run.
+   * - Synthesis margin under 1 ns
+     - ``make synth`` meets 64 MHz at the slow corner on every build, but not
+       with 1 ns to spare on every path. In the full build the estimate after
+       repair leaves 0.11 ns on the reference read paths against their budget
+       of the period less 1 ns. With ideal clocks before repair, the reference
+       SRAM to SECDED flag path misses by 0.54 ns and the path from the link's
+       space register through the packer's stall chain (about 50 levels) by
+       0.53 ns. In the RAD_HARD=0 full build the decoder's product sums keep
+       0.21 ns. The README gives the figures of each build. Place and route
+       has not been run.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
        frame is not reachable and not tested.
    * - One voter reaches all copies in a loaded cycle
      - A triplicated register loads all three copies from logic fed by its
-       single output voter whenever its enable is high. Nine registers (192
-       bits: sequencer state and phase, watchdog count, coder credit, link
-       quiet count and port flags) have their enable tied high, so a transient
-       in that voter can reach all copies (design review finding 20).
+       single output voter whenever its enable is high. In the full build 17
+       registers (342 bits, among them the sequencer state and phase, the
+       watchdog count, the coder credit and the link's quiet count) are
+       written in every cycle, so a transient in that voter can reach all
+       copies (design review finding 20). ``make synth`` lists them.
    * - RAD_HARD=0 parity cannot repair computed state
      - A parity flip in a count, pointer or state register of the RAD_HARD=0
        build is reported once, but the register keeps computing from its
