@@ -47,28 +47,49 @@ module pag_bcode_pack
   // ==========================================================================
   // Words out this cycle
   // ==========================================================================
-  // The link's space register takes in a write in the cycle after it is on
-  // the port, which is the cycle the next write goes out. Only the write on
-  // the port now is missing from it, so only its words are held back.
+  // The write limit is registered a cycle ahead to keep the link's space
+  // register out of the stall path. Packetizer reads only add room, so the
+  // next space is at least this space less the write on the port and the
+  // write leaving now. The limit lags the true room by one cycle of reads
+  // and never exceeds it.
   logic [        FILL_W-1:0] fill_q;
-  logic [         OCC_W-1:0] unseen;
-  logic [         OCC_W-1:0] allowed;
+  logic [         OCC_W-1:0] committed;
+  logic [         OCC_W-1:0] room_next;
+  logic [   OUT_COUNT_W-1:0] limit_d;
+  logic [   OUT_COUNT_W-1:0] limit_q;
+  logic                      limit_tmr_error;
   logic [ACC_WORD_IDX_W-1:0] held_words;
   logic [   OUT_COUNT_W-1:0] out_count;
 
-  assign unseen     = OCC_W'(bcode_link_wr.count);
   assign held_words = ACC_WORD_IDX_W'(fill_q >> WordBits);
 
   always_comb begin
-    allowed   = (link_bcode_space > unseen) ? link_bcode_space - unseen : '0;
     out_count = OUT_COUNT_W'(OB_WR_PORTS);
-    if (allowed < OCC_W'(out_count)) begin
-      out_count = OUT_COUNT_W'(allowed);
+    if (limit_q < out_count) begin
+      out_count = limit_q;
     end
     if (held_words < ACC_WORD_IDX_W'(out_count)) begin
       out_count = OUT_COUNT_W'(held_words);
     end
   end
+
+  assign committed = OCC_W'(bcode_link_wr.count) + OCC_W'(out_count);
+  assign room_next = (link_bcode_space > committed) ? link_bcode_space - committed : '0;
+  assign limit_d   = (room_next < OCC_W'(OB_WR_PORTS)) ? OUT_COUNT_W'(room_next)
+                                                       : OUT_COUNT_W'(OB_WR_PORTS);
+
+  pag_tmr_reg #(
+      .WIDTH      (OUT_COUNT_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_limit_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (limit_d),
+      .q_o    (limit_q),
+      .err_o  (limit_tmr_error)
+  );
 
   // ==========================================================================
   // Segment placement
@@ -163,6 +184,7 @@ module pag_bcode_pack
   logic [         TAG_W-1:0] end_written_tag_q;
   logic                      done_q;
   logic [         TAG_W-1:0] done_tag_q;
+  logic                      end_tmr_error;
 
   assign end_out = end_pending_q && (ACC_WORD_IDX_W'(out_count) >= end_ahead_q);
 
@@ -192,8 +214,10 @@ module pag_bcode_pack
       .en_i   (end_pending_q || pack_accept),
       .d_i    ({end_pending_d, end_ahead_d, end_tag_d}),
       .q_o    ({end_pending_q, end_ahead_q, end_tag_q}),
-      .err_o  (pack_tmr_error)
+      .err_o  (end_tmr_error)
   );
+
+  assign pack_tmr_error = end_tmr_error || limit_tmr_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
