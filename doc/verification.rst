@@ -250,10 +250,8 @@ Each known issue is listed with its reason in the following table.
        with 1 ns to spare on every path. In the full build the estimate after
        repair leaves 0.11 ns on the reference read paths against their budget
        of the period less 1 ns. With ideal clocks before repair, the reference
-       SRAM to SECDED flag path misses by 0.54 ns and the path from the link's
-       space register through the packer's stall chain (about 50 levels) by
-       0.53 ns. In the RAD_HARD=0 full build the decoder's product sums keep
-       0.21 ns. The README gives the figures of each build. Place and route
+       SRAM to SECDED flag path misses by up to 0.74 ns. In the RAD_HARD=0 full
+       build the decoder's product sums keep 0.21 ns. The README gives the figures of each build. Place and route
        has not been run.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
