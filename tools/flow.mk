@@ -123,9 +123,10 @@ MUTANT_SIMULATOR := poppy
 POPPY_THREADS    ?= 1
 VERILATOR_JOBS   ?= 2
 # Split C++ at -O1 builds the top-level testbench in under two minutes; at the
-# default -Os one unsplit file took gcc over ten.
+# default -Os one unsplit file took gcc over ten. On a loaded machine the full
+# build's testbench with the upset injectors took about fifteen.
 VERILATOR_OPT    ?= -O1
-BUILD_TIMEOUT    ?= 900
+BUILD_TIMEOUT    ?= 2400
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
