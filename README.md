@@ -98,8 +98,8 @@ from the full build unless the row says otherwise.
 | LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
-| Formal proofs | SYNTH_FORMAL | all | `make formal` |
-| Planted faults caught or proved equivalent | SYNTH_MUTANTS | at most 2 waived | `make mutants` |
+| Formal proofs (bank schedule, packer, voter output and per-copy feedback) | 3 of 3 proven, unbounded | all | `make formal` |
+| Planted faults (deliberate test bugs) killed, proved equivalent, waived | 33, 2 and 1 of 36 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
 build, all from `make synth`. The estimate slack is the synthesis tool's
@@ -107,7 +107,18 @@ estimate with wires after repair. Paths from the reference SRAMs are budgeted
 at the clock period less 1 ns (`syn/pag_top.sdc`), so their slack counts
 against that budget.
 
-SYNTH_TABLE
+| Build     | Cells   | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
+|-----------|---------|------------|-------------|------------|-----------------------------------|----------------------------------------|
+| `full_rh` | 801,700 | 79,580     | 27          | 14.57      | +0.38 (reference read budget)     | -0.74                                  |
+| `full_nr` | 373,776 | 44,055     | 29          | 9.82       | +1.99                             | +1.68                                  |
+| `lite_rh` | 635,923 | 71,440     | 27          | 12.68      | +0.42 (reference read budget)     | +0.34                                  |
+| `lite_nr` | 218,804 | 35,897     | 29          | 8.00       | +0.01                             | +1.62                                  |
+
+Every build meets 64 MHz by the estimate, but not every path keeps the 1 ns
+of margin that layout should have. The paths under 1 ns are listed in the
+known-issues list, and their figures move by a few tenths of a nanosecond from
+run to run. The triplicated registers and their per-copy voters are most of
+the area of `pag_wstore`, which holds the two weight banks.
 
 Every triplicated bit is three flip-flops, each fed by a feedback voter of its
 own, in the synthesized RAD_HARD builds (`make synth`, triplication check).
