@@ -248,11 +248,14 @@ Each known issue is listed with its reason in the following table.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build, but not
        with 1 ns to spare on every path. In the full build the estimate after
-       repair leaves 0.11 ns on the reference read paths against their budget
-       of the period less 1 ns. With ideal clocks before repair, the reference
-       SRAM to SECDED flag path misses by up to 0.74 ns. In the RAD_HARD=0 full
-       build the decoder's product sums keep 0.21 ns. The README gives the figures of each build. Place and route
-       has not been run.
+       repair leaves 0.38 ns on the reference read paths against their budget
+       of the period less 1 ns, and with ideal clocks before repair the
+       reference SRAM to SECDED flag path misses by 0.74 ns. In the
+       RAD_HARD=0 lite build the estimate after repair leaves 0.01 ns on the
+       path from the packer's write limit into the coder's word stage, where
+       ideal clocks give 1.62 ns. The figures move by a few tenths of a
+       nanosecond from run to run. The README gives the figures of each
+       build. Place and route has not been run.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
