@@ -195,8 +195,11 @@ each packet kind (full, flushed) ``flush_single_frame``, ``workload_200``
 a concurrent assertion in the simulations: the reference banks never see a
 read and a write in one cycle (unbounded), the packer neither drops nor
 duplicates a bit (unbounded by induction at depth 2), and one wrong copy never
-reaches a voter's output (unbounded, at a width of 4). ``make synth`` checks
-that every triplicated bit is three flip-flops in the netlist.
+reaches a voter's output, and with one copy's feedback voter cut free the
+other copies still repair it (unbounded, at a width of 4). ``make synth``
+checks that every triplicated bit is three flip-flops in the netlist, each
+behind a feedback voter of its own, and lists the registers written in every
+cycle, which have no feedback path.
 
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a

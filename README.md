@@ -120,8 +120,10 @@ known-issues list, and their figures move by a few tenths of a nanosecond from
 run to run. The triplicated registers and their per-copy voters are most of
 the area of `pag_wstore`, which holds the two weight banks.
 
-Every triplicated bit is three flip-flops, each fed by a feedback voter of its
-own, in the synthesized RAD_HARD builds (`make synth`, triplication check).
+Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
+and each copy is fed by a feedback voter of its own except in the 17 registers
+that are written in every cycle, which the check lists (`make synth`,
+triplication check).
 Place and route, equivalence checking of a routed netlist, netlist simulation
 and line and branch coverage are not run in this release. Open items are
 listed in the known-issues list of `doc/verification.rst`.
