@@ -196,7 +196,8 @@ a concurrent assertion in the simulations: the reference banks never see a
 read and a write in one cycle (unbounded), the packer neither drops nor
 duplicates a bit (unbounded by induction at depth 2), and one wrong copy never
 reaches a voter's output, and with one copy's feedback voter cut free the
-other copies still repair it (unbounded, at a width of 4). ``make synth``
+output and the other two copies still hold or take the written value
+(unbounded, at a width of 4). ``make synth``
 checks that every triplicated bit is three flip-flops in the netlist, each
 behind a feedback voter of its own, and lists the registers written in every
 cycle, which have no feedback path.
