@@ -247,6 +247,9 @@ reset_mid_frame.timeout                 := 240
 TOP_TESTS                               += restart_mid_frame
 restart_mid_frame.timeout               := 120
 
+TOP_TESTS                               += restart_after_end
+restart_after_end.timeout               := 180
+
 TOP_TESTS                               += registers
 registers.timeout                       := 120
 
@@ -395,8 +398,25 @@ TOP_TESTS                               += err_cf_double_rh0
 err_cf_double_rh0.params                := RAD_HARD=0
 err_cf_double_rh0.timeout               := 120
 
+# the eight-record bound between a coder FIFO error and its report
+TOP_TESTS                               += err_cf_double_bound
+err_cf_double_bound.timeout             := 180
+
+TOP_TESTS                               += err_cf_double_small_roi
+err_cf_double_small_roi.timeout         := 240
+
+TOP_TESTS                               += err_cf_double_latent
+err_cf_double_latent.timeout            := 120
+
+# a flipped active weight under parity, against the refresh bound
+TOP_TESTS                               += weight_parity_bound_rh0
+weight_parity_bound_rh0.params          := RAD_HARD=0
+weight_parity_bound_rh0.timeout         := 180
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
+KNOWN_FAILING += err_cf_double_small_roi  # the coder FIFO refresh falls in the frame after next below seven block rows
+KNOWN_FAILING += weight_parity_bound_rh0  # no containment yet: LATENT keeps using a bank with a weight parity error
 

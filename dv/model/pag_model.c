@@ -67,6 +67,7 @@ void pm_weight_word(int set_id, int index, unsigned int word) {
 
   if (set_id < 0 || set_id > 255 || index < 0 || index > 258) return;
   w = &pmi.wset[set_id];
+  pmi.wset_upset[set_id] = 0;
   if (!pmi.wset_known[set_id]) {
     pmi_weights_default(w);
     pmi.wset_known[set_id] = 1;
@@ -79,6 +80,12 @@ void pm_weight_word(int set_id, int index, unsigned int word) {
   } else {
     w->t = (uint8_t)(word & 0xFu);
   }
+}
+
+void pm_note_weight_upset(int set_id, int frame_number) {
+  if (set_id < 0 || set_id > 255) return;
+  pmi.wset_upset[set_id]    = 1;
+  pmi.wset_upset_fn[set_id] = (uint32_t)frame_number;
 }
 
 // ----------------------------------------------------------------------------

@@ -104,6 +104,14 @@ void pm_note_ob_ded(void);
 // rows.
 void pm_note_cf_ded(int frame_number, int slice, int bcol);
 
+// Parity error planted in a weight of the bank holding this set ID while it
+// is active, in frame frame_number. LATENT blocks of that frame and later
+// ones with the set are accepted unchecked and their
+// pixels are unknown until refreshed, and every other block is checked
+// against a decision without LATENT, because no block may take LATENT from
+// that bank until it is rewritten. Loading the set ID again ends it.
+void pm_note_weight_upset(int set_id, int frame_number);
+
 // Weight set loaded into the shadow bank. index 0 to 255 are the SH_WEIGHT
 // words, 256 SH_W_SHIFT0, 257 SH_W_SHIFT1, 258 SH_W_DEC_SHIFT. Set ID 0 holds
 // the default table after pm_init.
@@ -135,6 +143,10 @@ int         pm_stat(int which, long long* value);
 // or -1 when there is no such header.
 int         pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* latent,
                           int* latent_degraded, int* saturated);
+
+// Decoder pixels of the ROI not known at the end of frame header n, or -1
+// when there is no such header or the frame did not end.
+int         pm_frame_unknown(int n);
 
 // ----------------------------------------------------------------------------
 // Workload generator and helpers

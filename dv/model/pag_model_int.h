@@ -258,6 +258,8 @@ typedef struct {
   // weight sets by ID
   pmi_weights   wset[256];
   uint8_t       wset_known[256];
+  uint8_t       wset_upset[256];  // active copy flipped, until the set is loaded again
+  uint32_t      wset_upset_fn[256];  // first frame coded after the flip
 
   // input frames in acceptance order, oldest first
   pmi_inframe** in;

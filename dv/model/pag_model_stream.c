@@ -477,6 +477,7 @@ typedef struct {
   int      latent;
   int      latent_degraded;
   int      saturated;
+  long     unknown;          // decoder pixels of the ROI not known at its end
 } frame_note;
 
 static frame_note notes[FRAME_NOTES];
@@ -496,6 +497,7 @@ static void note_frame(void) {
   note->fn     = rx.f.fn;
   note->set_id = rx.f.set_id;
   note->e      = rx.f.e;
+  note->unknown = -1;
 }
 
 // x is the input block when checked is set. A saturated block has a latent
@@ -534,6 +536,11 @@ int pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* latent,
   *latent_degraded = notes[n].latent_degraded;
   *saturated       = notes[n].saturated;
   return 0;
+}
+
+int pm_frame_unknown(int n) {
+  if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
+  return (int)notes[n].unknown;
 }
 
 // ----------------------------------------------------------------------------
@@ -671,6 +678,7 @@ static void end_frame(uint32_t w) {
     snapshot_compare(f->fn, f->wb, f->hb);
     history_push(f->fn, f->wb, f->hb);
     count_unknown(f->wb, f->hb);
+    if (current_note()) current_note()->unknown = (long)pmi.stat[PM_STAT_UNKNOWN_PIXELS];
   } else if (input_mode()) {
     // skip input frames up to the one this end word names
     for (int k = 0; k < pmi.nin; k++) {
@@ -822,6 +830,17 @@ static int slice_header(uint32_t w) {
   return 0;
 }
 
+// A frame whose weight bank took a planted parity error codes no LATENT
+// block from the error on
+static int weight_upset(void) {
+  int set_id = rx.f.set_id & 0xFF;
+  return !rx.f.provisional && pmi.wset_upset[set_id] && rx.f.fn >= pmi.wset_upset_fn[set_id];
+}
+
+static int latent_allowed(void) {
+  return pmi.latent_build && !weight_upset();
+}
+
 static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_known,
                         const uint16_t x[64]) {
   frame_ctx* f       = &rx.f;
@@ -835,7 +854,7 @@ static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_kn
 
   // planted reference error: INTRA in one of the next reads
   if (planted && !forced && !subst) {
-    pmi_block_decide(x, ref, f->bound, f->level, 0, 0, pmi.latent_build, f->w, mb);
+    pmi_block_decide(x, ref, f->bound, f->level, 0, 0, latent_allowed(), f->w, mb);
     if (rb->mode == PM_MODE_INTRA && mb->mode != PM_MODE_INTRA) forced = 1;
     pmi.ref_ded[s][c] = rb->mode == PM_MODE_INTRA ? 0 : (uint8_t)(planted - 1);
   } else if (planted) {
@@ -846,7 +865,7 @@ static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_kn
     f->slice_checkable = 0;
     return;
   }
-  pmi_block_decide(x, ref, f->bound, f->level, forced, subst, pmi.latent_build, f->w, mb);
+  pmi_block_decide(x, ref, f->bound, f->level, forced, subst, latent_allowed(), f->w, mb);
   pmi.stat[PM_STAT_BLOCKS_CHECKED]++;
 
   same = rb->mode == mb->mode && rb->subst == mb->subst;
@@ -886,7 +905,7 @@ static void cf_check(int c, const pmi_block* rb, const uint16_t ref[64], int ref
   int        same;
 
   if (!f->forced_pred && !ref_known) return;
-  pmi_block_decide(x, ref, f->bound, f->level, f->forced_pred, 0, pmi.latent_build, f->w, mb);
+  pmi_block_decide(x, ref, f->bound, f->level, f->forced_pred, 0, latent_allowed(), f->w, mb);
   pmi.stat[PM_STAT_BLOCKS_CHECKED]++;
   if (rb->mode != mb->mode) {
     pmi_error(PM_ERR_CODE, "frame %u slice %d block %d: coder-FIFO note, mode %s, model %s", f->fn,
@@ -928,6 +947,7 @@ static void decode_block(int c, pmi_block* rb) {
   uint16_t   x[64];
   int        ref_known = 1;
   int        deviated;
+  int        upset;
   pmi_cf_note* cf = f->provisional ? NULL : cf_note(f->fn, s, c);
 
   for (int r = 0; r < 8; r++) {
@@ -951,10 +971,16 @@ static void decode_block(int c, pmi_block* rb) {
   if (rb->mode == PM_MODE_INTRA || rb->mode == PM_MODE_SUBST) memset(kn, 1, sizeof kn);
   if (f->provisional) memset(kn, 0, sizeof kn);
 
+  // LATENT from a bank with a planted parity error: coded before the error
+  // was seen or with the flipped weight, so unknown until refreshed
+  upset = rb->mode == PM_MODE_LATENT && weight_upset();
+
   // checks against the input
   deviated = f->abort_state != 0;
   if (deviated && rb->mode != PM_MODE_SKIP) deviation_broken();
-  if (!f->provisional && f->check_blocks && !deviated) {
+  if (upset) {
+    f->slice_checkable = 0;
+  } else if (!f->provisional && f->check_blocks && !deviated) {
     int subst = f->lb ? f->lb->mask[s][c] : 0;
     for (int r = 0; r < 8; r++) {
       for (int k = 0; k < 8; k++) {
@@ -971,7 +997,8 @@ static void decode_block(int c, pmi_block* rb) {
   } else {
     f->slice_checkable = 0;
   }
-  note_block(rb, ref, x, !f->provisional && f->check_blocks && !deviated && ref_known);
+  note_block(rb, ref, x, !upset && !f->provisional && f->check_blocks && !deviated && ref_known);
+  if (upset) memset(kn, 0, sizeof kn);
 
   // coded from a corrupted line, each value clamped to its mode's range:
   // unknown to the receiver until its row is refreshed, which the row owes

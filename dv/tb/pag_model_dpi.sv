@@ -61,6 +61,7 @@ package pag_model_dpi;
                                               input int row, input int half_col);
   import "DPI-C" function void pm_note_ob_ded();
   import "DPI-C" function void pm_note_cf_ded(input int frame_number, input int slice, input int bcol);
+  import "DPI-C" function void pm_note_weight_upset(input int set_id, input int frame_number);
   import "DPI-C" function void pm_weight_word(input int set_id, input int index,
                                               input int unsigned word);
 
@@ -84,6 +85,8 @@ package pag_model_dpi;
   import "DPI-C" function int pm_frame_note(input int n, output int frame_number, output int set_id,
                                             output int e, output int latent_blocks,
                                             output int latent_degraded, output int saturated_blocks);
+
+  import "DPI-C" function int pm_frame_unknown(input int n);
 
   // --------------------------------------------------------------------------
   // Workload generator and helpers

@@ -23,6 +23,7 @@ typedef struct {
 } cf_target_t;
 
 cf_target_t cf_targets[$];
+int         cf_mode        = -1;    // mode the target must have, -1 any but SKIP
 int         cf_flips       = 0;
 bit         cf_tracking    = 1'b0;
 int         cf_line        = 0;
@@ -42,6 +43,7 @@ endtask
 
 function automatic bit cf_header_matches(input cf_target_t target);
   return u_dut.mode_bcode_hdr.kind == pag_pkg::REC_BLOCK && u_dut.mode_bcode_hdr.mode != pag_pkg::MODE_SKIP &&
+         (cf_mode < 0 || int'(u_dut.mode_bcode_hdr.mode) == cf_mode) &&
          int'(u_dut.mode_bcode_hdr.brow) == target.slice &&
          int'(u_dut.mode_bcode_hdr.bcol) >= target.first_col &&
          int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].frame_number) == target.frame_number;
@@ -178,6 +180,200 @@ task automatic test_err_cf_single();
       break;
     end
   end
+endtask
+
+// ----------------------------------------------------------------------------
+// Coder FIFO report under backlog
+// ----------------------------------------------------------------------------
+// Counts the records issued by the sequencer after a watched block and
+// before the coder's refresh report for the block's row. The specification
+// allows at most eight.
+int     owe_frame        = -1;
+int     owe_brow         = 0;
+int     owe_bcol         = 0;
+bit     owe_counting     = 1'b0;
+int     owe_records      = -1;
+longint owe_report_cycle = -1;
+
+task automatic owe_watch(input int frame_number, input int brow, input int bcol);
+  owe_brow         = brow;
+  owe_bcol         = bcol;
+  owe_counting     = 1'b0;
+  owe_records      = -1;
+  owe_report_cycle = -1;
+  owe_frame        = frame_number;
+endtask
+
+always @(posedge clk) begin
+  if (owe_frame >= 0 && owe_report_cycle < 0) begin
+    if (owe_counting && u_dut.bcode_seq_owe.valid === 1'b1 && int'(u_dut.bcode_seq_owe.brow) == owe_brow) begin
+      owe_report_cycle = cycle;
+      owe_counting     = 1'b0;
+    end
+    if (u_dut.seq_core_rec.valid === 1'b1) begin
+      if (owe_counting) begin
+        owe_records++;
+      end else if (owe_records < 0 && u_dut.seq_core_rec.kind == pag_pkg::REC_BLOCK &&
+                   int'(u_dut.seq_core_rec.brow) == owe_brow && int'(u_dut.seq_core_rec.bcol) == owe_bcol &&
+                   int'(u_dut.seq_core_desc[u_dut.seq_core_rec.tag].frame_number) == owe_frame) begin
+        owe_counting = 1'b1;
+        owe_records  = 0;
+      end
+    end
+  end
+end
+
+// Rate control off, so that a full output buffer leaves every slice at
+// level 0
+task automatic setup_no_rate_control(input int width, input int height);
+  reset_dut();
+  flush_cycles = 64;
+  reg_write(A_FLUSH_TIMEOUT, 32'd64);
+  reg_write(A_SH_RC_T12, 32'h0FFF_0FFF);
+  reg_write(A_SH_RC_T34, 32'h0FFF_0FFF);
+  reg_write(A_SH_RC_T56, 32'h0FFF_0FFF);
+  reg_write(A_SH_RC_T7, 32'h0000_0FFF);
+  set_roi(width, height);
+endtask
+
+// Noise frames behind a held link until the input stalls, so the output
+// buffer and the coder FIFO are full. The link then runs at 30 percent,
+// which keeps the coder slower than the sequencer. The failing block is in
+// a frame not yet accepted at the stall, moved on by one while the next
+// frame's refresh row would be the failing row anyway.
+task automatic cf_backlog_run(input int width, input int height, input int slice, input int col,
+                              input int frames, output int target);
+  int hb;
+  int still;
+  hb = height / 8;
+  setup_no_rate_control(width, height);
+  cf_targets.delete();
+  cf_hit_slices.delete();
+  cf_hit_cols.delete();
+  cf_mode     = -1;
+  owe_frame   = -1;
+  u_sink.mode = READY_HOLD;
+  fork
+    send_workload(PM_WL_NOISE, 0, frames, width, height);
+  join_none
+  still = 0;
+  while (still < 200 && headers_accepted < frames) begin
+    next_cycle();
+    if (s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) still++;
+    else still = 0;
+  end
+  target = int'(headers_accepted) + 2;
+  if (hb > 1 && (target + 1) % hb == slice) target++;
+  check(still >= 200, $sformatf("the input did not stall behind the held link in %0d frames", frames));
+  check(target < frames - 2, $sformatf("failing frame %0d leaves too few of %0d frames", target, frames));
+  $display("input stalled after %0d headers, failing block in frame %0d slice %0d column %0d",
+           headers_accepted, target, slice, col);
+  cf_arm(target, slice, col, RAD_HARD ? 2 : 1);
+  owe_watch(target, slice, col);
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = 30;
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(frames);
+  report_stats();
+  check_clean_run(frames);
+  check_value("coder FIFO upsets made", cf_hit_cols.size(), 1);
+  check_value("coder FIFO upset column", cf_hit_cols.size() > 0 ? cf_hit_cols[0] : -1, col);
+  check_value("decoder pixels unknown after the refresh", model_stat(PM_STAT_UNKNOWN_PIXELS), 0);
+  check_value("degraded slices", model_stat(PM_STAT_DEGRADED), 0);
+  $display("records issued after the failing block before its report: %0d, report at cycle %0d", owe_records,
+           owe_report_cycle);
+  check(owe_report_cycle >= 0, "no refresh report for the failing block's row");
+  check(owe_records <= 8, $sformatf("%0d records issued between the failing block and its report, at most 8 allowed",
+                                    owe_records));
+  counter_check(C_CF_UNCORRECTABLE, 1);
+  counter_check(C_CF_CORRECTED, 0);
+  error_counters_zero();
+
+  // the entry's frame number is the last header accepted, which the backlog
+  // leaves open
+  log_count_check(1);
+  begin
+    bit [31:0] word0;
+    reg_read(A_LOG, word0);
+    check_value("log entry 0 word 0", word0,
+                (LOG_CF_UNCORR << 24) | slice | (col << 5) | ((1 << CF_UPSET_LINE) << 10));
+  end
+  irq_status_check(7'h02);
+endtask
+
+// ----------------------------------------------------------------------------
+// err_cf_double_bound
+// ----------------------------------------------------------------------------
+// ROI of one block column and seven block rows, the smallest for which the
+// specification promises the refresh in the next frame. Eight records
+// follow a block there before its row comes again: the rest of its frame,
+// the end record, the next header and the rows above it. The coder FIFO is
+// held full, so seven records wait behind the failing block when the coder
+// reaches it and the report comes as late as the credit allows. The model
+// expects the owed flag on the row in the next frame.
+task automatic test_err_cf_double_bound();
+  int target;
+  cf_backlog_run(8, 56, 3, 0, 40, target);
+  check(owe_records >= 7,
+        $sformatf("%0d records issued after the failing block before its report, so the coder FIFO was not full",
+                  owe_records));
+  // forced: frame 0 all, each refresh row, row 3 of the next frame
+  counter_check(C_FORCED_INTRA_BLOCKS, 7 + 39 + 1);
+endtask
+
+// ----------------------------------------------------------------------------
+// err_cf_double_small_roi
+// ----------------------------------------------------------------------------
+// The same backlog on ROIs of fewer than seven block rows, where the row
+// must still be refreshed in the next frame that delivers it (sections 8.3
+// and 11). At 24 x 16 the failing block is the last of row 0, and the next
+// frame's refresh row is row 1. At 8 x 8 the single row is the refresh row
+// of every frame.
+task automatic test_err_cf_double_small_roi();
+  int target;
+  cf_backlog_run(24, 16, 0, 2, 40, target);
+  counter_check(C_FORCED_INTRA_BLOCKS, 6 + 39 * 3 + 3);
+  cf_backlog_run(8, 8, 0, 0, 120, target);
+  counter_check(C_FORCED_INTRA_BLOCKS, 120);
+endtask
+
+// ----------------------------------------------------------------------------
+// err_cf_double_latent
+// ----------------------------------------------------------------------------
+// A flat step of 7 codes LATENT. Line 1 of a LATENT block in slice 3 of
+// frame 1 is made uncorrectable, so latents 8 to 15 leave clamped to -128
+// to +127 and slice 3 of frame 2 owes its INTRA refresh.
+task automatic test_err_cf_double_latent();
+  if (!LATENT) fail("a LATENT block needs the LATENT=1 build");
+  setup(64, 64);
+  cf_targets.delete();
+  cf_hit_slices.delete();
+  cf_hit_cols.delete();
+  cf_mode = int'(pag_pkg::MODE_LATENT);
+  u_source.send_frame(flat_frame(40, 64, 64));
+  drain(1);
+  cf_arm(1, 3, 2, RAD_HARD ? 2 : 1);
+  u_source.send_frame(flat_frame(47, 64, 64));
+  drain(2);
+  check_value("coder FIFO upsets made in LATENT blocks", cf_hit_cols.size(), 1);
+  cf_targets.delete();
+  cf_mode = -1;
+  u_source.send_frame(flat_frame(40, 64, 64));
+  u_source.send_frame(flat_frame(47, 64, 64));
+  drain(4);
+  report_stats();
+  check_clean_run(4);
+  check(model_stat(PM_STAT_BLK_LATENT) > 0, "no LATENT block in the stream");
+  check_value("decoder pixels unknown after the refresh", model_stat(PM_STAT_UNKNOWN_PIXELS), 0);
+  counter_check(C_CF_UNCORRECTABLE, 1);
+  counter_check(C_CF_CORRECTED, 0);
+  error_counters_zero();
+  // forced: frame 0 all, the refresh row of each frame, row 3 again in frame 2
+  counter_check(C_FORCED_INTRA_BLOCKS, 64 + 3 * 8 + 8);
+  log_count_check(1);
+  if (cf_hit_cols.size() > 0)
+    log_check(0, LOG_CF_UNCORR, cf_hit_slices[0] | (cf_hit_cols[0] << 5) | ((1 << CF_UPSET_LINE) << 10), 1);
+  irq_status_check(7'h02);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -547,6 +743,98 @@ task automatic test_reg_parity_once();
 endtask
 
 // ----------------------------------------------------------------------------
+// weight_parity_bound
+// ----------------------------------------------------------------------------
+// Bit 3 of weight 21 of latent 0 (SH_WEIGHT word 5, byte 1) in the active
+// bank of the RAD_HARD=0 build. The default 64 becomes 72, so a flat step of
+// 7 still passes the bound on chip while a receiver that decodes with the
+// true weights rebuilds pixel 21 one lower.
+localparam int WEIGHT_UPSET_WORD = 5;
+localparam int WEIGHT_UPSET_BYTE = 1;
+localparam int WEIGHT_UPSET_BIT  = 3;
+
+event weight_upset;
+int   weight_upset_bank = 0;
+int   weight_upsets     = 0;
+
+if (!RAD_HARD) begin : g_weight_upset
+  always @(weight_upset) begin
+    if (weight_upset_bank == 0) begin
+      u_dut.u_wstore.g_bank[0].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT] =
+          ~u_dut.u_wstore.g_bank[0].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT];
+    end else begin
+      u_dut.u_wstore.g_bank[1].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT] =
+          ~u_dut.u_wstore.g_bank[1].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT];
+    end
+    weight_upsets++;
+  end
+end
+
+// Flat frames alternate between 40 and 47, so every block outside the
+// refresh row codes LATENT. The flip lands in the middle of frame 3, and
+// from frame 3 + H + 1 on (H the ROI height in block rows) the receiver's
+// picture must equal the on-chip reference at every pixel. The model takes
+// LATENT blocks of the flipped set as unknown and expects no LATENT block
+// from that bank after the flip.
+localparam int WP_FLIP_FRAME = 3;
+
+task automatic test_weight_parity_bound();
+  bit [31:0] set_x[260];
+  bit [31:0] value;
+  int        height_blocks;
+  int        frames;
+  longint    unknown[$];
+  if (RAD_HARD) begin
+    fail("the weight parity test needs the RAD_HARD=0 build");
+    return;
+  end
+  height_blocks = 4;
+  frames        = WP_FLIP_FRAME + height_blocks + 3;
+  latent_setup(32, 8 * height_blocks, 1);
+  renamed_default_set(8'h21, set_x);
+  load_shadow_set(set_x, "set X");
+  request_swap();
+  u_source.send_frame(flat_frame(40, 32, 8 * height_blocks));
+  drain(1);
+  check_active_set(set_x, "set X");
+  reg_read(A_STATUS, value);
+  weight_upset_bank = int'(value[0]);
+
+  fork
+    for (int n = 1; n < frames; n++) u_source.send_frame(flat_frame((n % 2 == 1) ? 47 : 40, 32, 8 * height_blocks));
+    begin
+      wait (headers_accepted >= WP_FLIP_FRAME + 1 && u_source.frame_row >= 4 * height_blocks);
+      @(negedge clk);
+      -> weight_upset;
+      pm_note_weight_upset(8'h21, WP_FLIP_FRAME);
+      $display("weight %0d of latent 0 in bank %0d flipped at bit %0d in frame %0d, cycle %0d",
+               4 * (WEIGHT_UPSET_WORD % 16) + WEIGHT_UPSET_BYTE, weight_upset_bank, WEIGHT_UPSET_BIT,
+               WP_FLIP_FRAME, cycle);
+    end
+  join
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(frames);
+  #1;
+  report_stats();
+  latent_report();
+  check_value("weight upsets deposited", weight_upsets, 1);
+  check_clean_run(frames);
+  for (int n = 0; n < frames; n++) unknown.push_back(pm_frame_unknown(n));
+  $display("pixels that may differ from the on-chip reference after frames 0 to %0d: %p", frames - 1, unknown);
+  foreach (unknown[n]) begin
+    if (unknown[n] < 0) fail($sformatf("the model holds no count for frame %0d", n));
+    else if ((n < WP_FLIP_FRAME || n > WP_FLIP_FRAME + height_blocks) && unknown[n] != 0)
+      fail($sformatf("%0d pixels differ after frame %0d, more than %0d frames after the flip in frame %0d",
+                     unknown[n], n, height_blocks + 1, WP_FLIP_FRAME));
+  end
+  counter_check(C_TMR_CORRECTIONS, 1);
+  error_counters_zero(32'(1) << C_TMR_CORRECTIONS);
+  log_count_check(1);
+  log_check(0, LOG_REG_PARITY, 0, WP_FLIP_FRAME);
+  irq_status_check(7'h02);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_monitor(output bit found);
@@ -558,6 +846,10 @@ task automatic run_tests_monitor(output bit found);
     "reg_parity_once":    fork test_reg_parity_once(); join
     "err_cf_double":      fork test_err_cf_double(); join
     "err_cf_single":      fork test_err_cf_single(); join
+    "err_cf_double_bound":     fork test_err_cf_double_bound(); join
+    "err_cf_double_small_roi": fork test_err_cf_double_small_roi(); join
+    "err_cf_double_latent":    fork test_err_cf_double_latent(); join
+    "weight_parity_bound":     fork test_weight_parity_bound(); join
     default: found = 1'b0;
   endcase
 endtask

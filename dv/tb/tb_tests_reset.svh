@@ -169,3 +169,119 @@ task automatic test_restart_mid_frame();
   reg_check(A_COMMAND, 32'h0, "COMMAND after the restart");
   reg_check(A_STATUS, 32'h0, "STATUS.restart in progress", 32'h0000_0004);
 endtask
+
+// ----------------------------------------------------------------------------
+// restart_after_end
+// ----------------------------------------------------------------------------
+// End records issued by the sequencer, blocks entering the coder and frames
+// the coder has finished
+int     end_issue_frame  = -1;
+longint end_issue_cycle  = -1;
+int     last_block_frame = -1;
+int     last_block_mode  = -1;
+longint frames_done      = 0;
+longint frame_done_cycle = -1;
+
+always @(posedge clk) begin
+  if (u_dut.seq_core_rec.valid === 1'b1 && u_dut.seq_core_rec.kind == pag_pkg::REC_FRAME_END) begin
+    end_issue_frame = int'(u_dut.seq_core_desc[u_dut.seq_core_rec.tag].frame_number);
+    end_issue_cycle = cycle;
+  end
+  if (u_dut.mode_bcode_hdr_valid === 1'b1 && u_dut.mode_bcode_hdr.kind == pag_pkg::REC_BLOCK) begin
+    last_block_frame = int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].frame_number);
+    last_block_mode  = int'(u_dut.mode_bcode_hdr.mode);
+  end
+  if (u_dut.bcode_seq_frame_done === 1'b1) begin
+    frames_done++;
+    frame_done_cycle = cycle;
+  end
+end
+
+// COMMAND.RESTART is written 0, 2, 6 and 12 cycles after the end record of
+// a frame that is a flat step of 7, so its blocks code LATENT and its last
+// block may still be in the encoder and decoder. The frame must end
+// normally with its bank counted until the coder has finished it, and the
+// next frame is coded all INTRA with cause bit 9. At 16 x 40 the refresh
+// rows of the stepped frames are 1, 3, 0 and 2, so their last block is never
+// forced INTRA.
+task automatic test_restart_after_end();
+  int        delays[$] = '{0, 2, 6, 12};
+  int        width;
+  int        height;
+  int        frames;
+  int        held;
+  int        latent_last;
+  bit [31:0] status;
+  bit [31:0] count;
+  bit        err;
+  width  = 16;
+  height = 40;
+  setup(width, height);
+  u_source.send_frame(flat_frame(40, width, height));
+  drain(1);
+  frames      = 1;
+  held        = 0;
+  latent_last = 0;
+  reg_read(A_STATUS, status);
+
+  foreach (delays[i]) begin
+    frame_c stepped;
+    longint done_before;
+    longint write_cycle;
+    longint read_cycle;
+    stepped     = flat_frame(47, width, height);
+    done_before = frames_done;
+    fork
+      u_source.send_frame(stepped);
+    join_none
+    wait (end_issue_frame == stepped.number);
+    next_cycle();
+    if (delays[i] > 0) wait_cycles(delays[i]);
+    u_apb.write(A_COMMAND, 32'h1, err);
+    write_cycle = u_apb.done_cycle;
+    check(!err, "COMMAND.RESTART write returned pslverr");
+    reg_read(A_BANK_COUNT, count);
+    read_cycle = u_apb.done_cycle;
+
+    // the frame's bank stays counted until the coder has finished it
+    if (frames_done == done_before) begin
+      held++;
+      check_value($sformatf("BANK_COUNT of the active bank %0d cycles after the end record, frame not yet coded",
+                            read_cycle - end_issue_cycle),
+                  status[0] ? count[11:8] : count[3:0], 1);
+    end
+    $display("frame %0d: end record at cycle %0d, restart written at %0d, BANK_COUNT %08h read at %0d, frame coded at %0d",
+             stepped.number, end_issue_cycle, write_cycle, count, read_cycle,
+             frames_done > done_before ? frame_done_cycle : -1);
+    wait_restart_done();
+    wait (u_source.jobs_done == u_source.jobs_submitted);
+    drain(frames + 1);
+    if (last_block_frame == stepped.number && last_block_mode == int'(pag_pkg::MODE_LATENT)) latent_last++;
+    reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT once the frame has left");
+
+    // all INTRA after the restart
+    u_source.send_frame(flat_frame(40, width, height));
+    drain(frames + 2);
+    frames += 2;
+  end
+  report_stats();
+  latent_report();
+
+  $display("restarts with the frame not yet coded at the BANK_COUNT read: %0d of %0d, last block LATENT in %0d",
+           held, delays.size(), latent_last);
+  check(held > 0, "no restart met a frame that the coder had not yet finished");
+  check_value("stepped frames whose last block was LATENT", latent_last, delays.size());
+  check_clean_run(frames);
+  check_value("aborted end-of-frame words", model_stat(PM_STAT_ABORTED), 0);
+  check_value("frames skipped by the model", model_stat(PM_STAT_FRAMES_SKIPPED), 0);
+  check(model_stat(PM_STAT_BLK_LATENT) > 0, "no LATENT block in the stream");
+  counter_check(C_RESTARTS, delays.size());
+  // forced: frame 0 and each frame after a restart all, the refresh row of
+  // each stepped frame
+  counter_check(C_FORCED_INTRA_BLOCKS, (1 + delays.size()) * 10 + delays.size() * 2);
+  error_counters_zero(32'(1) << C_RESTARTS);
+  log_count_check(delays.size());
+  for (int n = 0; n < delays.size(); n++) log_check(n, LOG_RESTART, 0, 2 * n + 1);
+  irq_status_check(7'h20);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
+endtask
