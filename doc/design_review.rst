@@ -178,9 +178,10 @@ The findings are listed in the following table.
      - medium
      - The sequencer discards only frames none of whose records were issued,
        and the specification now says so (section 10.3).
-     - ``restart_mid_frame`` restarts under traffic. The exact case (restart
-       right after an end record, shadow writes tried in every cycle) is not
-       run.
+     - ``restart_after_end``: restarts 0 to 12 cycles after the end record of
+       a LATENT frame, BANK_COUNT read before the frame is coded, frame ended
+       normally, next frame all INTRA with cause bit 9. Shadow writes in every
+       cycle are not tried.
    * - 18
      - The coder FIFO held record headers in plain flops. One upset in the
        kind of a queued end record loses the end word, so the frame never
@@ -212,8 +213,10 @@ The findings are listed in the following table.
        and the active registers are read-only.
      - medium
      - The specification gives the repair: write the shadow set and swap.
-       Not otherwise fixed, and in the known-issues list.
-     - None.
+       Containment (no LATENT from a bank with a parity error) is being
+       added. In the known-issues list.
+     - ``weight_parity_bound_rh0``, known failing until the containment
+       lands.
    * - 22
      - A double error in the sign bit of a coder FIFO value makes a value of
        -1024 or a latent of -896, which a receiver sized from the
@@ -222,13 +225,15 @@ The findings are listed in the following table.
      - Values of an uncorrectable line are clamped to the mode's range before
        coding (section 11).
      - ``bcode`` unit test: sign-bit double errors are coded clamped.
-       ``err_cf_double``.
+       ``err_cf_double``, ``err_cf_double_latent``.
    * - 23
      - The bound of eight records between a coder FIFO error and its report
        has one cycle of margin.
      - low
      - The specification states the bound as it is built (section 8.3).
-     - Not run as a directed case.
+     - ``err_cf_double_bound`` (8 x 56 ROI, coder FIFO held full).
+       ``err_cf_double_small_roi`` (24 x 16 and 8 x 8), known failing until
+       the refresh falls in the next frame on every ROI.
    * - 24
      - TMR_CORRECTIONS was defined both per cycle and per parity flip.
      - low

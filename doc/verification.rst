@@ -170,6 +170,22 @@ err_cf_double_rh0              of a frame, among them the last of a slice and
                                their rows refreshed in the next frame
 err_cf_single                  corrected coder FIFO word, packets identical to
                                a run without it
+err_cf_double_bound            double error on an 8 x 56 ROI with the coder
+                               FIFO held full behind the link: at most eight
+                               records between the block and its report, row
+                               refreshed in the next frame
+err_cf_double_small_roi        the same on 24 x 16 and 8 x 8 ROIs, row
+                               refreshed in the next frame
+err_cf_double_latent           double error in line 1 of a LATENT block:
+                               latents clamped to -128 to +127, row refreshed
+                               in the next frame
+restart_after_end              restart 0 to 12 cycles after the end record of
+                               a LATENT frame: frame ended normally, its bank
+                               counted until coded, next frame all INTRA with
+                               cause bit 9
+weight_parity_bound_rh0        one flipped active weight in mid-run: receiver
+                               and on-chip reference agree again within the
+                               refresh period plus one frame, no hang
 ============================== =================================================
 
 4. Cover Points
@@ -278,17 +294,23 @@ Each known issue is listed with its reason in the following table.
        makes LATENT blocks decode differently from the receiver until
        software swaps in a rewritten set (finding 21).
    * - Coder FIFO refresh one frame late on small ROIs
-     - With fewer than seven block rows, the refresh owed for an uncorrectable
-       coder FIFO word can come one frame later than the next frame (section
-       8.3). The model expects the next frame, so no test runs it on such an
-       ROI. No coder FIFO error in a LATENT block is injected at the top level.
+     - ``err_cf_double_small_roi`` fails. With fewer than seven block rows and
+       the coder FIFO full, the report of an uncorrectable coder FIFO word
+       comes after the row's first block of the next frame, so the row is
+       refreshed a frame later (seen at 24 x 16: frame 15 slice 0 without the
+       owed flag). The specification is being changed to the next frame on
+       every ROI, which the model expects.
+   * - Flipped weight outlasts the refresh bound
+     - ``weight_parity_bound_rh0`` fails. After one flipped active weight in
+       the RAD_HARD=0 build, LATENT blocks keep using the bank, so the
+       receiver differs from the on-chip reference in every later frame, not
+       only for the refresh period plus one frame. Containment (no LATENT from
+       a bank with a parity error until it is rewritten) is being added. The
+       model already expects it.
    * - Packer accumulator unprotected
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
        ``upset_unprotected`` saw at most three frames decoded wrong.
-   * - Restart just after an end record not run
-     - The case of design review finding 17 is specified but not run as a
-       directed test.
    * - Checkers sample reset before its release
      - Most bound checkers disable their properties with ``!rst_n`` as seen
        after the release edge. At the top level every unit shares one
