@@ -254,6 +254,12 @@ routed netlist. ``make synth`` is run outside CI. The concurrent assertions
 of the bound checkers are switched off during ``upset_unprotected``, on
 Verilator for the whole design.
 
+The tests ``restart_after_end``, ``err_cf_double_bound``,
+``err_cf_double_small_roi``, ``err_cf_double_latent`` and
+``weight_parity_bound_rh0`` have been run on the team's simulator only, at
+seed 1. Their Verilator images passed the front end but were not compiled
+to the end, so they have not run on Verilator.
+
 7. Known Issues
 ===============
 
