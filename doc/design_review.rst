@@ -179,8 +179,8 @@ The findings are listed in the following table.
      - The sequencer discards only frames none of whose records were issued,
        and the specification now says so (section 10.3).
      - ``restart_after_end``: restarts 0 to 12 cycles after the end record of
-       a LATENT frame, BANK_COUNT read before the frame is coded, frame ended
-       normally, next frame all INTRA with cause bit 9. Shadow writes in every
+       a LATENT frame, BANK_COUNT read back to back until the frame is coded,
+       frame ended normally, next frame all INTRA with cause bit 9. Shadow writes in every
        cycle are not tried.
    * - 18
      - The coder FIFO held record headers in plain flops. One upset in the

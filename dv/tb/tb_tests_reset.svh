@@ -200,7 +200,8 @@ end
 // COMMAND.RESTART is written 0, 2, 6 and 12 cycles after the end record of
 // a frame that is a flat step of 7, so its blocks code LATENT and its last
 // block may still be in the encoder and decoder. The frame must end
-// normally with its bank counted until the coder has finished it, and the
+// normally with its bank counted in every BANK_COUNT read until the coder
+// has finished it, and the
 // next frame is coded all INTRA with cause bit 9. At 16 x 40 the refresh
 // rows of the stepped frames are 1, 3, 0 and 2, so their last block is never
 // forced INTRA.
@@ -229,6 +230,7 @@ task automatic test_restart_after_end();
     longint done_before;
     longint write_cycle;
     longint read_cycle;
+    int     reads;
     stepped     = flat_frame(47, width, height);
     done_before = frames_done;
     fork
@@ -240,19 +242,23 @@ task automatic test_restart_after_end();
     u_apb.write(A_COMMAND, 32'h1, err);
     write_cycle = u_apb.done_cycle;
     check(!err, "COMMAND.RESTART write returned pslverr");
-    reg_read(A_BANK_COUNT, count);
-    read_cycle = u_apb.done_cycle;
 
-    // the frame's bank stays counted until the coder has finished it
-    if (frames_done == done_before) begin
-      held++;
-      check_value($sformatf("BANK_COUNT of the active bank %0d cycles after the end record, frame not yet coded",
-                            read_cycle - end_issue_cycle),
-                  status[0] ? count[11:8] : count[3:0], 1);
-    end
-    $display("frame %0d: end record at cycle %0d, restart written at %0d, BANK_COUNT %08h read at %0d, frame coded at %0d",
-             stepped.number, end_issue_cycle, write_cycle, count, read_cycle,
-             frames_done > done_before ? frame_done_cycle : -1);
+    // the frame's bank stays counted until the coder has finished it, read
+    // back to back
+    reads = 0;
+    do begin
+      reg_read(A_BANK_COUNT, count);
+      read_cycle = u_apb.done_cycle;
+      if (frames_done == done_before) begin
+        reads++;
+        check_value($sformatf("BANK_COUNT of the active bank %0d cycles after the end record, frame not yet coded",
+                              read_cycle - end_issue_cycle),
+                    status[0] ? count[11:8] : count[3:0], 1);
+      end
+    end while (frames_done == done_before && reads < 1000);
+    if (reads > 0) held++;
+    $display("frame %0d: end record at cycle %0d, restart written at %0d, BANK_COUNT read %0d times before the frame was coded at %0d",
+             stepped.number, end_issue_cycle, write_cycle, reads, frame_done_cycle);
     wait_restart_done();
     wait (u_source.jobs_done == u_source.jobs_submitted);
     drain(frames + 1);
