@@ -124,9 +124,22 @@ POPPY_THREADS    ?= 1
 VERILATOR_JOBS   ?= 2
 # Split C++ at -O1 builds the top-level testbench in under two minutes; at the
 # default -Os one unsplit file took gcc over ten. On a loaded machine the full
-# build's testbench with the upset injectors took about fifteen.
-VERILATOR_OPT    ?= -O1
-BUILD_TIMEOUT    ?= 2400
+# build's testbench with the upset injectors took about fifteen. Unit tests
+# run for seconds, so their images are built at -O0.
+VERILATOR_OPT      ?= -O1
+VERILATOR_UNIT_OPT ?= -O0
+BUILD_TIMEOUT      ?= 2400
+
+# Extra options of every Verilator image and run, such as coverage. The run
+# options are expanded for each run, so they can name the run's own file
+# with $*.
+VL_COVERAGE_FLAGS     ?=
+VL_COVERAGE_RUN_FLAGS ?=
+
+# The Verilator run-time library is the same in every image, so with ccache
+# on PATH it is compiled once a run.
+VL_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+VL_CCACHE_DIR := $(abspath $(BUILD_DIR)/ccache)
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -162,6 +175,7 @@ image_options  = $(if $(call is_top_image,$1),$(image$1.options),$(call test_opt
 
 $(foreach t,$(TOP_TESTS),$(if $(call test_own_image,$t),,$(eval image$(call top_image,$t).params := $($t.params))$(eval image$(call top_image,$t).options := $(call test_options,$t))))
 image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdir $(c:.c=.o))))
+image_opt      = $(if $(or $(call is_top_image,$1),$(call is_top,$1)),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
 
 TEST_RUN_NAMES := $(foreach t,$(ALL_TESTS),$(addprefix $t.,$(SIMULATORS)))
 TEST_RUNS      := $(addprefix run-,$(TEST_RUN_NAMES))
@@ -179,23 +193,20 @@ test_summary = $(FLOWRUN) summary --dir $(TEST_DIR) \
 # -----------------------------------------------------------------------------
 # Team simulator
 # -----------------------------------------------------------------------------
-# Top-level runs start the design from a random two-state state drawn from
-# the test seed, so reset must clear every control register.
-$(POPPY_RUNS): run-%.poppy:
-	@mkdir -p $(TEST_DIR)
-	@$(FLOWRUN) run --name $* --sim poppy --dir $(TEST_DIR) \
-	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
-	  --top '$(call test_top,$*)' --pass-names '$(call pass_names,$*)' \
-	  --needs '$(call test_files,$*) $(call test_c,$*)' \
-	  --sim-state $(TEST_DIR)/$*.poppy.state -- \
-	  $(POPPY) sim $(call test_options,$*) \
-	  $(addprefix -f ,$(call test_files,$*)) $(call test_c,$*) \
-	  --top $(call test_top,$*) --seed $(call test_seed,$*) \
-	  --threads $(POPPY_THREADS) \
-	  $(addprefix -G ,$($*.params)) \
-	  $(if $(call is_top,$*),--two-state=random:$(call test_seed,$*) --two-state-module $(TOP)) \
-	  --status $(TEST_DIR)/$*.poppy.state --status-ended \
-	  $(call test_args,$*)
+# Poppy compiles the testbench with every run and cannot share one compile
+# between runs that call C (its cache and batch mode leave such designs out).
+# The reference model is built once as a shared library, so that a top-level
+# run compiles only the SystemVerilog.
+POPPY_DIR       := $(BUILD_DIR)/sim/poppy
+POPPY_MODEL     := $(POPPY_DIR)/libpag_model
+POPPY_MODEL_LIB := $(POPPY_MODEL).so
+
+poppy_c   = $(if $(call is_top,$1),-sv_lib $(POPPY_MODEL)) $($1.c)
+poppy_lib = $(if $(call is_top,$1),$(POPPY_MODEL_LIB))
+
+$(POPPY_MODEL_LIB): $(TB_MODEL_C)
+	@mkdir -p $(dir $@)
+	$(CC) $(DPI_CFLAGS) -shared -o $@ $(TB_MODEL_C)
 
 # -----------------------------------------------------------------------------
 # Verilator
@@ -209,16 +220,36 @@ $(VL_IMAGES): vl-image-%:
 	  --top '$(call image_top,$*)' --needs '$(call image_files,$*) $(call image_c,$*)' \
 	  $(foreach c,$(call image_c,$*),--compile '$(CC) $(DPI_CFLAGS) -c $c -o $(VL_DIR)/$*/c/$(notdir $(c:.c=.o))') \
 	  -- \
+	  env OBJCACHE=$(VL_OBJCACHE) CCACHE_DIR=$(VL_CCACHE_DIR) \
 	  $(VERILATOR) --binary --assert --timing \
 	  --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
-	  --output-split 5000 --output-split-cfuncs 500 -CFLAGS $(VERILATOR_OPT) \
+	  --output-split 5000 --output-split-cfuncs 500 -CFLAGS $(call image_opt,$*) \
+	  $(VL_COVERAGE_FLAGS) \
 	  --top-module $(call image_top,$*) \
 	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
 	  -Mdir $(VL_DIR)/$*/obj -o sim \
 	  $(addprefix -f ,$(call image_files,$*)) $(call image_objects,$*)
 
 .SECONDEXPANSION:
+
+# Top-level runs start the design from a random two-state state drawn from
+# the test seed, so reset must clear every control register.
+$(POPPY_RUNS): run-%.poppy: $$(call poppy_lib,$$*)
+	@mkdir -p $(TEST_DIR)
+	@$(FLOWRUN) run --name $* --sim poppy --dir $(TEST_DIR) \
+	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
+	  --top '$(call test_top,$*)' --pass-names '$(call pass_names,$*)' \
+	  --needs '$(call test_files,$*) $(call test_c,$*)' \
+	  --sim-state $(TEST_DIR)/$*.poppy.state -- \
+	  $(POPPY) sim $(call test_options,$*) \
+	  $(addprefix -f ,$(call test_files,$*)) $(call poppy_c,$*) \
+	  --top $(call test_top,$*) --seed $(call test_seed,$*) \
+	  --threads $(POPPY_THREADS) \
+	  $(addprefix -G ,$($*.params)) \
+	  $(if $(call is_top,$*),--two-state=random:$(call test_seed,$*) --two-state-module $(TOP)) \
+	  --status $(TEST_DIR)/$*.poppy.state --status-ended \
+	  $(call test_args,$*)
 
 $(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
 	@mkdir -p $(TEST_DIR)
@@ -228,7 +259,7 @@ $(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
 	  --build-dir $(VL_DIR)/$(call test_image,$*) -- \
 	  $(VL_DIR)/$(call test_image,$*)/obj/sim $(call test_args,$*) \
 	  +verilator+seed+$(call test_seed,$*) \
-	  $(if $(call is_top,$*),+verilator+rand+reset+2)
+	  $(if $(call is_top,$*),+verilator+rand+reset+2) $(VL_COVERAGE_RUN_FLAGS)
 
 # -----------------------------------------------------------------------------
 # Single tests
