@@ -126,6 +126,11 @@ VERILATOR_JOBS   ?= 2
 # default -Os one unsplit file took gcc over ten. On a loaded machine the full
 # build's testbench with the upset injectors took about fifteen. Unit tests
 # run for seconds, so their images are built at -O0.
+#
+# Verilator joins its C++ files into one per build job. For the top-level
+# testbench one joined file of 33 MB took gcc over 8 CPU minutes at -O1,
+# where the same files one by one took about 5, so the top-level images
+# keep them apart.
 VERILATOR_OPT      ?= -O1
 VERILATOR_UNIT_OPT ?= -O0
 BUILD_TIMEOUT      ?= 2400
@@ -175,7 +180,9 @@ image_options  = $(if $(call is_top_image,$1),$(image$1.options),$(call test_opt
 
 $(foreach t,$(TOP_TESTS),$(if $(call test_own_image,$t),,$(eval image$(call top_image,$t).params := $($t.params))$(eval image$(call top_image,$t).options := $(call test_options,$t))))
 image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdir $(c:.c=.o))))
-image_opt      = $(if $(or $(call is_top_image,$1),$(call is_top,$1)),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
+image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
+image_opt      = $(if $(call image_is_top,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
+image_groups   = $(if $(call image_is_top,$1),--output-groups 0)
 
 TEST_RUN_NAMES := $(foreach t,$(ALL_TESTS),$(addprefix $t.,$(SIMULATORS)))
 TEST_RUNS      := $(addprefix run-,$(TEST_RUN_NAMES))
@@ -224,7 +231,8 @@ $(VL_IMAGES): vl-image-%:
 	  $(VERILATOR) --binary --assert --timing \
 	  --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
-	  --output-split 5000 --output-split-cfuncs 500 -CFLAGS $(call image_opt,$*) \
+	  --output-split 5000 --output-split-cfuncs 500 $(call image_groups,$*) \
+	  -CFLAGS $(call image_opt,$*) \
 	  $(VL_COVERAGE_FLAGS) \
 	  --top-module $(call image_top,$*) \
 	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
