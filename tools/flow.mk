@@ -184,7 +184,11 @@ image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_opt      = $(if $(call image_is_top,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
 image_groups   = $(if $(call image_is_top,$1),--output-groups 0)
 
-TEST_RUN_NAMES := $(foreach t,$(ALL_TESTS),$(addprefix $t.,$(SIMULATORS)))
+# A test runs on the simulators named in NAME.sims, or on every one.
+test_sims      = $(or $($1.sims),$(SIMULATORS))
+$(foreach t,$(ALL_TESTS),$(if $(filter-out $(SIMULATORS),$($t.sims)),$(error $t.sims names an unknown simulator: $($t.sims))))
+
+TEST_RUN_NAMES := $(foreach t,$(ALL_TESTS),$(addprefix $t.,$(call test_sims,$t)))
 TEST_RUNS      := $(addprefix run-,$(TEST_RUN_NAMES))
 POPPY_RUNS     := $(addprefix run-,$(addsuffix .poppy,$(ALL_TESTS)))
 VERILATOR_RUNS := $(addprefix run-,$(addsuffix .verilator,$(ALL_TESTS)))
@@ -272,8 +276,8 @@ $(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
 # -----------------------------------------------------------------------------
 # Single tests
 # -----------------------------------------------------------------------------
-$(TEST_ONE): test-%: $$(addprefix run-$$*.,$$(SIMULATORS))
-	@$(call test_summary,$(addprefix $*.,$(SIMULATORS)))
+$(TEST_ONE): test-%: $$(addprefix run-$$*.,$$(call test_sims,$$*))
+	@$(call test_summary,$(addprefix $*.,$(call test_sims,$*)))
 
 # The mutant runner reads one status word from a fixed place.
 $(MUTANT_TESTS): mutant-test-%: run-$$*.$$(MUTANT_SIMULATOR)
