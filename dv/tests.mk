@@ -25,6 +25,9 @@
 #   smoke.params              := RAD_HARD=0
 #   smoke.timeout             := 900
 #
+# Test run on one simulator only, with the reason in the verification plan
+#   smoke.sims                := poppy
+#
 # Known failure, which still runs but does not fail the target
 #   KNOWN_FAILING             += smoke  # reason
 
@@ -342,32 +345,39 @@ latent_swap_in_flight_rh0.timeout       := 600
 # -----------------------------------------------------------------------------
 # Upset campaign
 # -----------------------------------------------------------------------------
-# 1,000 upsets in four shares of 250, each run by a test of its own
+# 1,000 upsets in four shares of 250, each run by a test of its own. The
+# campaign runs on the team's simulator only, so that CI builds no testbench
+# image with the injectors.
 
 TOP_TESTS                               += upset_campaign_0
 upset_campaign_0.plusargs               := +upset_first=0 +upset_count=250
 upset_campaign_0.defines                := PAG_UPSET_INJECTORS
 upset_campaign_0.timeout                := 900
+upset_campaign_0.sims                   := poppy
 
 TOP_TESTS                               += upset_campaign_1
 upset_campaign_1.plusargs               := +upset_first=250 +upset_count=250
 upset_campaign_1.defines                := PAG_UPSET_INJECTORS
 upset_campaign_1.timeout                := 900
+upset_campaign_1.sims                   := poppy
 
 TOP_TESTS                               += upset_campaign_2
 upset_campaign_2.plusargs               := +upset_first=500 +upset_count=250
 upset_campaign_2.defines                := PAG_UPSET_INJECTORS
 upset_campaign_2.timeout                := 900
+upset_campaign_2.sims                   := poppy
 
 TOP_TESTS                               += upset_campaign_3
 upset_campaign_3.plusargs               := +upset_first=750 +upset_count=250
 upset_campaign_3.defines                := PAG_UPSET_INJECTORS
 upset_campaign_3.timeout                := 900
+upset_campaign_3.sims                   := poppy
 
 # one upset in each of 50 runs into unprotected flip-flops
 TOP_TESTS                               += upset_unprotected
 upset_unprotected.defines               := PAG_UPSET_INJECTORS
 upset_unprotected.timeout               := 900
+upset_unprotected.sims                  := poppy
 
 # -----------------------------------------------------------------------------
 # Error containment and monitor
