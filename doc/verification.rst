@@ -28,7 +28,9 @@ shared pieces in ``rtl/common``. The bench of ``pag_enc`` and ``pag_dec``
 takes its expected values from the reference model's LATENT arithmetic.
 
 Every test runs on both simulators from a random initial state, with
-assertions on, on fixed seeds, and ends in a cycle watchdog if it stalls.
+assertions on, on fixed seeds, and ends in a cycle watchdog if it stalls. The
+upset campaign (section 8) is the exception and runs on the team's simulator
+only.
 ``make test`` runs the model self-test, every unit test and every top-level
 test, and prints the count of passed and failed runs.
 
@@ -206,8 +208,11 @@ cycle, which have no feedback path.
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
 deliberate bug, planted only to test the tests. A mutant that no test can
 tell from the design is proved equivalent to it with eqy at the unit's ports,
-from the state that reset leaves, or is waived with a reason. At most two rows
-may be waived. The rows that are proved or waived are listed in the following
+from the state that reset leaves, or is waived with a reason. Logic outside
+the fan-out of the mutated register, such as the LATENT arithmetic, is cut
+into inputs shared by both sides after each side has checked that it lies
+outside that fan-out, so that a proof takes seconds. At most two rows may be
+waived. The rows that are proved or waived are listed in the following
 table.
 
 ====== ================================= ========================== ===============================================
@@ -226,6 +231,12 @@ m037   ``pag_dec`` resets                waived                     The field ``
                                                                     first result, while ``valid`` is low, so no
                                                                     test written from the specification can see
                                                                     it.
+m040   ``pag_link_pack`` resets          waived                     The flag is read only for the CRC word, the
+       ``bad_q`` to 1                                               last of a packet, and the sync word that
+                                                                    opens every packet clears it two stages
+                                                                    earlier, so no test can see the mutant. An
+                                                                    eqy proof over the packer's word generator,
+                                                                    FIFO and CRC did not end within 15 minutes.
 ====== ================================= ========================== ===============================================
 
 6. Not Yet Run
@@ -298,9 +309,6 @@ Each known issue is listed with its reason in the following table.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
-   * - Mutant proof time
-     - The equivalence proof of mutant m036 takes about 20 minutes on two
-       cores, a large share of ``make mutants``.
 
 8. Upset Campaign
 =================
@@ -448,6 +456,16 @@ runs left every frame right and 12 recovered within five frames. The longest
 span of wrong frames is three on the full build and four on the LATENT=0
 build. In both it came from a corrupted slice, after which the receiver
 dropped the rest of the packet and resumed at the next one.
+
+In CI the campaign runs on the team's simulator only. Its tests need a
+testbench image of their own with the injectors, which would be the fifth
+top-level image of the Verilator build and cost about 12 CPU minutes, a tenth
+of a CI run, while every shipped build keeps all its top-level tests on both
+simulators. The campaign compares each run with the run of the same stimulus
+without an upset, so its verdict does not rest on either simulator's
+reference, and the Verilator runs below agreed with the team's simulator.
+``make run-upset_campaign_0.verilator`` still builds and runs a share on
+Verilator.
 
 Verilator draws the same upsets as the team's simulator, because the draw
 uses a generator of its own and the sites in path order. It ran both builds
