@@ -178,6 +178,9 @@ roi_odd.timeout                         := 120
 TOP_TESTS                               += roi_change
 roi_change.timeout                      := 180
 
+TOP_TESTS                               += roi_change_sizes
+roi_change_sizes.timeout                := 240
+
 TOP_TESTS                               += refresh_rows
 refresh_rows.timeout                    := 120
 
@@ -384,6 +387,10 @@ watchdog_link_held.timeout              := 180
 TOP_TESTS                               += reg_parity_once_rh0
 reg_parity_once_rh0.params              := RAD_HARD=0
 reg_parity_once_rh0.timeout             := 120
+
+TOP_TESTS                               += poison_flip_rh0
+poison_flip_rh0.params                  := RAD_HARD=0
+poison_flip_rh0.timeout                 := 120
 
 TOP_TESTS                               += err_cf_double
 err_cf_double.timeout                   := 120

@@ -13,3 +13,4 @@ dv/tb/tb_upset_ram_sp.sv
 dv/tb/tb_upset_ram_tp.sv
 dv/tb/tb_upset_binds.sv
 dv/tb/tb_top.sv
+dv/tb/tb_cover.sv

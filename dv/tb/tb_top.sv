@@ -682,6 +682,7 @@ module tb_top
   `include "tb_tests_latent.svh"
   `include "tb_tests_upset.svh"
   `include "tb_tests_monitor.svh"
+  `include "tb_tests_cover.svh"
 
   // Each test runs in a branch of its own, which a simulator that inlines
   // tasks can compile as a function of its own.
@@ -726,6 +727,7 @@ module tb_top
         run_tests_latent(found);
         if (!found) run_tests_upset(found);
         if (!found) run_tests_monitor(found);
+        if (!found) run_tests_cover(found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase

@@ -1,0 +1,562 @@
+// ============================================================================
+// tb_cover.sv : test-plan cover points of the top-level testbench
+// ============================================================================
+
+module tb_cover
+  import pag_pkg::*;
+#(
+    parameter bit LATENT   = 1'b1,
+    parameter bit RAD_HARD = 1'b1
+) ();
+
+  // ==========================================================================
+  // Ports and taps
+  // ==========================================================================
+  logic        clk;
+  logic        rst_n;
+  logic        s_axis_tvalid;
+  logic        s_axis_tready;
+  logic [ 1:0] s_axis_tuser;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic        pready;
+  logic        pslverr;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+
+  assign clk           = tb_top.clk;
+  assign rst_n         = tb_top.rst_n;
+  assign s_axis_tvalid = tb_top.s_axis_tvalid;
+  assign s_axis_tready = tb_top.s_axis_tready;
+  assign s_axis_tuser  = tb_top.s_axis_tuser;
+  assign m_axis_tvalid = tb_top.m_axis_tvalid;
+  assign m_axis_tready = tb_top.m_axis_tready;
+  assign psel          = tb_top.psel;
+  assign penable       = tb_top.penable;
+  assign pwrite        = tb_top.pwrite;
+  assign pready        = tb_top.pready;
+  assign pslverr       = tb_top.pslverr;
+  assign paddr         = tb_top.paddr;
+  assign pwdata        = tb_top.pwdata;
+  assign pstrb         = tb_top.pstrb;
+
+  // Forcing causes as the cover points count them. A block is counted once
+  // for every cause it holds.
+  typedef enum int {
+    CAUSE_NONE       = 0,
+    CAUSE_REFRESH    = 1,
+    CAUSE_BAD_ROW    = 2,
+    CAUSE_LB_ERROR   = 3,
+    CAUSE_REF_DED    = 4,
+    CAUSE_POISON     = 5,
+    CAUSE_RESET      = 6,
+    CAUSE_RESTART    = 7,
+    CAUSE_ROI_CHANGE = 8
+  } cause_e;
+
+  // ROI classes of the ROI change sequence
+  typedef enum int {
+    ROI_ONE_BLOCK = 0,
+    ROI_FULL      = 1,
+    ROI_NONSQUARE = 2,
+    ROI_OTHER     = 3
+  } roi_class_e;
+
+  // ==========================================================================
+  // Covergroups
+  // ==========================================================================
+  // Block mode against forcing cause. The simulator ignores binsof, so the
+  // cross is one coverpoint on 8 x cause + mode, with every pair named and
+  // the impossible ones declared illegal or ignored.
+  covergroup cp_mode_cause with function sample (int pair);
+    option.per_instance = 1;
+    pair_cp: coverpoint pair {
+      bins none_intra       = {8 * CAUSE_NONE + MODE_INTRA};
+      bins none_raw         = {8 * CAUSE_NONE + MODE_RAW};
+      bins none_skip        = {8 * CAUSE_NONE + MODE_SKIP};
+      bins none_latent      = {8 * CAUSE_NONE + MODE_LATENT};
+      bins refresh_intra    = {8 * CAUSE_REFRESH + MODE_INTRA};
+      bins bad_row_intra    = {8 * CAUSE_BAD_ROW + MODE_INTRA};
+      bins lb_error_subst   = {8 * CAUSE_LB_ERROR + MODE_SUBST};
+      bins ref_ded_intra    = {8 * CAUSE_REF_DED + MODE_INTRA};
+      bins poison_intra     = {8 * CAUSE_POISON + MODE_INTRA};
+      bins reset_intra      = {8 * CAUSE_RESET + MODE_INTRA};
+      bins restart_intra    = {8 * CAUSE_RESTART + MODE_INTRA};
+      bins roi_change_intra = {8 * CAUSE_ROI_CHANGE + MODE_INTRA};
+
+      // Substitution follows a zero-filled line, which is itself a cause
+      illegal_bins none_subst = {8 * CAUSE_NONE + MODE_SUBST};
+
+      // A zero-filled line always makes the forced block substituted INTRA
+      illegal_bins lb_error_intra = {8 * CAUSE_LB_ERROR + MODE_INTRA};
+
+      // Rule 2 of the decision comes before SKIP, RAW and LATENT. Blocks
+      // that close an aborted frame (rule 1) are not sampled.
+      illegal_bins forced_skip = {8 * CAUSE_REFRESH + MODE_SKIP, 8 * CAUSE_BAD_ROW + MODE_SKIP,
+                                  8 * CAUSE_LB_ERROR + MODE_SKIP, 8 * CAUSE_REF_DED + MODE_SKIP,
+                                  8 * CAUSE_POISON + MODE_SKIP, 8 * CAUSE_RESET + MODE_SKIP,
+                                  8 * CAUSE_RESTART + MODE_SKIP, 8 * CAUSE_ROI_CHANGE + MODE_SKIP};
+      illegal_bins forced_raw = {8 * CAUSE_REFRESH + MODE_RAW, 8 * CAUSE_BAD_ROW + MODE_RAW,
+                                 8 * CAUSE_LB_ERROR + MODE_RAW, 8 * CAUSE_REF_DED + MODE_RAW,
+                                 8 * CAUSE_POISON + MODE_RAW, 8 * CAUSE_RESET + MODE_RAW,
+                                 8 * CAUSE_RESTART + MODE_RAW, 8 * CAUSE_ROI_CHANGE + MODE_RAW};
+      illegal_bins forced_latent = {8 * CAUSE_REFRESH + MODE_LATENT, 8 * CAUSE_BAD_ROW + MODE_LATENT,
+                                    8 * CAUSE_LB_ERROR + MODE_LATENT, 8 * CAUSE_REF_DED + MODE_LATENT,
+                                    8 * CAUSE_POISON + MODE_LATENT, 8 * CAUSE_RESET + MODE_LATENT,
+                                    8 * CAUSE_RESTART + MODE_LATENT,
+                                    8 * CAUSE_ROI_CHANGE + MODE_LATENT};
+
+      // Substituted INTRA under another cause needs a line-buffer error in
+      // the same block, which lb_error_subst counts already
+      ignore_bins other_subst = {8 * CAUSE_REFRESH + MODE_SUBST, 8 * CAUSE_BAD_ROW + MODE_SUBST,
+                                 8 * CAUSE_REF_DED + MODE_SUBST, 8 * CAUSE_POISON + MODE_SUBST,
+                                 8 * CAUSE_RESET + MODE_SUBST, 8 * CAUSE_RESTART + MODE_SUBST,
+                                 8 * CAUSE_ROI_CHANGE + MODE_SUBST};
+    }
+  endgroup
+
+  // Rate-control level of each slice, and the level of the slice before
+  // when it differs
+  covergroup cp_rate_level with function sample (int level, int previous, bit changed);
+    option.per_instance = 1;
+    reached_cp: coverpoint level {bins level[] = {[0 : 7]};}
+    left_cp: coverpoint previous iff (changed) {bins level[] = {[0 : 7]};}
+  endgroup
+
+  // Codes of the log requests, before the log picks one per cycle
+  covergroup cp_log_code with function sample (int code);
+    option.per_instance = 1;
+    code_cp: coverpoint code {
+      bins row_crc          = {LOG_ROW_CRC};
+      bins row_length       = {LOG_ROW_LENGTH};
+      bins row_index        = {LOG_ROW_INDEX};
+      bins truncated        = {LOG_TRUNCATED};
+      bins frame_gap        = {LOG_FRAME_GAP};
+      bins trailer_mismatch = {LOG_TRAILER_MISMATCH};
+      bins lb_uncorrectable = {LOG_LB_UNCORR};
+      bins ref_uncorrectable = {LOG_REF_UNCORR};
+      bins ob_uncorrectable = {LOG_OB_UNCORR};
+      bins watchdog         = {LOG_WATCHDOG};
+      bins restart          = {LOG_RESTART};
+      bins register_parity  = {LOG_REG_PARITY};
+      bins cf_uncorrectable = {LOG_CF_UNCORR};
+    }
+  endgroup
+
+  // IRQ_STATUS bits set by their causes
+  covergroup cp_irq_bit with function sample (int irq_bit);
+    option.per_instance = 1;
+    bit_cp: coverpoint irq_bit {
+      bins input_error       = {IRQ_INPUT_ERROR};
+      bins mem_uncorrectable = {IRQ_MEM_UNCORRECTABLE};
+      bins watchdog          = {IRQ_WATCHDOG};
+      bins degraded          = {IRQ_DEGRADED};
+      bins log_overflow      = {IRQ_LOG_OVERFLOW};
+      bins restart_done      = {IRQ_RESTART_DONE};
+      bins seu_corrected     = {IRQ_SEU_CORRECTED};
+    }
+  endgroup
+
+  // ROI of a frame against that of the frame before, at every ROI change
+  covergroup cp_roi_change with function sample (int transition);
+    option.per_instance = 1;
+    transition_cp: coverpoint transition {
+      bins one_block_to_full      = {4 * ROI_ONE_BLOCK + ROI_FULL};
+      bins one_block_to_nonsquare = {4 * ROI_ONE_BLOCK + ROI_NONSQUARE};
+      bins full_to_one_block      = {4 * ROI_FULL + ROI_ONE_BLOCK};
+      bins full_to_nonsquare      = {4 * ROI_FULL + ROI_NONSQUARE};
+      bins nonsquare_to_one_block = {4 * ROI_NONSQUARE + ROI_ONE_BLOCK};
+      bins nonsquare_to_full      = {4 * ROI_NONSQUARE + ROI_FULL};
+
+      // other square sizes, and one non-square size to another
+      ignore_bins other = {[4 * ROI_OTHER : 4 * ROI_OTHER + 3], 4 * ROI_ONE_BLOCK + ROI_OTHER,
+                           4 * ROI_FULL + ROI_OTHER, 4 * ROI_NONSQUARE + ROI_OTHER,
+                           4 * ROI_NONSQUARE + ROI_NONSQUARE};
+    }
+  endgroup
+
+  // E of the frame of every LATENT block
+  covergroup cp_latent_e with function sample (int e);
+    option.per_instance = 1;
+    e_cp: coverpoint e {bins e[] = {[0 : 3]};}
+  endgroup
+
+  cp_mode_cause cg_mode_cause = new();
+  cp_rate_level cg_rate_level = new();
+  cp_log_code   cg_log_code   = new();
+  cp_irq_bit    cg_irq_bit    = new();
+  cp_roi_change cg_roi_change = new();
+  cp_latent_e   cg_latent_e   = new();
+
+  // ==========================================================================
+  // Event pulses
+  // ==========================================================================
+  // Each pulse is set for one cycle by the sampling process below and
+  // counted by a cover property of the same name.
+  bit ev_ref_double_skip;
+  bit ev_swap_last_cycle;
+  bit ev_swap_last_cycle_upset;
+  bit ev_noise_intra_backpressure;
+  bit ev_crc_then_missing_trailer;
+  bit ev_reset_mid_frame;
+  bit ev_reset_first_access;
+  bit ev_latent_rejected_bound;
+  bit ev_latent_rejected_cost;
+
+  cp_ref_double_skip :          cover property (@(posedge clk) ev_ref_double_skip);
+  cp_swap_last_cycle :          cover property (@(posedge clk) ev_swap_last_cycle);
+  cp_swap_last_cycle_upset :    cover property (@(posedge clk) ev_swap_last_cycle_upset);
+  cp_noise_intra_backpressure : cover property (@(posedge clk) ev_noise_intra_backpressure);
+  cp_crc_then_missing_trailer : cover property (@(posedge clk) ev_crc_then_missing_trailer);
+  cp_reset_mid_frame :          cover property (@(posedge clk) ev_reset_mid_frame);
+  cp_reset_first_access :       cover property (@(posedge clk) ev_reset_first_access);
+  cp_latent_rejected_bound :    cover property (@(posedge clk) ev_latent_rejected_bound);
+  cp_latent_rejected_cost :     cover property (@(posedge clk) ev_latent_rejected_cost);
+
+  int count_ref_double_skip = 0;
+  int count_swap_last_cycle = 0;
+  int count_swap_last_cycle_upset = 0;
+  int count_noise_intra_backpressure = 0;
+  int count_crc_then_missing_trailer = 0;
+  int count_reset_mid_frame = 0;
+  int count_reset_first_access = 0;
+  int count_latent_rejected_bound = 0;
+  int count_latent_rejected_cost = 0;
+
+  // ==========================================================================
+  // Sampling
+  // ==========================================================================
+  // Causes of each counted block, from the decision's capture to its coder
+  // header. Records leave pag_mode in order.
+  typedef struct {
+    int  brow;
+    int  bcol;
+    bit  owed;
+    bit  bad_row;
+    bit  lb_error;
+    bit  ref_ded;
+    bit  poison;
+    bit  abort_skip;
+  } block_causes_t;
+
+  block_causes_t pending[$];
+  int            order_errors = 0;
+
+  // ROI of the last frame header, and the class of an ROI
+  bit            roi_known = 1'b0;
+  int            roi_width = 0;
+  int            roi_height = 0;
+
+  function automatic roi_class_e roi_class(input int width, input int height);
+    if (width == 8 && height == 8) return ROI_ONE_BLOCK;
+    if (width == 256 && height == 256) return ROI_FULL;
+    if (width != height) return ROI_NONSQUARE;
+    return ROI_OTHER;
+  endfunction
+
+  // slice levels
+  bit            level_known = 1'b0;
+  int            last_level = 0;
+
+  // reference double error against the SKIP bound, over the lines of a block
+  bit            block_ded = 1'b0;
+  bit            block_skip_rest = 1'b1;
+  bit            skip_but_ded[$];
+
+  // first frame after reset, held backpressure and input stall
+  bit            reset_frame_open = 1'b0;
+  int            reset_frame_tag = 0;
+  bit            reset_frame_other_mode = 1'b0;
+  int            hold_run = 0;
+  bit            held_with_stall = 1'b0;
+
+  // bad row CRC in the open input frame
+  bit            crc_in_frame = 1'b0;
+
+  // swap requests in a trailer's cycle, waiting for a voter mismatch
+  int            swap_upset_window = 0;
+
+  // rst_n under traffic and the edges after its release
+  bit            traffic_q = 1'b0;
+  bit            reset_under_traffic = 1'b0;
+  int            edges_open = 0;
+
+  always @(negedge rst_n) begin
+    reset_under_traffic = traffic_q;
+    if (traffic_q) ev_reset_mid_frame = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    bit swap_write;
+    bit trailer_beat;
+
+    count_ref_double_skip          += int'(ev_ref_double_skip);
+    count_swap_last_cycle          += int'(ev_swap_last_cycle);
+    count_swap_last_cycle_upset    += int'(ev_swap_last_cycle_upset);
+    count_noise_intra_backpressure += int'(ev_noise_intra_backpressure);
+    count_crc_then_missing_trailer += int'(ev_crc_then_missing_trailer);
+    count_reset_mid_frame          += int'(ev_reset_mid_frame);
+    count_reset_first_access       += int'(ev_reset_first_access);
+
+    ev_ref_double_skip          = 1'b0;
+    ev_swap_last_cycle          = 1'b0;
+    ev_swap_last_cycle_upset    = 1'b0;
+    ev_noise_intra_backpressure = 1'b0;
+    ev_crc_then_missing_trailer = 1'b0;
+    ev_reset_first_access       = 1'b0;
+    ev_reset_mid_frame          = 1'b0;
+
+    // reset and the first open cycle, edge 4 of section 10.1
+    traffic_q = rst_n && tb_top.u_dut.ingest_wstore_frame_open === 1'b1 && s_axis_tvalid === 1'b1;
+    if (!rst_n) begin
+      edges_open = 0;
+    end else if (edges_open < 8) begin
+      edges_open++;
+      if (edges_open == 4 && reset_under_traffic && s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1
+          && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && m_axis_tvalid === 1'b1
+          && m_axis_tready === 1'b1)
+        ev_reset_first_access = 1'b1;
+    end
+
+    if (!rst_n) begin
+      pending.delete();
+      roi_known        = 1'b0;
+      level_known      = 1'b0;
+      block_ded        = 1'b0;
+      block_skip_rest  = 1'b1;
+      skip_but_ded.delete();
+      reset_frame_open = 1'b0;
+      hold_run         = 0;
+      held_with_stall  = 1'b0;
+      crc_in_frame     = 1'b0;
+      swap_upset_window = 0;
+    end else begin
+      // --------------------------------------------------------------------
+      // Frame headers: ROI changes and the first frame after reset
+      // --------------------------------------------------------------------
+      if (tb_top.u_dut.ingest_seq_desc_valid === 1'b1) begin
+        frame_desc_t desc;
+        int          width;
+        int          height;
+        desc   = tb_top.u_dut.ingest_seq_desc;
+        width  = 8 * int'(desc.hdr.cfg.roi_w_blocks);
+        height = 8 * int'(desc.hdr.cfg.roi_h_blocks);
+        if (roi_known && (width != roi_width || height != roi_height))
+          cg_roi_change.sample(4 * int'(roi_class(roi_width, roi_height)) + int'(roi_class(width, height)));
+        roi_known  = 1'b1;
+        roi_width  = width;
+        roi_height = height;
+        if (desc.causes.reset) begin
+          reset_frame_open       = 1'b1;
+          reset_frame_tag        = int'(tb_top.u_dut.ingest_seq_desc_tag);
+          reset_frame_other_mode = 1'b0;
+          hold_run               = 0;
+          held_with_stall        = 1'b0;
+        end
+      end
+
+      // held backpressure with the input stalled behind it
+      if (m_axis_tvalid === 1'b1 && m_axis_tready !== 1'b1) hold_run++;
+      else hold_run = 0;
+      if (reset_frame_open && hold_run >= PACKET_WORDS && s_axis_tvalid === 1'b1
+          && s_axis_tready !== 1'b1)
+        held_with_stall = 1'b1;
+
+      // --------------------------------------------------------------------
+      // Decision capture
+      // --------------------------------------------------------------------
+      if (tb_top.u_dut.u_mode.tag_s6.valid === 1'b1) begin
+        if (tb_top.u_dut.u_mode.tag_s6.line == '0) begin
+          block_ded       = 1'b0;
+          block_skip_rest = 1'b1;
+        end
+        if (tb_top.u_dut.u_mode.tag_s6.ded) block_ded = 1'b1;
+        else if (!tb_top.u_dut.u_mode.tag_s6.skip_ok) block_skip_rest = 1'b0;
+        if (tb_top.u_dut.u_mode.tag_s6.line == LINE_IDX_W'(BLK_DIM - 1))
+          skip_but_ded.push_back(block_ded && block_skip_rest);
+      end
+
+      if (tb_top.u_dut.u_mode.count_done === 1'b1) begin
+        block_causes_t c;
+        bit            would_skip;
+        c.brow       = int'(tb_top.u_dut.u_mode.ctx_s11.hdr.brow);
+        c.bcol       = int'(tb_top.u_dut.u_mode.ctx_s11.hdr.bcol);
+        c.owed       = tb_top.u_dut.u_mode.ctx_s11.hdr.owed;
+        c.bad_row    = tb_top.u_dut.u_mode.ctx_s11.hdr.bad_rows != '0;
+        c.lb_error   = tb_top.u_dut.u_mode.count_zeroed != '0;
+        c.ref_ded    = tb_top.u_dut.u_mode.count_ded;
+        c.poison     = tb_top.u_dut.u_mode.count_poison;
+        c.abort_skip = tb_top.u_dut.u_mode.ctx_s11.abort_skip;
+        pending.push_back(c);
+
+        // every line without the double error within the SKIP bound
+        if (skip_but_ded.size() > 0) would_skip = skip_but_ded.pop_front();
+        else would_skip = 1'b0;
+        if (c.ref_ded && would_skip && !c.owed && !c.bad_row && !c.lb_error
+            && !c.abort_skip)
+          ev_ref_double_skip = 1'b1;
+      end
+
+      // --------------------------------------------------------------------
+      // Coder headers: mode against cause, levels, LATENT
+      // --------------------------------------------------------------------
+      if (tb_top.u_dut.mode_bcode_hdr_valid === 1'b1) begin
+        sym_hdr_t      h;
+        frame_desc_t   desc;
+        h    = tb_top.u_dut.mode_bcode_hdr;
+        desc = tb_top.u_dut.seq_core_desc[h.tag];
+
+        if (h.kind == REC_BLOCK) begin
+          block_causes_t c;
+          int            mode;
+          int            causes[$];
+          mode = int'(h.mode);
+          causes.delete();
+          if (pending.size() == 0) begin
+            order_errors++;
+          end else begin
+            c = pending.pop_front();
+            if (c.brow != int'(h.brow) || c.bcol != int'(h.bcol)) order_errors++;
+            if (!c.abort_skip) begin
+              if (c.owed) begin
+                if (desc.causes.reset) causes.push_back(CAUSE_RESET);
+                if (desc.causes.restart) causes.push_back(CAUSE_RESTART);
+                if (desc.causes.roi_change) causes.push_back(CAUSE_ROI_CHANGE);
+                if (!desc.causes.reset && !desc.causes.restart && !desc.causes.roi_change)
+                  causes.push_back(CAUSE_REFRESH);
+              end
+              if (c.bad_row) causes.push_back(CAUSE_BAD_ROW);
+              if (c.lb_error) causes.push_back(CAUSE_LB_ERROR);
+              if (c.ref_ded) causes.push_back(CAUSE_REF_DED);
+              if (c.poison) causes.push_back(CAUSE_POISON);
+              if (causes.size() == 0) causes.push_back(CAUSE_NONE);
+              foreach (causes[i]) begin
+                if ($test$plusargs("cover_debug"))
+                  $display("cover debug: block (%0d, %0d) tag %0d mode %0d cause %0d causes %b owed %b", h.brow, h.bcol, h.tag, mode, causes[i], desc.causes, c.owed);
+                cg_mode_cause.sample(8 * causes[i] + mode);
+              end
+            end
+          end
+
+          if (h.mode == MODE_LATENT) cg_latent_e.sample(int'(desc.hdr.cfg.e));
+
+          if (h.first) begin
+            cg_rate_level.sample(int'(h.level), last_level, level_known && int'(h.level) != last_level);
+            level_known = 1'b1;
+            last_level  = int'(h.level);
+          end
+
+          if (reset_frame_open && int'(h.tag) == reset_frame_tag && h.mode != MODE_INTRA)
+            reset_frame_other_mode = 1'b1;
+        end
+
+        if (h.kind == REC_FRAME_END && reset_frame_open && int'(h.tag) == reset_frame_tag) begin
+          if (held_with_stall && !reset_frame_other_mode && !h.aborted)
+            ev_noise_intra_backpressure = 1'b1;
+          reset_frame_open = 1'b0;
+        end
+      end
+
+      // --------------------------------------------------------------------
+      // Input faults: a bad row CRC, then the frame closed without trailer
+      // --------------------------------------------------------------------
+      if (tb_top.u_dut.ingest_mon_evt.row_crc_error === 1'b1) crc_in_frame = 1'b1;
+      if (tb_top.u_dut.ingest_mon_log.valid === 1'b1 && tb_top.u_dut.ingest_mon_log.code == LOG_TRUNCATED) begin
+        if (crc_in_frame && tb_top.u_dut.ingest_mon_log.detail[11:9] != TRUNC_TRAILER)
+          ev_crc_then_missing_trailer = 1'b1;
+      end
+      if (tb_top.u_dut.ingest_wstore_hdr_accept === 1'b1) crc_in_frame = 1'b0;
+      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd3) crc_in_frame = 1'b0;
+
+      // --------------------------------------------------------------------
+      // Log requests and alarm causes
+      // --------------------------------------------------------------------
+      for (int s = 0; s < pag_mon_pkg::LOG_SOURCES; s++) begin
+        if (tb_top.u_dut.u_mon.log_req[s].valid === 1'b1)
+          cg_log_code.sample(int'(tb_top.u_dut.u_mon.log_req[s].code));
+      end
+      for (int b = 0; b < IRQ_W; b++) begin
+        if (tb_top.u_dut.u_mon.irq_set[b] === 1'b1) cg_irq_bit.sample(b);
+      end
+
+      // --------------------------------------------------------------------
+      // Weight-set swap in a frame's last cycle
+      // --------------------------------------------------------------------
+      swap_write = psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1
+                && pslverr !== 1'b1 && paddr[11:2] == REG_COMMAND[11:2] && pstrb[0] && pwdata[1];
+      trailer_beat = s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd3;
+      if (swap_write && trailer_beat) begin
+        ev_swap_last_cycle = 1'b1;
+        swap_upset_window  = 8;
+      end else if (swap_upset_window > 0) begin
+        if (tb_top.u_dut.wstore_mon_evt.tmr_error === 1'b1) begin
+          ev_swap_last_cycle_upset = 1'b1;
+          swap_upset_window = 0;
+        end else begin
+          swap_upset_window--;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LATENT rejections (step 5 of the decision)
+  // ==========================================================================
+  if (LATENT) begin : g_latent
+    bit result_bad_q = 1'b0;
+
+    always @(posedge clk) begin
+      count_latent_rejected_bound += int'(ev_latent_rejected_bound);
+      count_latent_rejected_cost  += int'(ev_latent_rejected_cost);
+      ev_latent_rejected_bound = 1'b0;
+      ev_latent_rejected_cost  = 1'b0;
+      if (rst_n) begin
+        if (result_bad_q && tb_top.u_dut.u_mode.g_latent.step4_reached === 1'b1)
+          ev_latent_rejected_bound = 1'b1;
+        if (tb_top.u_dut.u_mode.g_latent.result_ok_s28 === 1'b1
+            && tb_top.u_dut.u_mode.g_latent.step4_reached === 1'b1
+            && tb_top.u_dut.u_mode.g_latent.latent_bits >= tb_top.u_dut.u_mode.g_latent.winner_bits_s27)
+          ev_latent_rejected_cost = 1'b1;
+      end
+      result_bad_q = rst_n && tb_top.u_dut.dec_mode_result.valid === 1'b1
+                  && tb_top.u_dut.dec_mode_result.ok !== 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Report
+  // ==========================================================================
+  // The cover properties are counted here as well, so that a simulator
+  // without a coverage database can print them.
+  final begin
+    if (order_errors != 0)
+      $display("cover: %0d coder headers did not match a captured decision", order_errors);
+    if ($test$plusargs("cover_report")) begin
+      $display("cover cp_mode_cause %0.1f %%", cg_mode_cause.get_coverage());
+      $display("cover cp_rate_level %0.1f %%", cg_rate_level.get_coverage());
+      $display("cover cp_log_code %0.1f %%", cg_log_code.get_coverage());
+      $display("cover cp_irq_bit %0.1f %%", cg_irq_bit.get_coverage());
+      $display("cover cp_roi_change %0.1f %%", cg_roi_change.get_coverage());
+      $display("cover cp_latent_e %0.1f %%", cg_latent_e.get_coverage());
+      $display("cover cp_ref_double_skip %0d", count_ref_double_skip);
+      $display("cover cp_swap_last_cycle %0d", count_swap_last_cycle);
+      $display("cover cp_swap_last_cycle_upset %0d", count_swap_last_cycle_upset);
+      $display("cover cp_noise_intra_backpressure %0d", count_noise_intra_backpressure);
+      $display("cover cp_crc_then_missing_trailer %0d", count_crc_then_missing_trailer);
+      $display("cover cp_reset_mid_frame %0d", count_reset_mid_frame);
+      $display("cover cp_reset_first_access %0d", count_reset_first_access);
+      $display("cover cp_latent_rejected_bound %0d", count_latent_rejected_bound);
+      $display("cover cp_latent_rejected_cost %0d", count_latent_rejected_cost);
+    end
+  end
+
+endmodule
+
+bind tb_top tb_cover #(
+    .LATENT  (LATENT),
+    .RAD_HARD(RAD_HARD)
+) u_cover ();

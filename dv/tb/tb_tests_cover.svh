@@ -1,0 +1,92 @@
+// ============================================================================
+// tb_tests_cover.svh : tests written for the test plan's cover points
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// roi_change_sizes
+// ----------------------------------------------------------------------------
+// One block, the full picture and a non-square ROI, each changed to each of
+// the other two at a frame boundary by a swap. Every frame after a change is
+// all INTRA, and the model decodes every frame.
+task automatic test_roi_change_sizes();
+  int widths[7]  = '{8, 256, 64, 8, 64, 256, 8};
+  int heights[7] = '{8, 256, 24, 8, 24, 256, 8};
+  setup(widths[0], heights[0]);
+  for (int n = 0; n < 7; n++) begin
+    if (n > 0) set_roi(widths[n], heights[n]);
+    u_source.send_frame(workload_frame(PM_WL_BEAMLINE, n, widths[n], heights[n]));
+  end
+  drain(7);
+  report_stats();
+  check_clean_run(7);
+  reg_check(A_ACT_ROI, (32'd8 << 16) | 32'd8, "ACT_ROI");
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h00);
+endtask
+
+// ----------------------------------------------------------------------------
+// poison_flip_rh0
+// ----------------------------------------------------------------------------
+// A flip in the single-copy poison map sets the bit of block (5, 3) between
+// frames. The register parity error is reported once, and the block is forced
+// INTRA at its next admission, which rewrites the map.
+localparam int POISON_ROW = 5;
+localparam int POISON_COL = 3;
+
+event poison_upset;
+int   poison_upsets = 0;
+
+if (!RAD_HARD) begin : g_poison_upset
+  always @(poison_upset) begin
+    u_dut.u_refstore.u_poison.g_parity.copy0_q[POISON_ROW*32+POISON_COL] =
+        ~u_dut.u_refstore.u_poison.g_parity.copy0_q[POISON_ROW*32+POISON_COL];
+    poison_upsets++;
+  end
+end
+
+task automatic test_poison_flip();
+  if (RAD_HARD) begin
+    fail("the poison map flip needs the RAD_HARD=0 build");
+    return;
+  end
+  setup(ERR_WIDTH, ERR_HEIGHT);
+  u_source.send_frame(flat_frame(100, ERR_WIDTH, ERR_HEIGHT));
+  u_source.send_frame(flat_frame(100, ERR_WIDTH, ERR_HEIGHT));
+  drain(2);
+  error_counters_zero();
+  log_count_check(0);
+
+  -> poison_upset;
+  pm_note_ref_ded(POISON_ROW, POISON_COL);
+  wait_cycles(100);
+  check_value("poison map flips deposited", poison_upsets, 1);
+  counter_check(C_TMR_CORRECTIONS, 1);
+  log_count_check(1);
+  log_check(0, LOG_REG_PARITY, 0, 1);
+  irq_status_check(7'h02);
+
+  u_source.send_frame(flat_frame(100, ERR_WIDTH, ERR_HEIGHT));
+  drain(3);
+  u_source.send_frame(flat_frame(100, ERR_WIDTH, ERR_HEIGHT));
+  drain(4);
+  report_stats();
+  check_clean_run(4);
+  counter_check(C_TMR_CORRECTIONS, 1);
+  error_counters_zero(32'(1) << C_TMR_CORRECTIONS);
+  // forced: frame 0 all, then the refresh row of each frame and block (5, 3)
+  counter_check(C_FORCED_INTRA_BLOCKS, 64 + 8 + 9 + 8);
+  log_count_check(1);
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+task automatic run_tests_cover(output bit found);
+  found = 1'b1;
+  case (base_name)
+    "roi_change_sizes": fork test_roi_change_sizes(); join
+    "poison_flip":      fork test_poison_flip(); join
+    default: found = 1'b0;
+  endcase
+endtask
