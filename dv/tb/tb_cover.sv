@@ -276,6 +276,8 @@ module tb_cover
 
   // bad row CRC in the open input frame
   bit            crc_in_frame = 1'b0;
+  bit            input_open = 1'b0;
+  bit            dut_open_q = 1'b0;
 
   // swap requests in a trailer's cycle, waiting for a voter mismatch
   int            swap_upset_window = 0;
@@ -333,6 +335,8 @@ module tb_cover
       hold_run         = 0;
       held_with_stall  = 1'b0;
       crc_in_frame     = 1'b0;
+      input_open       = 1'b0;
+      dut_open_q       = 1'b0;
       swap_upset_window = 0;
     end else begin
       // --------------------------------------------------------------------
@@ -464,13 +468,22 @@ module tb_cover
       // --------------------------------------------------------------------
       // Input faults: a bad row CRC, then the frame closed without trailer
       // --------------------------------------------------------------------
+      // A frame is closed without its trailer by the next header or by the
+      // idle timeout, with all its rows present or not.
       if (tb_top.u_dut.ingest_mon_evt.row_crc_error === 1'b1) crc_in_frame = 1'b1;
-      if (tb_top.u_dut.ingest_mon_log.valid === 1'b1 && tb_top.u_dut.ingest_mon_log.code == LOG_TRUNCATED) begin
-        if (crc_in_frame && tb_top.u_dut.ingest_mon_log.detail[11:9] != TRUNC_TRAILER)
-          ev_crc_then_missing_trailer = 1'b1;
+      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd1) begin
+        if (input_open && crc_in_frame) ev_crc_then_missing_trailer = 1'b1;
+        input_open   = 1'b1;
+        crc_in_frame = 1'b0;
+      end else if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd3) begin
+        input_open   = 1'b0;
+        crc_in_frame = 1'b0;
+      end else if (input_open && dut_open_q && tb_top.u_dut.ingest_wstore_frame_open !== 1'b1) begin
+        if (crc_in_frame) ev_crc_then_missing_trailer = 1'b1;
+        input_open   = 1'b0;
+        crc_in_frame = 1'b0;
       end
-      if (tb_top.u_dut.ingest_wstore_hdr_accept === 1'b1) crc_in_frame = 1'b0;
-      if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd3) crc_in_frame = 1'b0;
+      dut_open_q = tb_top.u_dut.ingest_wstore_frame_open === 1'b1;
 
       // --------------------------------------------------------------------
       // Log requests and alarm causes
