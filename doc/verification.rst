@@ -97,6 +97,8 @@ flush_single_frame             one frame then silence, decoded after the flush
                                timeout
 roi_one_block, roi_odd         ROIs of one block and of odd shapes
 roi_change                     ROI change at a frame boundary by swap
+roi_change_sizes               ROI changed among 8 x 8, 256 x 256 and 64 x 24,
+                               each size to each other one, model agreement
 refresh_rows                   refresh row and owed flags across frames
 rate_control                   held backpressure raises L, degraded flags
 noise_intra_backpressure       pure-noise frame after reset, backpressure held
@@ -163,6 +165,9 @@ watchdog_hold                  the same stall with restart on expiry disabled:
 watchdog_link_held             input stalled behind a held link: no expiry
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
+poison_flip_rh0                poison map bit flipped between frames: parity
+                               error counted and logged once, the block forced
+                               INTRA at its next admission
 err_cf_double,                 uncorrectable coder FIFO words in three blocks
 err_cf_double_rh0              of a frame, among them the last of a slice and
                                of the frame: counters, log, alarm, only those
@@ -175,7 +180,42 @@ err_cf_single                  corrected coder FIFO word, packets identical to
 4. Cover Points
 ===============
 
-The cover points are listed in the following table.
+The cover points of the test plan are written in ``dv/tb/tb_cover.sv``, a
+module bound into ``tb_top``, so they are compiled into every top-level
+testbench image and sampled in every top-level test on both simulators. Each
+is a covergroup or a cover property whose name starts with ``cp_``. The
+modes and causes are taken from the coder header of each block and from the
+decision's capture of its causes, the ROI and frame causes from the frame
+descriptor, and the rest from the ports, the log requests and the alarm
+causes of ``pag_mon``. ``make coverage`` reads every ``cp_`` point from the
+coverage data of the Verilator runs and fails on a count of 0. Illegal and
+ignored bins are marked by their type in that data and are not targets. An
+illegal bin that is hit fails the run on the team's simulator.
+
+The simulator ignores ``binsof``, so the cross of block mode and forcing
+cause is written as one coverpoint on the pair (8 x cause + mode), with every
+possible pair a bin of its own and every impossible pair declared illegal or
+ignored, with the reason beside it. A block is counted once for each cause it
+holds. The frame causes (first frame after reset, after a restart, after an
+ROI change) reach a block through its owed bit, and an owed bit in a frame
+without them counts as the refresh cause. Blocks that close an aborted frame
+are SKIP by rule 1 of section 7.2 of the specification and are not sampled.
+
+The cover points are listed in the following table. The counts are the sums
+over the tests named, from Verilator runs with ``--coverage-user`` at seed 1
+(``make coverage``). For a covergroup the count is that of its least hit bin.
+
+@@TABLE@@
+
+The pairs of the mode cross that are not bins are the following. Forced
+blocks are never SKIP, RAW or LATENT, a block without a cause is never
+substituted INTRA, and a block with a zero-filled line is never plain INTRA,
+so those pairs are illegal bins. Substituted INTRA together with a cause other
+than the line-buffer error needs that error in the same block, so those pairs
+are ignored. ``cp_roi_change`` ignores changes to or from other square sizes
+and from one non-square size to another.
+
+The unit-level cover points are listed in the following table.
 
 ================================ ==============================================
 Cover point                      Where
@@ -184,7 +224,6 @@ INTRA and RAW tie, each side     ``pag_mode`` checker and unit test
 SKIP at the bound at each L      ``mode`` unit test
 every mode word and escape       ``bcode`` unit test
 slot admitted in every slot      ``workload_200`` (input stall count)
-each forced-INTRA cause          top-level error tests
 each packet kind (full, flushed) ``flush_single_frame``, ``workload_200``
 ================================ ==============================================
 
