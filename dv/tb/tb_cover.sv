@@ -192,6 +192,15 @@ module tb_cover
   cp_roi_change cg_roi_change = new();
   cp_latent_e   cg_latent_e   = new();
 
+  // samples by value, for the report
+  int tally_pair[72];
+  int tally_reached[8];
+  int tally_left[8];
+  int tally_log[16];
+  int tally_irq[IRQ_W];
+  int tally_roi[16];
+  int tally_e[4];
+
   // ==========================================================================
   // Event pulses
   // ==========================================================================
@@ -350,7 +359,12 @@ module tb_cover
         width  = 8 * int'(desc.hdr.cfg.roi_w_blocks);
         height = 8 * int'(desc.hdr.cfg.roi_h_blocks);
         if (roi_known && (width != roi_width || height != roi_height))
-          cg_roi_change.sample(4 * int'(roi_class(roi_width, roi_height)) + int'(roi_class(width, height)));
+        begin
+          int transition;
+          transition = 4 * int'(roi_class(roi_width, roi_height)) + int'(roi_class(width, height));
+          cg_roi_change.sample(transition);
+          tally_roi[transition]++;
+        end
         roi_known  = 1'b1;
         roi_width  = width;
         roi_height = height;
@@ -442,14 +456,20 @@ module tb_cover
                 if ($test$plusargs("cover_debug"))
                   $display("cover debug: block (%0d, %0d) tag %0d mode %0d cause %0d causes %b owed %b", h.brow, h.bcol, h.tag, mode, causes[i], desc.causes, c.owed);
                 cg_mode_cause.sample(8 * causes[i] + mode);
+                tally_pair[8*causes[i]+mode]++;
               end
             end
           end
 
-          if (h.mode == MODE_LATENT) cg_latent_e.sample(int'(desc.hdr.cfg.e));
+          if (h.mode == MODE_LATENT) begin
+            cg_latent_e.sample(int'(desc.hdr.cfg.e));
+            tally_e[desc.hdr.cfg.e]++;
+          end
 
           if (h.first) begin
             cg_rate_level.sample(int'(h.level), last_level, level_known && int'(h.level) != last_level);
+            tally_reached[h.level]++;
+            if (level_known && int'(h.level) != last_level) tally_left[last_level]++;
             level_known = 1'b1;
             last_level  = int'(h.level);
           end
@@ -490,10 +510,16 @@ module tb_cover
       // --------------------------------------------------------------------
       for (int s = 0; s < pag_mon_pkg::LOG_SOURCES; s++) begin
         if (tb_top.u_dut.u_mon.log_req[s].valid === 1'b1)
+        begin
           cg_log_code.sample(int'(tb_top.u_dut.u_mon.log_req[s].code));
+          tally_log[tb_top.u_dut.u_mon.log_req[s].code[3:0]]++;
+        end
       end
       for (int b = 0; b < IRQ_W; b++) begin
-        if (tb_top.u_dut.u_mon.irq_set[b] === 1'b1) cg_irq_bit.sample(b);
+        if (tb_top.u_dut.u_mon.irq_set[b] === 1'b1) begin
+          cg_irq_bit.sample(b);
+          tally_irq[b]++;
+        end
       end
 
       // --------------------------------------------------------------------
@@ -555,6 +581,12 @@ module tb_cover
       $display("cover cp_irq_bit %0.1f %%", cg_irq_bit.get_coverage());
       $display("cover cp_roi_change %0.1f %%", cg_roi_change.get_coverage());
       $display("cover cp_latent_e %0.1f %%", cg_latent_e.get_coverage());
+      $display("cover cp_mode_cause pairs %p", tally_pair);
+      $display("cover cp_rate_level reached %p left %p", tally_reached, tally_left);
+      $display("cover cp_log_code codes %p", tally_log);
+      $display("cover cp_irq_bit bits %p", tally_irq);
+      $display("cover cp_roi_change transitions %p", tally_roi);
+      $display("cover cp_latent_e e %p", tally_e);
       $display("cover cp_ref_double_skip %0d", count_ref_double_skip);
       $display("cover cp_swap_last_cycle %0d", count_swap_last_cycle);
       $display("cover cp_swap_last_cycle_upset %0d", count_swap_last_cycle_upset);
