@@ -192,7 +192,7 @@ coverage data of the Verilator runs and fails on a count of 0. Illegal and
 ignored bins are marked by their type in that data and are not targets. An
 illegal bin that is hit fails the run on the team's simulator.
 
-The simulator ignores ``binsof``, so the cross of block mode and forcing
+Verilator ignores ``binsof``, so the cross of block mode and forcing
 cause is written as one coverpoint on the pair (8 x cause + mode), with every
 possible pair a bin of its own and every impossible pair declared illegal or
 ignored, with the reason beside it. A block is counted once for each cause it
@@ -200,12 +200,104 @@ holds. The frame causes (first frame after reset, after a restart, after an
 ROI change) reach a block through its owed bit, and an owed bit in a frame
 without them counts as the refresh cause. Blocks that close an aborted frame
 are SKIP by rule 1 of section 7.2 of the specification and are not sampled.
+A double reference error sets the poison bit of its block, and the forced
+INTRA write-back of the same block clears it, so the poison cause is reached
+only by a flip of the poison map itself (``poison_flip_rh0``).
 
-The cover points are listed in the following table. The counts are the sums
-over the tests named, from Verilator runs with ``--coverage-user`` at seed 1
-(``make coverage``). For a covergroup the count is that of its least hit bin.
+The cover points are listed in the following table. ``make coverage`` is the
+target that measures them. The counts in the table were not taken from it:
+the Verilator image with ``--coverage-user`` was elaborated, with no warning
+on ``tb_cover.sv``, but its C++ build did not finish on the shared machine.
+The counts are those printed by ``tb_cover.sv`` itself with ``+cover_report``
+in runs of the tests named on the team's simulator at seed 1, summed over
+those tests. The module counts every sample by value beside its covergroups,
+so these are the counts that the covergroup bins receive. For a covergroup
+the count is that of its least hit bin.
 
-@@TABLE@@
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 12 24 8
+
+   * - Cover point
+     - Hit when
+     - Kind
+     - Tests that hit it
+     - Count (team's simulator)
+   * - ``cp_mode_cause``
+     - block mode (SKIP, LATENT, RAW, INTRA, substituted INTRA) against forcing cause (none, refresh, bad row, line-buffer error, reference double error, poison bit, first frame after reset, after restart, after ROI change)
+     - covergroup, 12 bins
+     - smoke, err_bad_crc, err_lb_double, err_ref_double_skip, poison_flip_rh0, restart_mid_frame, roi_change, roi_change_sizes, latent_e0 to latent_e3
+     - 1
+   * - ``cp_rate_level``
+     - every level 0 to 7 reached, and left for another level
+     - covergroup, 16 bins
+     - noise_intra_backpressure, rate_control, latent_degraded
+     - 1
+   * - ``cp_ref_double_skip``
+     - double reference error in a block whose other lines are within the SKIP bound and which has no other cause
+     - cover property
+     - err_ref_double_skip
+     - 1
+   * - ``cp_swap_last_cycle_upset``
+     - swap request in the cycle of a trailer beat, then a voter mismatch in ``pag_wstore`` within 8 cycles
+     - cover property
+     - latent_swap_upset
+     - 1
+   * - ``cp_noise_intra_backpressure``
+     - first frame after reset coded all INTRA, with the link held for 256 cycles or more while the input stalls behind it (also the separate backpressure item of the plan)
+     - cover property
+     - noise_intra_backpressure
+     - 1
+   * - ``cp_crc_then_missing_trailer``
+     - bad row CRC in a frame that is closed by the next header or the idle timeout
+     - cover property
+     - err_crc_then_missing_trailer
+     - 1
+   * - ``cp_reset_mid_frame``
+     - ``rst_n`` falls with a frame open at the input and a beat offered
+     - cover property
+     - reset_mid_frame
+     - 1
+   * - ``cp_log_code``
+     - every log code 0x01 to 0x0D requested
+     - covergroup, 13 bins
+     - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
+     - 1
+   * - ``cp_irq_bit``
+     - every IRQ_STATUS bit 0 to 6 set by its cause
+     - covergroup, 7 bins
+     - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected
+     - 1
+   * - ``cp_reset_first_access``
+     - after ``rst_n`` under traffic, an input beat, an APB transfer and an output word all complete at edge 4
+     - cover property
+     - reset_mid_frame
+     - 1
+   * - ``cp_swap_last_cycle``
+     - swap request in the cycle of a trailer beat
+     - cover property
+     - swap_lock, latent_swap_upset
+     - 4
+   * - ``cp_roi_change``
+     - ROI change between 8 x 8, 256 x 256 and a non-square size, each of the six transitions
+     - covergroup, 6 bins
+     - roi_change_sizes
+     - 1
+   * - ``cp_latent_e``
+     - LATENT block coded at E = 0, 1, 2 and 3
+     - covergroup, 4 bins
+     - latent_e0 to latent_e3
+     - 240
+   * - ``cp_latent_rejected_bound``
+     - valid LATENT result missing the bound at a block that reaches step 5
+     - cover property
+     - most full-build tests, e.g. smoke
+     - 13,660
+   * - ``cp_latent_rejected_cost``
+     - LATENT within the bound but not cheaper than the winner of step 4
+     - cover property
+     - rate_control
+     - 17
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
@@ -272,8 +364,9 @@ m037   ``pag_dec`` resets                waived                     The field ``
 
 The following parts of the sign-off flow are not run in this release: line
 and branch coverage, place and route (``make pnr``) with its netlist test,
-netlist start from X and netlist upset run, and equivalence checking of a
-routed netlist. ``make synth`` is run outside CI. The concurrent assertions
+netlist start from X and netlist upset run, equivalence checking of a
+routed netlist, and the Verilator counts of the cover points of section 4
+(``make coverage``). ``make synth`` is run outside CI. The concurrent assertions
 of the bound checkers are switched off during ``upset_unprotected``, on
 Verilator for the whole design.
 

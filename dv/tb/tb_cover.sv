@@ -9,8 +9,11 @@ module tb_cover
     parameter bit RAD_HARD = 1'b1
 ) ();
 
+  timeunit 1ps;
+  timeprecision 1ps;
+
   // ==========================================================================
-  // Ports and taps
+  // Taps
   // ==========================================================================
   logic        clk;
   logic        rst_n;
