@@ -202,7 +202,9 @@ without them counts as the refresh cause. Blocks that close an aborted frame
 are SKIP by rule 1 of section 7.2 of the specification and are not sampled.
 A double reference error sets the poison bit of its block, and the forced
 INTRA write-back of the same block clears it, so the poison cause is reached
-only by a flip of the poison map itself (``poison_flip_rh0``).
+only by a flip of the poison map itself (``poison_flip_rh0``). The upset
+tests sample no block modes, because an upset in the decision pipeline can
+produce a pair that a fault-free design never does.
 
 The cover points are listed in the following table. ``make coverage`` is the
 target that measures them. The counts in the table were not taken from it:

@@ -258,6 +258,12 @@ module tb_cover
   block_causes_t pending[$];
   int            order_errors = 0;
 
+  // Injected upsets may strike the decision pipeline, where the illegal
+  // pairs of the mode cross then stand for no fault of the design. The
+  // upset tests therefore sample no modes.
+  bit            modes_checked = 1'b0;
+  bit            sample_modes = 1'b1;
+
   // ROI of the last frame header, and the class of an ROI
   bit            roi_known = 1'b0;
   int            roi_width = 0;
@@ -307,6 +313,11 @@ module tb_cover
   always @(posedge clk) begin
     bit swap_write;
     bit trailer_beat;
+
+    if (!modes_checked) begin
+      sample_modes  = tb_top.base_name.substr(0, 5) != "upset_";
+      modes_checked = 1'b1;
+    end
 
     count_ref_double_skip          += int'(ev_ref_double_skip);
     count_swap_last_cycle          += int'(ev_swap_last_cycle);
@@ -437,7 +448,9 @@ module tb_cover
           int            causes[$];
           mode = int'(h.mode);
           causes.delete();
-          if (pending.size() == 0) begin
+          if (!sample_modes) begin
+            pending.delete();
+          end else if (pending.size() == 0) begin
             order_errors++;
           end else begin
             c = pending.pop_front();
@@ -576,7 +589,7 @@ module tb_cover
   // without a coverage database can print them.
   final begin
     if (order_errors != 0)
-      $display("cover: %0d coder headers did not match a captured decision", order_errors);
+      $error("cover: %0d coder headers did not match a captured decision", order_errors);
     if ($test$plusargs("cover_report")) begin
       $display("cover cp_mode_cause %0.1f %%", cg_mode_cause.get_coverage());
       $display("cover cp_rate_level %0.1f %%", cg_rate_level.get_coverage());
