@@ -207,9 +207,10 @@ tests sample no block modes, because an upset in the decision pipeline can
 produce a pair that a fault-free design never does.
 
 The cover points are listed in the following table. ``make coverage`` is the
-target that measures them. The counts in the table were not taken from it:
-the Verilator image with ``--coverage-user`` was elaborated, with no warning
-on ``tb_cover.sv``, but its C++ build did not finish on the shared machine.
+target that measures them. The counts in the table were not taken from it.
+Verilator elaborated the testbench with the cover points and
+``--coverage-user`` without error, but the C++ build of that image did not
+finish on the shared machine, so no Verilator count has been measured.
 The counts are those printed by ``tb_cover.sv`` itself with ``+cover_report``
 in runs of the tests named on the team's simulator at seed 1, summed over
 those tests. The module counts every sample by value beside its covergroups,
