@@ -74,10 +74,12 @@ shared           rtl/common     SECDED, TMR register and voter, RAM wrappers,
 record, either a block or a control record (frame start, missing slice, frame
 end). It issues the next record of the slice queue when ``pag_bcode`` grants
 credit and, for a block, when no block with the same coordinates was issued in
-the three previous slots. A present slice reaches the queue only when its
-line-buffer half is complete, so that condition is implicit. Otherwise the
-slot is a bubble. Once issued, a record moves through the pipeline without
-stalling, so every stall in the core is a bubble at admission.
+the three previous slots. A frame-start record that follows a frame of fewer
+than eight block rows also waits for the coder to drain (section 3.3). A
+present slice reaches the queue only when its line-buffer half is complete,
+so that condition is implicit. Otherwise the slot is a bubble. Once issued, a
+record moves through the pipeline without stalling, so every stall in the core
+is a bubble at admission.
 
 The three-slot window is the read-to-write distance of a block: a block
 issued 32 cycles after another with the same coordinates reads each line one
@@ -130,8 +132,25 @@ The FIFO keeps each record's value lines in SRAM and its header in
 triplicated registers. When a value line that the coder reads is
 uncorrectable, ``pag_bcode`` codes the block with the line's values clamped
 to the mode's range and reports the block row to ``pag_seq``, which sets the
-row's owed bit so that the next slice of the row is coded INTRA. This is the
-only path from the coder back to the sequencer besides credit.
+row's owed bit so that the next slice of the row is coded INTRA. The report
+leaves ``pag_bcode`` two cycles after the pop of the block, whose last value
+line is read in the cycle of its pop, and reaches the sequencer state one
+cycle later.
+
+The report must be seen before the first block of the same row in the next
+frame is issued. The block's record holds one of the eight credits until its
+pop, so the eighth record after it is issued no earlier than the cycle after
+the pop and the ninth no earlier than nine cycles after it, six cycles after
+the report is seen. In a frame of eight or more block rows the first block of
+the row in the next frame is at least the tenth record after the failing
+block. After a frame of fewer rows, the sequencer holds the next frame-start
+record until ``pag_bcode`` signals that it is drained. The drained flag is
+registered from a credit count of zero (every admitted record popped) and no
+value line in its check stage, so a frame start issued in cycle c follows
+every report made up to cycle c-1. The sequencer keeps one state bit for
+this, set when it issues the start of a frame of fewer than eight rows.
+Credit, the report and the drained flag are the only paths from the coder
+back to the sequencer.
 
 4. Memories
 ===========

@@ -511,17 +511,23 @@ with values that differ from those its reconstruction was built from. The
 report is made two cycles after the block's last value line is read, once per
 block, and sets the bit in that cycle. A report that meets a slice of the same
 row between its first and its last block, both included, leaves the bit set
-when that slice ends, because the slice began without it. The row is therefore
-coded INTRA in the first of its present slices whose first block is issued
-after the report. The coder grants credit for at most eight records that have
-not left its FIFO, so at most eight records are issued after the failing block
-and before its report. When the ROI has seven or more block rows, the first
-block of the row in the next frame is at least the ninth record after the
-failing block, so that frame refreshes the row. In a smaller ROI the refresh
-can fall in the frame after it. A restart in between needs nothing more,
-because the next frame refreshes every row, and several errors in one frame
-set their rows one by one. A receiver can therefore see the owed flag on a row
-that is not the refresh row and must not take it as the refresh row.
+when that slice ends, because the slice began without it. The row is
+therefore coded INTRA in the first of its present slices whose first block is
+issued after the report.
+
+That slice is always in the next frame that delivers the row, for every ROI.
+The coder grants credit for at most eight records that have not left its
+FIFO, so at most eight records are issued after the failing block before the
+sequencer sees its report. When the failing block's frame has eight or more
+block rows, the first block of the same row in any later frame is at least
+the tenth record after the failing block. When a frame has fewer than eight
+block rows, the first record of the frame issued after it waits until every
+earlier record has left the coder FIFO and every report on them has been
+made, so that all of them are seen before the new frame starts. The full ROI
+never waits. A restart in between needs nothing more, because the next frame
+refreshes every row, and several errors in one frame set their rows one by
+one. A receiver can therefore see the owed flag on a row that is not the
+refresh row and must not take it as the refresh row.
 
 ECC results of the reference are ignored for the blocks of a row whose fresh
 bit is set, because its words may never have been written.
@@ -688,9 +694,8 @@ of sections 5.2 and 6. Values already in range are coded as stored. The record h
 FIFO are triplicated registers, so an upset in a queued header is voted out
 and changes no output bit.
 Until the refresh of its row, a block coded from an uncorrectable FIFO word
-differs between the receiver's copy and the on-chip reference. With an ROI of
-seven or more block rows the refresh is in the next frame that delivers the
-row, and otherwise in that frame or the one after it.
+differs between the receiver's copy and the on-chip reference. The refresh is
+in the next frame that delivers the row (section 8.3).
 
 Every unit with state that outlives a slice reports its voter mismatches, or
 its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no
