@@ -108,6 +108,7 @@ module pag_top
   logic                                               bcode_seq_frame_done;
   logic           [      TAG_W-1:0]                   bcode_seq_frame_done_tag;
   owe_req_t                                           bcode_seq_owe;
+  logic                                               bcode_seq_drained;
   logic                                               mode_bcode_hdr_valid;
   sym_hdr_t                                           mode_bcode_hdr;
   logic                                               mode_bcode_line_valid;
@@ -225,6 +226,7 @@ module pag_top
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .bcode_seq_owe           (bcode_seq_owe),
+      .bcode_seq_drained       (bcode_seq_drained),
       .wstore_seq_restart      (wstore_seq_restart),
       .mon_seq_wdog_restart    (mon_seq_wdog_restart),
       .seq_wstore_restart_busy (seq_wstore_restart_busy),
@@ -321,6 +323,7 @@ module pag_top
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .bcode_seq_owe           (bcode_seq_owe),
+      .bcode_seq_drained       (bcode_seq_drained),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),

@@ -18,6 +18,7 @@ module pag_bcode
     output logic                       bcode_seq_frame_done,
     output logic        [   TAG_W-1:0] bcode_seq_frame_done_tag,
     output owe_req_t                   bcode_seq_owe,
+    output logic                       bcode_seq_drained,
     // symbols from the mode decision
     input  logic                       mode_bcode_hdr_valid,
     input  sym_hdr_t                   mode_bcode_hdr,
@@ -206,6 +207,16 @@ module pag_bcode
     end
   end
 
+  // Drained when every admitted record has been popped and no line is being
+  // checked, so that a report on any popped block has already been made
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bcode_seq_drained <= 1'b0;
+    end else begin
+      bcode_seq_drained <= (fifo_outstanding == '0) && !check_valid_q;
+    end
+  end
+
   // ==========================================================================
   // Events
   // ==========================================================================
@@ -247,7 +258,7 @@ module pag_bcode
   logic unused_rec;
   assign unused_rec = ^{seq_core_rec[$bits(
       rec_t
-  )-2:0], fifo_used, fifo_outstanding, walk_run, pack_fill, pack_words_out, pack_pad_before,
-      pack_pad_after, pack_end_ahead, pack_end_pending};
+  )-2:0], fifo_used, walk_run, pack_fill, pack_words_out, pack_pad_before, pack_pad_after,
+      pack_end_ahead, pack_end_pending};
 
 endmodule

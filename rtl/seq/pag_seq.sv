@@ -27,6 +27,7 @@ module pag_seq
     input  logic                                         bcode_seq_frame_done,
     input  logic        [   TAG_W-1:0]                   bcode_seq_frame_done_tag,
     input  owe_req_t                                     bcode_seq_owe,
+    input  logic                                         bcode_seq_drained,
     // restart and weight banks
     input  logic                                         wstore_seq_restart,
     input  logic                                         mon_seq_wdog_restart,
@@ -66,6 +67,7 @@ module pag_seq
     logic [BLK_DIM-1:0]          bad_rows;
     logic                        slice_owed;    // owed bit when the slice began
     logic                        owe_again;     // coder report since it began
+    logic                        drain_wait;    // last frame started had few rows
     logic [BCOORD_W-1:0]         bcol;          // next column of the slice
     logic [BCOORD_W-1:0]         refresh_next;  // R
     logic [MAX_BLOCKS-1:0]       owed;
@@ -145,6 +147,7 @@ module pag_seq
   logic                candidate_valid;
   logic                candidate_from_event;
   logic                candidate_hazard;
+  logic                start_wait;
   logic                issue;
 
   assign event_width    = seq_core_desc[ingest_seq_evt.tag].hdr.cfg.roi_w_blocks;
@@ -231,8 +234,14 @@ module pag_seq
     end
   end
 
+  // After a frame of few block rows the next frame starts only once the coder
+  // has reported on every earlier record, so that a row owed for a coder FIFO
+  // error is refreshed in the next frame that delivers it.
+  assign start_wait = (candidate.kind == REC_FRAME_START) && state_q.drain_wait
+      && !bcode_seq_drained;
+
   assign issue = slot_edge && candidate_valid && bcode_seq_credit
-      && !((candidate.kind == REC_BLOCK) && candidate_hazard);
+      && !((candidate.kind == REC_BLOCK) && candidate_hazard) && !start_wait;
 
   // queue events are dropped from the start of a restart to its end
   assign seq_ingest_evt_ready = restart_active || (issue && candidate_from_event);
@@ -282,6 +291,7 @@ module pag_seq
           state_d.frame_tag  = candidate.tag;
           state_d.next_slice = '0;
           state_d.in_slice   = 1'b0;
+          state_d.drain_wait = (event_height < BCOUNT_W'(DRAIN_ROWS));
           if (refresh_all) begin
             state_d.owed  = '1;
             state_d.fresh = '1;

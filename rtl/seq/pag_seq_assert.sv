@@ -7,26 +7,28 @@
 module pag_seq_assert
   import pag_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        ingest_seq_desc_valid,
-    input logic       [     TAG_W-1:0] ingest_seq_desc_tag,
-    input logic                        ingest_seq_evt_valid,
-    input slice_evt_t                  ingest_seq_evt,
-    input logic                        seq_ingest_evt_ready,
-    input logic       [  NUM_TAGS-1:0] seq_ingest_tag_busy,
-    input logic                        seq_ingest_hold,
-    input logic                        seq_ingest_flush,
-    input rec_t                        seq_core_rec,
-    input logic                        bcode_seq_credit,
-    input logic                        bcode_seq_frame_done,
-    input logic       [     TAG_W-1:0] bcode_seq_frame_done_tag,
-    input logic                        seq_wstore_restart_busy,
-    input logic                        seq_mon_admit,
-    input seq_evt_t                    seq_mon_evt,
-    input log_req_t                    seq_mon_log,
-    input logic       [LINE_IDX_W-1:0] phase_q,
-    input logic       [  NUM_TAGS-1:0] tag_started
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         ingest_seq_desc_valid,
+    input logic        [     TAG_W-1:0] ingest_seq_desc_tag,
+    input logic                         ingest_seq_evt_valid,
+    input slice_evt_t                   ingest_seq_evt,
+    input logic                         seq_ingest_evt_ready,
+    input logic        [  NUM_TAGS-1:0] seq_ingest_tag_busy,
+    input logic                         seq_ingest_hold,
+    input logic                         seq_ingest_flush,
+    input rec_t                         seq_core_rec,
+    input logic                         bcode_seq_credit,
+    input logic                         bcode_seq_drained,
+    input frame_desc_t [  NUM_TAGS-1:0] seq_core_desc,
+    input logic                         bcode_seq_frame_done,
+    input logic        [     TAG_W-1:0] bcode_seq_frame_done_tag,
+    input logic                         seq_wstore_restart_busy,
+    input logic                         seq_mon_admit,
+    input seq_evt_t                     seq_mon_evt,
+    input log_req_t                     seq_mon_log,
+    input logic        [LINE_IDX_W-1:0] phase_q,
+    input logic        [  NUM_TAGS-1:0] tag_started
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -52,6 +54,26 @@ module pag_seq_assert
       bcode_seq_credit
   ))
   else $error("seq: record issued without coder credit");
+
+  // a frame after one of fewer than DRAIN_ROWS block rows starts drained
+  logic small_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      small_frame_q <= 1'b0;
+    end else if (seq_core_rec.valid && (seq_core_rec.kind == REC_FRAME_START)) begin
+      small_frame_q <= (seq_core_desc[seq_core_rec.tag].hdr.cfg.roi_h_blocks
+                        < BCOUNT_W'(DRAIN_ROWS));
+    end
+  end
+
+  a_start_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_core_rec.valid && (seq_core_rec.kind == REC_FRAME_START) && small_frame_q) |->
+      $past(
+      bcode_seq_drained
+  ))
+  else $error("seq: frame started after a small frame before the coder drained");
 
   a_admit :
   assert property (@(posedge clk) disable iff (!rst_n) seq_mon_admit == seq_core_rec.valid)

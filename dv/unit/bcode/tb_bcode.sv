@@ -42,6 +42,7 @@ module tb_bcode;
   logic                       bcode_seq_frame_done;
   logic        [   TAG_W-1:0] bcode_seq_frame_done_tag;
   owe_req_t                   bcode_seq_owe;
+  logic                       bcode_seq_drained;
   logic                       mode_bcode_hdr_valid;
   sym_hdr_t                   mode_bcode_hdr;
   logic                       mode_bcode_line_valid;
@@ -68,6 +69,7 @@ module tb_bcode;
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .bcode_seq_owe           (bcode_seq_owe),
+      .bcode_seq_drained       (bcode_seq_drained),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),
@@ -1174,6 +1176,39 @@ module tb_bcode;
     end
   end
 
+  // Drained two cycles after the last pop and the last line read, so that
+  // no report is left to come while it is high
+  int       drain_outstanding;
+  bit [1:0] drain_expect;
+  int       drain_settle;
+  longint   last_report_cycle;
+  int       drained_cycles;
+  int       drained_after_report;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_outstanding = 0;
+      drain_expect      = '0;
+      drain_settle      = 2;
+    end else begin
+      if (drain_settle != 0) begin
+        drain_settle--;
+      end else if (bcode_seq_drained !== drain_expect[1]) begin
+        fail($sformatf("drained %b, expected %b", bcode_seq_drained, drain_expect[1]));
+      end
+      if (bcode_seq_drained) begin
+        drained_cycles++;
+        if (fifo_reports.size() != 0 || bcode_seq_owe.valid)
+          fail("drained while a coder FIFO report is still to come");
+        if (last_report_cycle > 0 && cycle - last_report_cycle <= SLOT_CYCLES)
+          drained_after_report++;
+      end
+      if (bcode_seq_owe.valid) last_report_cycle = cycle;
+      drain_outstanding += int'(seq_core_rec.valid) - int'(dut.walk_fifo_pop);
+      drain_expect = {drain_expect[0], drain_outstanding == 0 && !dut.walk_fifo_read};
+    end
+  end
+
   task automatic run_fifo_errors();
     clear_model();
     fifo_expect_corrected     = 0;
@@ -1186,6 +1221,7 @@ module tb_bcode;
     fifo_latent_hits          = 0;
     fifo_clamped              = 0;
     fifo_reports.delete();
+    drained_after_report = 0;
     phase           = PHASE_RANDOM;
     bubble_percent  = 20;
     drain_per_cycle = 1;
@@ -1194,6 +1230,10 @@ module tb_bcode;
     fifo_percent    = 6;
     fifo_errors_on  = 1'b1;
     run_frames(100, 400_000);
+    // sparse records, so that the coder drains right after a report
+    bubble_percent = 90;
+    run_frames(20, 400_000);
+    bubble_percent = 20;
     fifo_errors_on = 1'b0;
     check_epoch("coder FIFO errors");
     expect_field("corrected coder FIFO words", fifo_got_corrected, fifo_expect_corrected);
@@ -1207,6 +1247,9 @@ module tb_bcode;
         fifo_clamped == 0 || fifo_hits_unread == 0 || (RAD_HARD && fifo_got_corrected == 0)) begin
       fail("coder FIFO error cases not all reached");
     end
+    $display("%s: drained in %0d cycles, %0d of them within a slot of a report", Name,
+             drained_cycles, drained_after_report);
+    if (drained_after_report == 0) fail("never drained within a slot of a report");
   endtask
 
   // ==========================================================================

@@ -46,6 +46,7 @@ module tb_seq;
   logic                                         frame_done;
   logic        [   TAG_W-1:0]                   frame_done_tag;
   owe_req_t                                     owe;
+  logic                                         drained;
   logic                                         sw_restart;
   logic                                         wdog_restart;
   logic                                         restart_busy;
@@ -78,6 +79,7 @@ module tb_seq;
       .bcode_seq_frame_done    (frame_done),
       .bcode_seq_frame_done_tag(frame_done_tag),
       .bcode_seq_owe           (owe),
+      .bcode_seq_drained       (drained),
       .wstore_seq_restart      (sw_restart),
       .mon_seq_wdog_restart    (wdog_restart),
       .seq_wstore_restart_busy (restart_busy),
@@ -102,6 +104,7 @@ module tb_seq;
   int          m_bad_rows;
   bit          m_slice_owed;
   bit          m_owe_again;
+  bit          m_drain_wait;
   int          m_bcol;
   int          m_refresh;
   bit          m_owed         [  MAX_BLOCKS];
@@ -127,6 +130,7 @@ module tb_seq;
     m_bad_rows    = 0;
     m_slice_owed  = 1'b0;
     m_owe_again   = 1'b0;
+    m_drain_wait  = 1'b0;
     m_bcol        = 0;
     m_refresh     = 0;
     m_rec         = '0;
@@ -193,6 +197,9 @@ module tb_seq;
   int         cover_owe_open_slice;
   int         cover_owe_kept;
   int         cover_owe_with_clear;
+  int         cover_drain_waits;
+  int         cover_drain_starts;
+  int         cover_undrained_starts;
   longint     upset_cycle;
 
   task automatic fail(input string message);
@@ -284,6 +291,7 @@ module tb_seq;
     bit         candidate_valid;
     bit         from_event;
     bit         hazard;
+    bit         start_wait;
     bit         issue;
     bit         slot_edge;
     bit         restart_active;
@@ -362,7 +370,14 @@ module tb_seq;
       end
     end
     hazard = hazard && candidate.kind == REC_BLOCK;
-    issue  = slot_edge && candidate_valid && credit && !hazard;
+    // a frame after one of fewer than DRAIN_ROWS block rows starts drained
+    start_wait = candidate.kind == REC_FRAME_START && m_drain_wait && !drained;
+    issue  = slot_edge && candidate_valid && credit && !hazard && !start_wait;
+    if (slot_edge && candidate_valid && credit && start_wait) cover_drain_waits++;
+    if (issue && candidate.kind == REC_FRAME_START) begin
+      if (m_drain_wait) cover_drain_starts++;
+      else if (!drained) cover_undrained_starts++;
+    end
     if (slot_edge && candidate_valid && !credit) cover_credit_bubbles++;
     if (slot_edge && candidate_valid && credit && hazard) cover_hazard_bubbles++;
 
@@ -421,6 +436,7 @@ module tb_seq;
           m_next_slice = 0;
           m_in_slice = 1'b0;
           m_started[tag] = 1'b1;
+          m_drain_wait = roi_height(tag) < DRAIN_ROWS;
           refresh_all = m_desc[tag].causes.reset || m_desc[tag].causes.restart
               || m_desc[tag].causes.roi_change;
           if (refresh_all) begin
@@ -609,6 +625,9 @@ module tb_seq;
       void'(done_due.pop_front());
     end
 
+    // the coder drains now and then, more often with credit low
+    drained <= ($urandom_range(99) < (credit_burst ? 60 : 80));
+
     // coder credit comes in bursts
     if ($urandom_range(999) < (credit_burst ? 10 : 40)) credit_burst = !credit_burst;
     credit <= credit_burst ? ($urandom_range(99) < 90) : ($urandom_range(99) < 20);
@@ -693,6 +712,7 @@ module tb_seq;
     frame_done        = 1'b0;
     frame_done_tag    = '0;
     owe               = '0;
+    drained           = 1'b0;
     sw_restart        = 1'b0;
     wdog_restart      = 1'b0;
   endtask
@@ -782,6 +802,9 @@ module tb_seq;
     require("reports on the open slice", cover_owe_open_slice, 50);
     require("rows kept owed past their slice", cover_owe_kept, 30);
     require("reports with the row's last block", cover_owe_with_clear, 10);
+    require("frame starts waiting for the coder to drain", cover_drain_waits, 100);
+    require("frame starts after a small frame", cover_drain_starts, 100);
+    require("frame starts undrained after a large frame", cover_undrained_starts, 5);
 
     if (errors == 0) begin
       $display("PASS %s", Name);
