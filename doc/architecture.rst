@@ -103,6 +103,7 @@ A+4+r                line r sent to ``pag_enc`` and ``pag_dec``
 A+15                 latents passed from ``pag_enc`` to ``pag_dec``
 A+27                 LATENT result returned by ``pag_dec``
 A+27 to A+28         LATENT bit count and step 5
+A+28                 weight-bank error state read (RAD_HARD=0)
 A+29                 decision handed to the output stage
 A+29+r               reconstructed line r returned by ``pag_dec``
 A+31                 coder header pushed
@@ -232,3 +233,10 @@ block's own write-back in the same slot. In RAD_HARD=0 builds the same
 registers are single copies with one parity bit, and a parity error is handled
 like an uncorrectable memory word. The copy is not repaired, so the error is
 reported once per flip rather than in every cycle (interface section 11).
+
+Each weight bank of the RAD_HARD=0 build keeps one error flag per parity
+register (1,034 flags a bank), set by the register's error report and
+cleared by its write enable, and a registered OR of the next flag values. The
+OR goes to ``pag_mode``, which refuses LATENT in cycle A+28 when the block's
+bank is flagged, and to STATUS. The flags are absent from the RAD_HARD=1
+build, where the OR is tied low.

@@ -448,8 +448,9 @@ applies gives the mode.
 4. Otherwise RAW is compared with INTRA as 134 x bits(RAW) against
    128 x bits(INTRA). INTRA is taken when 128 x bits(INTRA) is less than or
    equal to 134 x bits(RAW), and RAW otherwise.
-5. LATENT, when the build has it and it is valid, replaces the winner of step 4
-   only when bits(LATENT) is strictly less than the winner's bits.
+5. LATENT, when the build has it, it is valid and its weight bank is not in
+   error (section 11), replaces the winner of step 4 only when bits(LATENT) is
+   strictly less than the winner's bits.
 
 The slice bound is E at level 0 and max(E, 2^(L-1)) at level L above 0.
 
@@ -715,11 +716,32 @@ the hardware updates regains good parity at its next update, but a value that
 is computed from its own flipped value (a count, a pointer, a state) stays
 wrong, so a flip there can leave the RAD_HARD=0 build out of step until
 ``rst_n``. A shadow register that only software writes must be rewritten by
-software from its own copy. A flipped active configuration or weight word is
-repaired by writing a correct set into the shadow bank and swapping it in,
-after which the flipped bank is the shadow bank and can be rewritten. The
-chip can also be reset and configured again. A restart (section 10.3) keeps
-configuration and weights, so it repairs neither.
+software from its own copy. A flipped active configuration word is repaired
+by writing a correct set into the shadow configuration and swapping it in.
+The chip can also be reset and configured again. A restart (section 10.3)
+keeps configuration and weights, so it repairs neither.
+
+A flipped weight bank is kept out of the LATENT path in RAD_HARD=0 builds.
+Every byte of the bank's 260 register words (section 12.5) has its own parity
+bit, and DEC_SHIFT and SET_ID count as one byte each. A byte is in error from
+the cycle after its parity error is first seen until it is written, which
+leaves its parity good. A write of its word with the byte's strobe low does
+not clear it, and neither does a second flip that makes its parity good
+again. The bank is in error while any of its bytes is, and STATUS bit 4
+(bank 0) and bit 5 (bank 1) show it. A block is refused LATENT when its
+frame's bank is in error in the cycle of its step 5 (section 7.2), which is
+taken 28 cycles after the block's record enters the core (Pagosa-AE
+Microarchitecture, section 3.2). A parity error therefore stops LATENT for
+every block whose step 5 comes one cycle or more after the error is first
+seen. A block decided LATENT before that, whose latents or reconstruction
+were computed with the flipped weight, differs from the receiver's copy and
+is repaired, with every block predicted from it, by the next refresh of its
+row. The frames that use the bank are coded without LATENT until it is
+rewritten. Because the active bank cannot be written, software writes a
+correct set into the shadow bank, swaps it in and then rewrites the flagged
+bank, which is now the shadow bank. The parity error itself is counted,
+logged and raises IRQ bit 1 as any register parity error. In RAD_HARD=1
+builds the weights are triplicated and STATUS bits 4 and 5 read 0.
 
 The watchdog counts cycles in which ``s_axis_tvalid`` is high,
 ``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.
@@ -771,7 +793,9 @@ Address  Name               Type Reset         Fields
                                                request is pending
 0x010    STATUS             RO   0x0000_0000   [0] active bank, [1] frame open
                                                at input, [2] restart in progress,
-                                               [3] swap pending, [27:16]
+                                               [3] swap pending, [4] bank 0 in
+                                               error, [5] bank 1 in error
+                                               (section 11), [27:16]
                                                output-buffer occupancy
 0x014    BANK_COUNT         RO   0x0000_0000   [3:0] frames using bank 0,
                                                [11:8] frames using bank 1
