@@ -58,6 +58,7 @@ module pag_top
   hdr_cfg_t                                           wstore_ingest_hdr_cfg;
   misc_cfg_t                                          wstore_misc_cfg;
   wbank_t         [            1:0]                   wstore_core_bank;
+  logic           [            1:0]                   wstore_mode_bank_error;
   logic                                               ingest_wstore_hdr_accept;
   logic                                               ingest_wstore_frame_open;
   logic                                               wstore_seq_restart;
@@ -269,6 +270,7 @@ module pag_top
       .refstore_mode_ded         (refstore_mode_ded),
       .refstore_mode_poison      (refstore_mode_poison),
       .link_mode_occupancy       (link_core_occupancy),
+      .wstore_mode_bank_error    (wstore_mode_bank_error),
       .mode_latent_line          (mode_latent_line),
       .dec_mode_result           (dec_mode_result),
       .dec_mode_rec              (dec_mode_rec),
@@ -377,6 +379,7 @@ module pag_top
       .ingest_wstore_frame_open(ingest_wstore_frame_open),
       .wstore_misc_cfg         (wstore_misc_cfg),
       .wstore_core_bank        (wstore_core_bank),
+      .wstore_mode_bank_error  (wstore_mode_bank_error),
       .seq_wstore_bank_count   (seq_wstore_bank_count),
       .wstore_seq_restart      (wstore_seq_restart),
       .seq_wstore_restart_busy (seq_wstore_restart_busy),

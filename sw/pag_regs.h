@@ -31,6 +31,8 @@
 #define PAG_STATUS_FRAME_OPEN     (1u << 1)
 #define PAG_STATUS_RESTART_BUSY   (1u << 2)
 #define PAG_STATUS_SWAP_PENDING   (1u << 3)
+#define PAG_STATUS_BANK0_ERROR    (1u << 4)
+#define PAG_STATUS_BANK1_ERROR    (1u << 5)
 #define PAG_STATUS_OCCUPANCY(v)   (((v) >> 16) & 0xFFFu)
 
 #define PAG_BANK_COUNT_BANK0(v)   ((v) & 0xFu)

@@ -68,6 +68,8 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("STATUS_FRAME_OPEN", 32'h2);
   header_expect("STATUS_RESTART_BUSY", 32'h4);
   header_expect("STATUS_SWAP_PENDING", 32'h8);
+  header_expect("STATUS_BANK0_ERROR", 32'h10);
+  header_expect("STATUS_BANK1_ERROR", 32'h20);
   header_expect("STATUS_OCCUPANCY", 32'hFFF);
   header_expect("BANK_COUNT_BANK0", 32'hF);
   header_expect("BANK_COUNT_BANK1", 32'hF);

@@ -29,6 +29,7 @@ module pag_mode
     output latent_line_t                  mode_latent_line,
     input  latent_result_t                dec_mode_result,
     input  latent_rec_t                   dec_mode_rec,
+    input  logic           [         1:0] wstore_mode_bank_error,
     // reconstruction
     output wb_t                           mode_refstore_wb,
     // coder
@@ -640,6 +641,7 @@ module pag_mode
     // step 5, strictly fewer bits than the winner of step 4 (cycle A+28)
     block_bits_t latent_bits;
     logic        step4_reached;
+    logic        bank_error_s28;
     logic        latent_wins_s29;
 
     assign latent_bits = block_bits_t'(LATENT_MODE_BITS) + block_bits_t'(quad_bits_s28[0])
@@ -648,11 +650,38 @@ module pag_mode
     assign step4_reached = (ctx_s27.hdr.kind == REC_BLOCK) && !ctx_s27.forced
                         && (ctx_s27.hdr.mode inside {MODE_INTRA, MODE_RAW});
 
+    // the block's bank follows the context, and a bank with a weight parity
+    // error in RAD_HARD=0 gives no LATENT
+    logic bank_s11;
+    logic bank_s19;
+    logic bank_s27;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_s11 <= 1'b0;
+        bank_s19 <= 1'b0;
+        bank_s27 <= 1'b0;
+      end else begin
+        if (slot_q[HandCycle1]) begin
+          bank_s11 <= bank_s3;
+        end
+        if (slot_q[HandCycle2]) begin
+          bank_s19 <= bank_s11;
+        end
+        if (slot_q[DecisionCycle]) begin
+          bank_s27 <= bank_s19;
+        end
+      end
+    end
+
+    assign bank_error_s28 = wstore_mode_bank_error[bank_s27];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         latent_wins_s29 <= 1'b0;
       end else begin
-        latent_wins_s29 <= result_ok_s28 && step4_reached && (latent_bits < winner_bits_s27);
+        latent_wins_s29 <= result_ok_s28 && step4_reached && !bank_error_s28
+                        && (latent_bits < winner_bits_s27);
       end
     end
 
@@ -687,7 +716,7 @@ module pag_mode
     assign latent_rec_s30    = '0;
 
     logic unused_latent;
-    assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits};
+    assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits, wstore_mode_bank_error};
   end
 
   // ==========================================================================

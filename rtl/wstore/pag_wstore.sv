@@ -29,6 +29,7 @@ module pag_wstore
     input  logic                                           ingest_wstore_frame_open,
     output misc_cfg_t                                      wstore_misc_cfg,
     output wbank_t      [           1:0]                   wstore_core_bank,
+    output logic        [           1:0]                   wstore_mode_bank_error,
     // sequencer and link status
     input  logic        [           1:0][BANK_COUNT_W-1:0] seq_wstore_bank_count,
     output logic                                           wstore_seq_restart,
@@ -89,6 +90,7 @@ module pag_wstore
   logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
   logic       [  NumBanks-1:0][            31:0] crc_result;
   logic       [  NumBanks-1:0]                   bank_tmr_error;
+  logic       [  NumBanks-1:0]                   bank_in_error;
   logic       [  NumBanks-1:0]                   crc_tmr_error;
   logic                                          port_tmr_error;
 
@@ -275,7 +277,8 @@ module pag_wstore
         .crc_bank_read_index(crc_index[index]),
         .bank_crc_read_word (crc_read_word[index]),
         .bank               (bank[index]),
-        .bank_tmr_error     (bank_tmr_error[index])
+        .bank_tmr_error     (bank_tmr_error[index]),
+        .bank_in_error      (bank_in_error[index])
     );
 
     pag_wstore_crc #(
@@ -295,6 +298,7 @@ module pag_wstore
   // access phase picks the one of the setup phase's address. The bank is
   // picked then, so a swap taken in the setup phase is seen.
   assign wstore_core_bank = bank;
+  assign wstore_mode_bank_error = bank_in_error;
   assign weight_bank = (request_q.addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
   assign weight_word = weight_bank ? bus_read_word[1] : bus_read_word[0];
 
@@ -323,6 +327,7 @@ module pag_wstore
         read_data[1]     = ingest_wstore_frame_open;
         read_data[2]     = seq_wstore_restart_busy;
         read_data[3]     = cfg_swap_pending;
+        read_data[5:4]   = bank_in_error;
         read_data[27:16] = link_wstore_occupancy;
       end
       REG_BANK_COUNT: read_data = {20'b0, seq_wstore_bank_count[1], 4'b0, seq_wstore_bank_count[0]};

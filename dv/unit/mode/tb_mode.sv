@@ -33,6 +33,8 @@ module tb_mode;
     bit latent_ok;
     int latent[Latents];
     int latent_rec[Pixels];
+    // weight bank in error at step 5 (RAD_HARD=0 weight parity)
+    bit bank_error;
   } block_in_t;
 
   typedef struct {
@@ -88,6 +90,7 @@ module tb_mode;
   latent_line_t                  mode_latent_line;
   latent_result_t                dec_mode_result;
   latent_rec_t                   dec_mode_rec;
+  logic           [         1:0] wstore_mode_bank_error;
   wb_t                           mode_refstore_wb;
   logic                          mode_bcode_hdr_valid;
   sym_hdr_t                      mode_bcode_hdr;
@@ -115,6 +118,7 @@ module tb_mode;
       .mode_latent_line          (mode_latent_line),
       .dec_mode_result           (dec_mode_result),
       .dec_mode_rec              (dec_mode_rec),
+      .wstore_mode_bank_error    (wstore_mode_bank_error),
       .mode_refstore_wb          (mode_refstore_wb),
       .mode_bcode_hdr_valid      (mode_bcode_hdr_valid),
       .mode_bcode_hdr            (mode_bcode_hdr),
@@ -339,8 +343,8 @@ module tb_mode;
     // step 5, only where the comparison of step 4 was made
     out.latent_bits = 4;
     for (int k = 0; k < Latents; k++) out.latent_bits += model_sb_len(blk.latent[k]);
-    if (LATENT && blk.latent_valid && blk.latent_ok && !abort_skip && !out.forced
-        && !out.skip_ok) begin
+    if (LATENT && blk.latent_valid && blk.latent_ok && !blk.bank_error && !abort_skip
+        && !out.forced && !out.skip_ok) begin
       if (out.latent_bits < ((out.mode == MODE_INTRA) ? out.intra_bits : out.raw_bits)) begin
         out.mode = MODE_LATENT;
       end
@@ -386,6 +390,7 @@ module tb_mode;
   latent_exp_t                exp_latent           [int];
   latent_result_t             result_sched         [int];
   latent_rec_t                dec_rec_sched        [int];
+  logic           [      1:0] bank_error_sched     [int];
 
   int                         next_cycle;
   int                         slice_level;
@@ -509,7 +514,21 @@ module tb_mode;
       end
     end
 
+    // Step 5 samples the bank error in cycle A+28 alone. Every other cycle
+    // drives a random value, so a read in another cycle shows.
+    bank_error_sched[a+LAT_LATENT_OK+1] = bank_error_test ? 2'($urandom) : 2'b00;
+    blk.bank_error = bank_error_sched[a+LAT_LATENT_OK+1][bank];
     out = model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows);
+    if (blk.bank_error && out.mode != MODE_LATENT) begin
+      blk.bank_error = 1'b0;
+      if (model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows).mode
+          == MODE_LATENT) begin
+        bank_error_refused++;
+      end
+      blk.bank_error = 1'b1;
+    end else if (bank_error_test && out.mode == MODE_LATENT) begin
+      bank_error_allowed++;
+    end
     mode_count[int'(out.mode)]++;
 
     // the line to the MAC arrays, every line of every block record
@@ -994,6 +1013,23 @@ module tb_mode;
     end
   endtask
 
+  // LATENT from a bank in error is refused at step 5, from the other bank not
+  bit bank_error_test;
+  int bank_error_refused;
+  int bank_error_allowed;
+
+  task automatic test_latent_bank_error();
+    bank_error_test = 1'b1;
+    for (int n = 0; n < 64; n++) begin
+      block_in_t blk;
+      blk = random_block(2);
+      set_latents(blk, 2 * urand_range(18, 24), 1'b1);
+      add_block(blk, default_cfg(urand_range(0, 3)), occupancy_for(0), 1'b1, 1'b1, 1'b0, '0, 1'b0,
+                urand_range(0, 1));
+    end
+    bank_error_test = 1'b0;
+  endtask
+
   // latents at both ends of the INT8 range in both coder lines
   task automatic test_latent_extremes();
     for (int n = 0; n < 8; n++) begin
@@ -1130,6 +1166,8 @@ module tb_mode;
     rec_line.valid = 1'b0;
     if (dec_rec_sched.exists(next)) rec_line = dec_rec_sched[next];
     dec_mode_rec <= rec_line;
+
+    wstore_mode_bank_error <= bank_error_sched.exists(next) ? bank_error_sched[next] : 2'($urandom);
   end
 
   // ==========================================================================
@@ -1350,6 +1388,7 @@ module tb_mode;
     test_latent_invalid();
     test_latent_never();
     test_latent_extremes();
+    test_latent_bank_error();
     test_random(150);
     test_reset_in_traffic();
     last_cycle = next_cycle + LAT_WB + BLK_DIM + 4;
@@ -1372,6 +1411,10 @@ module tb_mode;
                u_dut.u_assert.hits_mode_latent, latent_extremes);
       if (u_dut.u_assert.hits_mode_latent == 0) fail("cover point LATENT not reached");
       if (latent_extremes == 0) fail("no latent of -128 or +127 coded");
+      $display("%s: bank in error at step 5: %0d LATENT refused, %0d taken from the other bank",
+               Name, bank_error_refused, bank_error_allowed);
+      if (bank_error_refused < 10 || bank_error_allowed < 10)
+        fail("LATENT refusal for a bank in error not reached");
     end
     if (RAD_HARD && !upset_pointer_seen) fail("ring pointer upset not reported");
     if (RAD_HARD && !upset_level_seen) fail("slice level upset not reported");

@@ -172,6 +172,7 @@ module tb_wstore;
       .ingest_wstore_frame_open(frame_open),
       .wstore_misc_cfg         (misc_cfg),
       .wstore_core_bank        (core_bank),
+      .wstore_mode_bank_error  (bank_error),
       .seq_wstore_bank_count   (bank_count),
       .wstore_seq_restart      (seq_restart),
       .seq_wstore_restart_busy (restart_busy),
@@ -190,6 +191,7 @@ module tb_wstore;
   // Testbench state
   // ==========================================================================
   int              errors;
+  logic     [ 1:0] bank_error;
   hdr_cfg_t        hdr_cfg_in_access;
   int              restart_pulses;
   int              tmr_events;
@@ -702,13 +704,37 @@ module tb_wstore;
     tmr_events = 0;
     @(negedge clk);
     g_upset.flip();
-    repeat (3) @(posedge clk);
+    #1;
+    if (bank_error !== 2'b00) fail("bank in error in the cycle of the flip");
+    @(posedge clk);
+    #1;
+    if (bank_error !== (RAD_HARD ? 2'b00 : 2'b01))
+      fail($sformatf("bank error %b the cycle after the flip", bank_error));
+    repeat (2) @(posedge clk);
     if (tmr_events == 0) fail("upset not reported");
     if (RAD_HARD) begin
       check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
       tmr_events = 0;
       repeat (3) @(posedge clk);
       if (tmr_events != 0) fail("upset not voted out");
+      check_reg(REG_STATUS, 32'h0000_0001);
+    end else begin
+      // the bank stays in error until the flipped byte itself is written, a
+      // second flip that restores its parity included
+      check_reg(REG_STATUS, 32'h0000_0011);
+      @(negedge clk);
+      g_upset.flip();
+      repeat (3) @(posedge clk);
+      check_reg(REG_STATUS, 32'h0000_0011);
+      write_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7], 1'b0, 4'b1011);
+      check_reg(REG_STATUS, 32'h0000_0011);
+      if (bank_error !== 2'b01) fail("bank error cleared by a write of the other bytes");
+      @(negedge clk);
+      g_upset.flip();
+      write_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7], 1'b0, 4'b0100);
+      if (bank_error !== 2'b00) fail("bank error kept after the flipped byte was written");
+      check_reg(REG_STATUS, 32'h0000_0001);
+      check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
     end
 
     if (errors != 0) begin
