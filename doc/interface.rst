@@ -989,6 +989,8 @@ counter read and increment             read returns the value before
 counter clear and increment            counter reads 0 afterwards
 counter clear and event                event counted after the clear
 IRQ W1C and the cause                  bit stays set
+weight byte write and the byte's       byte not in error afterwards
+parity error (RAD_HARD=0)              (section 11)
 log clear and an error                 log empty afterwards, error not logged
 restart write and an input beat        beat accepted in the write's cycle is
                                        processed, later beats wait

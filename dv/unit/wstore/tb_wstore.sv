@@ -735,6 +735,20 @@ module tb_wstore;
       if (bank_error !== 2'b00) fail("bank error kept after the flipped byte was written");
       check_reg(REG_STATUS, 32'h0000_0001);
       check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
+
+      // a flip in the cycle that writes the byte leaves it clean
+      fork
+        write_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7], 1'b0, 4'b0100);
+        begin
+          repeat (2) @(negedge clk);
+          #1 g_upset.flip();
+          if (u_wstore.g_bank[0].u_bank.weight_en[7][2] !== 1'b1)
+            fail("flip not in the cycle of the byte write");
+        end
+      join
+      if (bank_error !== 2'b00) fail("bank in error after a flip in the cycle of its write");
+      check_reg(REG_STATUS, 32'h0000_0001);
+      check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
     end
 
     if (errors != 0) begin
