@@ -211,9 +211,17 @@ The findings are listed in the following table.
        LATENT block decode differently from the receiver until software acts,
        and the active registers are read-only.
      - medium
-     - The specification gives the repair: write the shadow set and swap.
-       Not otherwise fixed, and in the known-issues list.
-     - None.
+     - In RAD_HARD=0 each weight bank keeps an error flag per parity byte,
+       set by the byte's parity error and cleared only by a write of the
+       byte. A block is refused LATENT when its bank is in error at step 5,
+       from one cycle after the error is seen, and STATUS bits 4 and 5 show
+       the state. LATENT blocks decided before are repaired by the next
+       refresh of their row (section 11).
+     - ``mode_latent_rh0``: step 5 refused for a bank in error, read in cycle
+       A+28 alone. ``wstore_rh0``: error state from the cycle after the flip,
+       kept through a second flip and a write of the other bytes, cleared by
+       a write of the byte, STATUS bits. No top-level test flips an active
+       weight.
    * - 22
      - A double error in the sign bit of a coder FIFO value makes a value of
        -1024 or a latent of -896, which a receiver sized from the
@@ -227,8 +235,17 @@ The findings are listed in the following table.
      - The bound of eight records between a coder FIFO error and its report
        has one cycle of margin.
      - low
-     - The specification states the bound as it is built (section 8.3).
-     - Not run as a directed case.
+     - Recounted: the eighth record after the failing block can be issued in
+       the cycle after its pop and the ninth nine cycles after it, while the
+       report is seen three cycles after the pop, six cycles of margin. The
+       next frame now waits for the coder to drain after a frame of fewer
+       than eight block rows, so the row's first block in the next frame is
+       at least the tenth record, one slot more, and the refresh is in the
+       next frame that delivers the row for every ROI (section 8.3).
+     - ``bcode`` unit test: drained flag against a model of pops and line
+       reads, never high with a report still to come. ``seq`` unit test and
+       assertion ``a_start_drained``: frames after small frames start only
+       drained. The eight-record bound is not run as a directed case.
    * - 24
      - TMR_CORRECTIONS was defined both per cycle and per parity flip.
      - low

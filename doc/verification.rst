@@ -51,13 +51,15 @@ common_ram_macros      no          the same on the PDK's SRAM macro models
 refstore               yes         read schedule, correction and rewrite, double
                                    errors, poison map, ECC ignore, bank schedule
 seq                    yes         records, credit and hazard bubbles, owed and
-                                   fresh rows, refresh row, restart, bank counts
+                                   fresh rows, refresh row, restart, bank counts,
+                                   frame starts held for the coder to drain
 mode                   yes         decision and ties, bounds at every level and E,
                                    forcing causes, reconstruction, rate level
 mode_latent            yes         step 5 against a model of the decoder result:
                                    LATENT bits equal to, one below and one above
                                    each winner, invalid results, forced, SKIP and
-                                   abort blocks, write-back and coder lines
+                                   abort blocks, write-back and coder lines,
+                                   LATENT refused for a weight bank in error
 latent                 no          ``pag_enc`` with ``pag_dec`` against the model:
                                    random and extreme residuals and weights,
                                    saturation, every shift, rounding at halves,
@@ -67,12 +69,13 @@ bcode                  yes         every mode, runs, headers, padding, link spac
                                    throughput, upsets, stream read back by an
                                    independent reader, extreme latents, coder
                                    FIFO errors with clamped values, upsets in
-                                   queued record headers
+                                   queued record headers, drained flag
 mon                    yes         counters, meeting rules, log, alarm, watchdog
 link                   yes         packets, idle fill, flush, held backpressure,
                                    output-buffer double error
 wstore                 yes         reset values, access types, lock, pending swap,
-                                   set CRCs
+                                   set CRCs, weight-bank error state and STATUS
+                                   bits (RAD_HARD=0)
 ingest_blockscan       yes         parser faults, truncation, missing slices,
                                    compander, column release, line-buffer errors
 ====================== =========== ================================================
@@ -274,14 +277,13 @@ Each known issue is listed with its reason in the following table.
    * - RAD_HARD=0 parity cannot repair computed state
      - A parity flip in a count, pointer or state register of the RAD_HARD=0
        build is reported once, but the register keeps computing from its
-       flipped value until ``rst_n`` (finding 19). A flipped active weight
-       makes LATENT blocks decode differently from the receiver until
-       software swaps in a rewritten set (finding 21).
-   * - Coder FIFO refresh one frame late on small ROIs
-     - With fewer than seven block rows, the refresh owed for an uncorrectable
-       coder FIFO word can come one frame later than the next frame (section
-       8.3). The model expects the next frame, so no test runs it on such an
-       ROI. No coder FIFO error in a LATENT block is injected at the top level.
+       flipped value until ``rst_n`` (finding 19). A flipped weight is
+       contained (finding 21), but no top-level test flips an active weight,
+       because the model does not follow the bank error state.
+   * - Coder FIFO errors at the top level
+     - No coder FIFO error in a LATENT block is injected at the top level,
+       and no top-level test injects one on an ROI of fewer than eight block
+       rows, where the next frame waits for the coder to drain.
    * - Packer accumulator unprotected
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
@@ -364,9 +366,9 @@ Class                      Registers or RAM                     Bits      Upsets
 ========================== ==================================== ========= ======
 weight copies              both weight banks of ``pag_wstore``  50,442    55
 configuration copies       the rest of ``pag_wstore``           792       1
-sequencer state            ``pag_seq`` state and descriptors    2,589     2
+sequencer state            ``pag_seq`` state and descriptors    2,592     2
 parser state               ``pag_ingest`` parser and row        330       1
-packer state               ``pag_bcode`` walker, packer and     1,032     1
+packer state               ``pag_bcode`` walker, packer and     1,041     1
                            coder FIFO record headers
 packetizer state           ``pag_link`` packetizer and          396       1
                            header offsets
@@ -381,8 +383,8 @@ line-buffer words          ``pag_blockscan``                    45,056    49
 reference words            ``pag_refstore``                     720,896   789
 coder-FIFO words           ``pag_bcode``                        6,144     6
 output-buffer words        ``pag_link``                         79,872    87
-monitor state              ``pag_mon``                          135       1
-Total                                                           911,431   1,000
+monitor state              ``pag_mon``                          138       1
+Total                                                           911,446   1,000
 ========================== ==================================== ========= ======
 
 The weight copies feed only the MAC arrays, which compute the latents of
@@ -429,22 +431,24 @@ switched off in this test. Verilator ignores the scope of
 -----------
 
 The results at seed 1 on the team's simulator are listed in the following
-table. The run times were taken on a shared and loaded machine.
+table. The run times were taken on a shared machine under a load of about 45.
 
 ================== ============================================== =========
 Test               Result on the full build                       Run time
 ================== ============================================== =========
-upset_campaign_0   250 of 250 changed no output bit               89 s
-upset_campaign_1   250 of 250 changed no output bit               91 s
-upset_campaign_2   250 of 250 changed no output bit               83 s
-upset_campaign_3   250 of 250 changed no output bit               80 s
-upset_unprotected  42 runs left every frame right, 8 recovered    27 s
+upset_campaign_0   250 of 250 changed no output bit               431 s
+upset_campaign_1   250 of 250 changed no output bit               449 s
+upset_campaign_2   250 of 250 changed no output bit               397 s
+upset_campaign_3   250 of 250 changed no output bit               370 s
+upset_unprotected  46 runs left every frame right, 4 recovered    132 s
                    within five frames, none failed
 ================== ============================================== =========
 
 The campaign is 1,000 of 1,000 upsets with no output bit changed, on the full
 build and on the LATENT=0 build alike. On the LATENT=0 build, 38 unprotected
-runs left every frame right and 12 recovered within five frames. The longest
+runs left every frame right and 12 recovered within five frames. The LATENT=0
+figures were taken before the frame-start drain of section 8.3 of the
+specification and were not run again. The longest
 span of wrong frames is three on the full build and four on the LATENT=0
 build. In both it came from a corrupted slice, after which the receiver
 dropped the rest of the packet and resumed at the next one.

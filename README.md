@@ -42,9 +42,10 @@ on a 32-bit AXI4-Stream.
 - APB4 register file with shadow and active configuration, two weight banks
   with a frame-count lock, counters, error log and alarm.
 - Triplicated control state with one feedback voter per copy (RAD_HARD=1), or
-  single copies with parity reported once per flip (RAD_HARD=0). Coder FIFO
-  errors are counted, logged and repaired by an owed INTRA refresh of the
-  block row.
+  single copies with parity reported once per flip (RAD_HARD=0), where a
+  weight bank with a parity error gives no LATENT block until it is
+  rewritten. Coder FIFO errors are counted, logged and repaired by an owed
+  INTRA refresh of the block row in the next frame that delivers it.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the design review `doc/design_review.rst` and the test
