@@ -9,4 +9,5 @@ rtl/wstore/pag_wstore_assert.sv
 rtl/mon/pag_mon_assert.sv
 rtl/enc/pag_enc_assert.sv
 rtl/dec/pag_dec_assert.sv
+rtl/common/pag_tmr_assert.sv
 dv/tb/pag_binds.sv

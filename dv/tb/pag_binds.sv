@@ -13,3 +13,10 @@ bind pag_wstore pag_wstore_assert u_assert (.*);
 bind pag_mon pag_mon_assert u_assert (.*);
 bind pag_enc pag_enc_assert u_assert (.*);
 bind pag_dec pag_dec_assert u_assert (.*);
+
+// Bound with the register's own parameters, since the checker reads the
+// copies by upward name
+bind pag_tmr_reg pag_tmr_assert #(
+    .WIDTH   (WIDTH),
+    .RAD_HARD(RAD_HARD)
+) u_assert (.*);

@@ -25,10 +25,18 @@ module pag_blockscan_assert
     input logic                                  read_half
 );
 
-  // Lint flags a reset that is both a flop reset and a disable condition,
-  // so the checker reads it through a net of its own
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
   logic in_reset;
-  assign in_reset = !rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
 
   logic unused_rec;
   assign unused_rec = ^seq_core_rec;

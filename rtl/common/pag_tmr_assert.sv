@@ -73,6 +73,17 @@ module pag_tmr_assert #(
     ) == 1)) |=> copies_equal)
     else $error("tmr: copies differ one edge after a single wrong copy");
 
+    // Twin of the feedback proof, which cuts one copy's feedback voter free.
+    // A wrong copy, whether left by an upset or by its own voter, must not
+    // reach the two others, so at least two copies take the held or written
+    // value at every edge.
+    a_others_follow :
+    assert property (@(posedge clk) disable iff (!running) running |=> ($countones(
+        {copy[0] == $past(en_i ? d_i : q_o), copy[1] == $past(en_i ? d_i : q_o),
+         copy[2] == $past(en_i ? d_i : q_o)}
+    ) >= 2))
+    else $error("tmr: a wrong copy reached another copy");
+
     for (genvar index = 0; index < 3; index++) begin : g_copy
       a_repair :
       assert property (@(posedge clk) disable iff (!running)
@@ -128,9 +139,20 @@ module pag_tmr_assert #(
   end else begin : g_parity
 
 `ifndef FORMAL
+    // Disabled until the first edge after release, as in the unit checkers
+    logic in_reset;
+
+    always_ff @(posedge clk or negedge rst_n_i[0]) begin
+      if (!rst_n_i[0]) begin
+        in_reset <= 1'b1;
+      end else begin
+        in_reset <= 1'b0;
+      end
+    end
+
     // A parity error is reported in one cycle, not in every cycle it stays
     a_report_once :
-    assert property (@(posedge clk) disable iff (!rst_n_i[0]) (err_o && !en_i) |=> !err_o)
+    assert property (@(posedge clk) disable iff (in_reset) (err_o && !en_i) |=> !err_o)
     else $error("tmr: parity error reported twice");
 `endif
 

@@ -22,6 +22,7 @@ module pag_ingest_assert
     input slice_evt_t                                   ingest_seq_evt,
     input logic                                         seq_ingest_evt_ready,
     input logic                                         row_queue_push,
+    input slice_evt_t                                   row_queue_evt,
     input logic       [QUEUE_PTR_W-1:0]                 queue_parse_count,
     input logic                                         ingest_blockscan_wr_valid,
     input logic                                         ingest_blockscan_wr_half,
@@ -33,13 +34,21 @@ module pag_ingest_assert
 
   logic [TAG_W-1:0] next_tag_q;
 
-  // Lint flags a reset that is both a flop reset and a disable condition,
-  // so the checker reads it through a net of its own
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
   logic             in_reset;
-  assign in_reset = !rst_n;
 
-  always_ff @(posedge clk) begin
-    if (in_reset) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       next_tag_q <= '0;
     end else if (ingest_seq_desc_valid) begin
       next_tag_q <= ingest_seq_desc_tag + TAG_W'(1);
@@ -54,7 +63,7 @@ module pag_ingest_assert
   // From the second cycle of reset, so that a start from a random state
   // without a reset edge is not flagged before the first clock edge
   a_closed_in_reset :
-  assert property (@(posedge clk) (in_reset && $past(in_reset)) |-> !s_axis_tready);
+  assert property (@(posedge clk) (!rst_n && $past(!rst_n)) |-> !s_axis_tready);
 
   // Header acceptance
   a_header_accept :
@@ -90,6 +99,41 @@ module pag_ingest_assert
       |=> (ingest_seq_evt_valid && $stable(
       ingest_seq_evt
   )));
+
+  // Twin of the row queue proof. A model queue takes the same pushes, and
+  // the queue's count and head must follow it, so no event is lost or
+  // duplicated. A flush empties both.
+  localparam int QueueIndexW = QUEUE_PTR_W - 1;
+
+  slice_evt_t                   model_q      [SLICE_QUEUE];
+  logic       [QUEUE_PTR_W-1:0] model_write_q;
+  logic       [QUEUE_PTR_W-1:0] model_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_write_q <= '0;
+      model_read_q  <= '0;
+    end else if (seq_ingest_flush) begin
+      model_write_q <= '0;
+      model_read_q  <= '0;
+    end else begin
+      if (row_queue_push) begin
+        model_q[model_write_q[QueueIndexW-1:0]] <= row_queue_evt;
+        model_write_q <= model_write_q + QUEUE_PTR_W'(1);
+      end
+      if (ingest_seq_evt_valid && seq_ingest_evt_ready) begin
+        model_read_q <= model_read_q + QUEUE_PTR_W'(1);
+      end
+    end
+  end
+
+  a_queue_model_count :
+  assert property (@(posedge clk) disable iff (in_reset)
+    queue_parse_count == (model_write_q - model_read_q));
+
+  a_queue_model_head :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ingest_seq_evt_valid |-> (ingest_seq_evt == model_q[model_read_q[QueueIndexW-1:0]]));
 
   // Line buffer
   a_write_free :

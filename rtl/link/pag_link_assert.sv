@@ -22,6 +22,19 @@ module pag_link_assert
     input logic                       pack_offset_pop
 );
 
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
   logic                    in_packet_q;
   logic [WORD_INDEX_W-1:0] packet_word_q;
   logic                    transfer;
@@ -34,7 +47,7 @@ module pag_link_assert
   assign sync_word = (m_axis_tdata[31:16] == PACKET_SYNC);
 
   a_axis_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -42,7 +55,7 @@ module pag_link_assert
   ));
 
   a_axis_stays_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |=> m_axis_tvalid);
+  assert property (@(posedge clk) disable iff (in_reset) m_axis_tvalid |=> m_axis_tvalid);
 
   // Words of a packet, counted as they are accepted
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,28 +74,28 @@ module pag_link_assert
   end
 
   a_tlast_on_word_255 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     transfer |-> (m_axis_tlast == (in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_CRC)))));
 
   a_idle_outside_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     transfer && !in_packet_q |-> sync_word || (m_axis_tdata == IDLE_WORD));
 
   // ==========================================================================
   // Output buffer
   // ==========================================================================
   a_write_count :
-  assert property (@(posedge clk) disable iff (!rst_n) bcode_link_wr.count <= 3'(OB_WR_PORTS));
+  assert property (@(posedge clk) disable iff (in_reset) bcode_link_wr.count <= 3'(OB_WR_PORTS));
 
   a_write_within_space :
-  assert property (@(posedge clk) disable iff (!rst_n) OCC_W'(bcode_link_wr.count) <= link_bcode_space);
+  assert property (@(posedge clk) disable iff (in_reset) OCC_W'(bcode_link_wr.count) <= link_bcode_space);
 
   a_space_plus_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (link_bcode_space + link_core_occupancy) == OCC_W'(OB_DEPTH));
 
   a_read_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_ram_rd_en |-> link_core_occupancy != '0);
+  assert property (@(posedge clk) disable iff (in_reset) pack_ram_rd_en |-> link_core_occupancy != '0);
 
   // ==========================================================================
   // Packet start
@@ -90,19 +103,19 @@ module pag_link_assert
   // A complete packet waits exactly when 253 unsent words are held, and a
   // partial packet takes every unsent word.
   a_start_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pack_offset_pop && pack_offset_close));
+  assert property (@(posedge clk) disable iff (in_reset) !(pack_offset_pop && pack_offset_close));
 
   a_full_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_pop |-> offset_pack_full && (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
 
   a_partial_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_close |-> !offset_pack_full && (offset_pack_fill_count != '0) &&
                           (OCC_W'(offset_pack_fill_count) == link_core_occupancy));
 
   a_full_means_253 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_pop || pack_offset_close |->
       offset_pack_full == (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
 

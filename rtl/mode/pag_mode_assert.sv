@@ -28,10 +28,23 @@ module pag_mode_assert
     input mode_evt_t                         mode_mon_evt
 );
 
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (in_reset);
 
   // ==========================================================================
   // Helpers

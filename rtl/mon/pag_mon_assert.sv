@@ -24,64 +24,77 @@ module pag_mon_assert
     input logic                                          wdog_expire
 );
 
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Counters
   // ==========================================================================
   for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_counter
     a_counter_never_decreases :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       !counter_clear |=> counter_value[n] >= $past(
         counter_value[n]
     ));
   end
 
   a_clear_leaves_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> counter_value == '0);
+  assert property (@(posedge clk) disable iff (in_reset) counter_clear |=> counter_value == '0);
 
   // ==========================================================================
   // Error log
   // ==========================================================================
   a_one_log_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(log_entry_we));
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(log_entry_we));
 
   a_log_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     log_status.count <= LOG_COUNT_W'(LOG_ENTRIES));
 
   a_overflow_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     log_status.overflow |-> log_status.count == LOG_COUNT_W'(LOG_ENTRIES));
 
   a_log_write_at_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     log_entry_we != '0 |-> log_entry_we == (LOG_ENTRIES'(1) << log_status.count[LOG_INDEX_W-1:0]) &&
                            !log_clear);
 
   a_log_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) log_clear |=> log_status == '0);
+  assert property (@(posedge clk) disable iff (in_reset) log_clear |=> log_status == '0);
 
   // ==========================================================================
   // Alarm and watchdog
   // ==========================================================================
   a_irq_follows_status :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_mask_q));
+  assert property (@(posedge clk) disable iff (in_reset) irq == |(irq_status_q & irq_mask_q));
 
   a_restart_when_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     mon_seq_wdog_restart |-> wdog_expire && wstore_mon_misc_cfg.wdog_restart_en);
 
   a_expiry_sets_status :
-  assert property (@(posedge clk) disable iff (!rst_n) wdog_expire |=> irq_status_q[IRQ_WATCHDOG]);
+  assert property (@(posedge clk) disable iff (in_reset) wdog_expire |=> irq_status_q[IRQ_WATCHDOG]);
 
   // ==========================================================================
   // Register port
   // ==========================================================================
   a_quiet_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     !wstore_mon_req.valid |-> !mon_wstore_err && (mon_wstore_rdata == '0));
 
   a_refused_read_is_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     wstore_mon_req.valid && !wstore_mon_req.write && mon_wstore_err |-> mon_wstore_rdata == '0);
 
 endmodule

@@ -21,6 +21,19 @@ module pag_refstore_assert
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
   logic block_admit;
   logic block_writes;
 
@@ -31,7 +44,7 @@ module pag_refstore_assert
   // Bank schedule
   // ==========================================================================
   a_bank_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     !(bank_read_en[0] && bank_write_en[0]) && !(bank_read_en[1] && bank_write_en[1]))
   else $error("refstore: read and write in one bank in one cycle");
 
@@ -47,7 +60,7 @@ module pag_refstore_assert
   // Inputs follow the slot schedule
   // ==========================================================================
   a_record_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     seq_core_rec.valid |=> !seq_core_rec.valid [* (SLOT_CYCLES - 1)])
   else $error("refstore: records closer than one slot");
 
@@ -79,7 +92,7 @@ module pag_refstore_assert
   // write-back line r belongs to a writing block admitted 31 + r cycles earlier
   for (genvar line = 0; line < BLK_DIM; line++) begin : g_wb_line
     a_wb_timing :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       (mode_refstore_wb.valid && (mode_refstore_wb.line == LINE_IDX_W'(unsigned'(line)))) |->
         (admit_history_q[LAT_WB+line-1].writes
          && (admit_history_q[LAT_WB+line-1].brow == mode_refstore_wb.brow)
@@ -91,12 +104,12 @@ module pag_refstore_assert
   // Outputs
   // ==========================================================================
   a_line_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     block_admit |-> ##LAT_READ refstore_mode_line_valid [* BLK_DIM])
   else $error("refstore: read lines not in cycles A+3 to A+10");
 
   a_line_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (in_reset) $rose(
       refstore_mode_line_valid
   ) |-> refstore_mode_line_valid [* BLK_DIM] ##1
       (!refstore_mode_line_valid || $past(
@@ -105,30 +118,30 @@ module pag_refstore_assert
   else $error("refstore: read line run not eight lines");
 
   a_ded_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (refstore_mode_ded || refstore_mode_poison) |-> refstore_mode_line_valid)
   else $error("refstore: ded or poison outside a read line");
 
   // The monitor outputs follow the line outputs by one cycle
   a_ded_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     refstore_mode_ded |=> refstore_mon_evt.ref_uncorrectable)
   else $error("refstore: uncorrectable line not counted");
 
   a_count_on_ded :
-  assert property (@(posedge clk) disable iff (!rst_n) refstore_mon_evt.ref_uncorrectable |-> $past(
+  assert property (@(posedge clk) disable iff (in_reset) refstore_mon_evt.ref_uncorrectable |-> $past(
       refstore_mode_ded
   ))
   else $error("refstore: uncorrectable event without an uncorrectable line");
 
   a_log_on_ded :
-  assert property (@(posedge clk) disable iff (!rst_n) refstore_mon_log.valid |-> $past(
+  assert property (@(posedge clk) disable iff (in_reset) refstore_mon_log.valid |-> $past(
       refstore_mode_ded
   ))
   else $error("refstore: log entry without an uncorrectable line");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
       {
         refstore_mode_line_valid,
         refstore_mode_ded,

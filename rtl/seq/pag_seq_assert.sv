@@ -30,35 +30,48 @@ module pag_seq_assert
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
+
   // ==========================================================================
   // Record issue
   // ==========================================================================
   a_rec_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     seq_core_rec.valid |=> !seq_core_rec.valid [* (SLOT_CYCLES - 1)])
   else $error("seq: records closer than one slot");
 
   a_rec_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_core_rec.valid |-> (phase_q == '0))
+  assert property (@(posedge clk) disable iff (in_reset) seq_core_rec.valid |-> (phase_q == '0))
   else $error("seq: record off phase 0");
 
   a_rec_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     seq_core_rec.valid |-> (seq_ingest_tag_busy[seq_core_rec.tag] && tag_started[seq_core_rec.tag]))
   else $error("seq: record for tag %0d, which holds no started frame", seq_core_rec.tag);
 
   a_rec_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_core_rec.valid |-> $past(
+  assert property (@(posedge clk) disable iff (in_reset) seq_core_rec.valid |-> $past(
       bcode_seq_credit
   ))
   else $error("seq: record issued without coder credit");
 
   a_admit :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_mon_admit == seq_core_rec.valid)
+  assert property (@(posedge clk) disable iff (in_reset) seq_mon_admit == seq_core_rec.valid)
   else $error("seq: admission pulse differs from record valid");
 
   a_abort_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (seq_core_rec.valid && seq_core_rec.abort_skip) |->
       ((seq_core_rec.kind == REC_BLOCK) && seq_core_rec.ecc_ignore))
   else $error("seq: abort record not an ECC-ignoring block");
@@ -94,7 +107,7 @@ module pag_seq_assert
 
   for (genvar slot = 1; slot <= HAZARD_SLOTS; slot++) begin : g_hazard
     a_hazard :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (in_reset)
       (seq_core_rec.valid && (seq_core_rec.kind == REC_BLOCK)) |->
         !(issued_history_q[slot*SLOT_CYCLES-1].block
           && (issued_history_q[slot*SLOT_CYCLES-1].brow == seq_core_rec.brow)
@@ -112,24 +125,24 @@ module pag_seq_assert
   // Tags and queue
   // ==========================================================================
   a_desc_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ingest_seq_desc_valid |-> !seq_ingest_tag_busy[ingest_seq_desc_tag])
   else $error("seq: descriptor written to busy tag %0d", ingest_seq_desc_tag);
 
   a_done_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     bcode_seq_frame_done |->
       (seq_ingest_tag_busy[bcode_seq_frame_done_tag] && tag_started[bcode_seq_frame_done_tag]))
   else
     $error("seq: frame done for tag %0d, which holds no started frame", bcode_seq_frame_done_tag);
 
   a_evt_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     ingest_seq_evt_valid |-> seq_ingest_tag_busy[ingest_seq_evt.tag])
   else $error("seq: slice event for tag %0d, which is not busy", ingest_seq_evt.tag);
 
   a_evt_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (ingest_seq_evt_valid && !seq_ingest_evt_ready) |=>
       (ingest_seq_evt_valid && $stable(
       ingest_seq_evt
@@ -140,25 +153,25 @@ module pag_seq_assert
   // Restart
   // ==========================================================================
   a_hold_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_ingest_hold == seq_wstore_restart_busy)
+  assert property (@(posedge clk) disable iff (in_reset) seq_ingest_hold == seq_wstore_restart_busy)
   else $error("seq: hold and restart busy differ");
 
   a_flush_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     seq_ingest_flush |-> seq_ingest_hold ##1 (!seq_ingest_flush && !seq_ingest_hold))
   else $error("seq: flush not a single cycle ending the hold");
 
   a_flush_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (seq_mon_evt.restart_done == seq_ingest_flush) && (seq_mon_log.valid == seq_ingest_flush))
   else $error("seq: restart done or log apart from the flush");
 
   a_flush_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_ingest_flush |-> !seq_core_rec.valid)
+  assert property (@(posedge clk) disable iff (in_reset) seq_ingest_flush |-> !seq_core_rec.valid)
   else $error("seq: record issued in the flush cycle");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (in_reset) !$isunknown(
       {
         seq_core_rec.valid,
         seq_ingest_evt_ready,

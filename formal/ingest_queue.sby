@@ -1,0 +1,26 @@
+# =============================================================================
+# ingest_queue.sby  Row queue order proof
+# =============================================================================
+# Unbounded proof (abc pdr) for RAD_HARD=1 and RAD_HARD=0 that the row queue
+# between the row stage and the sequencer neither loses nor duplicates an
+# event: its count and head follow a model queue fed by the same pushes.
+
+[tasks]
+rh1
+rh0
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+rh1: read_slang -DFORMAL rtl/pag_pkg.sv -f rtl/common/pag_common.f rtl/ingest/pag_ingest_pkg.sv rtl/ingest/pag_ingest_queue.sv formal/ingest_queue_env.sv --top ingest_queue_env -G RAD_HARD=1
+rh0: read_slang -DFORMAL rtl/pag_pkg.sv -f rtl/common/pag_common.f rtl/ingest/pag_ingest_pkg.sv rtl/ingest/pag_ingest_queue.sv formal/ingest_queue_env.sv --top ingest_queue_env -G RAD_HARD=0
+prep -top ingest_queue_env
+async2sync
+
+[files]
+rtl
+formal/ingest_queue_env.sv formal/ingest_queue_env.sv
