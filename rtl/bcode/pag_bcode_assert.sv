@@ -340,16 +340,16 @@ module pag_bcode_assert
   localparam int RetireMax = 4;
   localparam int AgeW = 4;
 
-  logic                             room_q;
-  logic                             room;
-  logic [ACC_WORD_IDX_W-1:0]        held_words;
-  logic [          AgeW-1:0]        refused_age_q;
-  logic [          AgeW-1:0]        word_age_q    [ACC_WORDS];
-  logic                             end_accept;
-  logic [                 2:0]      open_q;
-  logic                             retiring_q;
-  logic [                 2:0]      ahead_q;
-  logic [          AgeW-1:0]        retire_age_q;
+  logic                      room_q;
+  logic                      room;
+  logic [ACC_WORD_IDX_W-1:0] held_words;
+  logic [          AgeW-1:0] refused_age_q;
+  logic [          AgeW-1:0] word_age_q    [ACC_WORDS];
+  logic                      end_accept;
+  logic [               2:0] open_q;
+  logic                      retiring_q;
+  logic [               2:0] ahead_q;
+  logic [          AgeW-1:0] retire_age_q;
 
   assign room       = room_q && (link_bcode_space >= OCC_W'(RoomMin));
   assign held_words = ACC_WORD_IDX_W'(pack_fill >> 5);

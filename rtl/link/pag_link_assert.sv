@@ -16,6 +16,7 @@ module pag_link_assert
     input logic   [        OCC_W-1:0] link_bcode_space,
     input logic   [        OCC_W-1:0] link_core_occupancy,
     input logic                       pack_ram_rd_en,
+    input logic   [       WORD_W-1:0] ram_pack_rd_data,
     input logic                       offset_pack_full,
     input logic   [PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
     input logic                       pack_offset_close,
@@ -80,6 +81,76 @@ module pag_link_assert
   a_idle_outside_packet :
   assert property (@(posedge clk) disable iff (in_reset)
     transfer && !in_packet_q |-> sync_word || (m_axis_tdata == IDLE_WORD));
+
+  // ==========================================================================
+  // Payload order and sequence number
+  // ==========================================================================
+  // Twins of the packetizer proof. Words read from the output buffer are
+  // queued here as their data returns, and every payload word sent must be
+  // the head of that queue, so none is dropped or sent twice. The sequence
+  // number is 0 in the first packet and rises by one per packet.
+  localparam int ReadQueueDepth = 8;
+  localparam int ReadIndexW = $clog2(ReadQueueDepth);
+
+  logic [       WORD_W-1:0] read_q       [ReadQueueDepth];
+  logic [     ReadIndexW:0] read_write_q;
+  logic [     ReadIndexW:0] read_read_q;
+  logic                     read_data_q;
+  logic [PAYLOAD_LEN_W-1:0] length_q;
+  logic [             15:0] expect_seq_q;
+  logic                     payload_word;
+
+  assign payload_word = transfer && in_packet_q
+                     && (packet_word_q >= WORD_INDEX_W'(WORD_PAYLOAD))
+                     && (packet_word_q != WORD_INDEX_W'(WORD_CRC))
+                     && ((packet_word_q - WORD_INDEX_W'(WORD_PAYLOAD)) < WORD_INDEX_W'(length_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_write_q <= '0;
+      read_read_q  <= '0;
+      read_data_q  <= 1'b0;
+      length_q     <= '0;
+      expect_seq_q <= '0;
+    end else begin
+      read_data_q <= pack_ram_rd_en;
+      if (read_data_q) begin
+        read_q[read_write_q[ReadIndexW-1:0]] <= ram_pack_rd_data;
+        read_write_q <= read_write_q + 1'b1;
+      end
+      if (payload_word) begin
+        read_read_q <= read_read_q + 1'b1;
+      end
+      if (transfer && in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_INFO))) begin
+        length_q <= PAYLOAD_LEN_W'(m_axis_tdata[15:0]);
+      end
+      if (transfer && !in_packet_q && sync_word) begin
+        expect_seq_q <= m_axis_tdata[15:0] + 16'd1;
+      end
+    end
+  end
+
+  a_payload_order :
+  assert property (@(posedge clk) disable iff (in_reset)
+    payload_word |-> (read_write_q != read_read_q)
+                     && (m_axis_tdata == read_q[read_read_q[ReadIndexW-1:0]]))
+  else $error("link: payload word differs from the next word read");
+
+  a_read_queue_bound :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (read_write_q - read_read_q) <= (ReadIndexW + 1)'(ReadQueueDepth - 1))
+  else $error("link: more words read than the packetizer holds");
+
+  a_sequence_step :
+  assert property (@(posedge clk) disable iff (in_reset)
+    transfer && !in_packet_q && sync_word |-> (m_axis_tdata[15:0] == expect_seq_q))
+  else $error("link: sequence number does not rise by one");
+
+  a_length_bound :
+  assert property (@(posedge clk) disable iff (in_reset)
+    transfer && in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_INFO))
+      |-> (m_axis_tdata[15:0] <= 16'(PAYLOAD_WORDS)))
+  else $error("link: payload length above a full packet");
 
   // ==========================================================================
   // Output buffer
