@@ -191,14 +191,99 @@ each packet kind (full, flushed) ``flush_single_frame``, ``workload_200``
 5. Formal Proofs and Synthesis Checks
 =====================================
 
-``make formal`` proves three properties with SymbiYosys, each also present as
-a concurrent assertion in the simulations: the reference banks never see a
-read and a write in one cycle (unbounded), the packer neither drops nor
-duplicates a bit (unbounded by induction at depth 2), and one wrong copy never
-reaches a voter's output, and with one copy's feedback voter cut free the
-output and the other two copies still hold or take the written value
-(unbounded, at a width of 4). ``make synth``
-checks that every triplicated bit is three flip-flops in the netlist, each
+``make formal`` runs one SymbiYosys proof per file in ``formal/``. Each
+proof is also written as a concurrent assertion in a bound checker, its
+twin, so that it runs in every simulation in which that checker is bound
+(unit tests and top-level tests, on both simulators). The proof form stays
+in the formal environment, because the formal flow reads only immediate
+assertions and clocked assertions of one expression. The proofs, their
+depth and their twins are listed in the following table. A proof that
+fails, is undecided or runs over 400 s fails the target.
+
+================== ======================================== ============= ===================================
+Proof (tasks)      Property                                 Depth         Twin (checker: assertions)
+================== ======================================== ============= ===================================
+``refstore``       no cycle has an SRAM read and a write    unbounded     ``pag_refstore_assert``:
+(rh1, rh0)         in one reference bank                                  ``a_bank_exclusive``
+``bcode_pack``     conserve: bits accepted, pads included,  unbounded,    ``pag_bcode_assert``:
+(conserve, place,  equal the bits written plus the bits     induction     ``a_pack_conserves``,
+leave)             held, the fill stays within the          depth 2       ``a_fill_bound``, ``a_acc_clean``;
+                   accumulator and no bit is set below                    ``a_pack_place``;
+                   it; place: an accepted bit reaches its                 ``a_pack_hold``, ``a_pack_leave``
+                   place; leave: a held bit keeps its place
+                   and leaves in the right word and bit
+``tmr``            vote: one wrong copy never reaches the   unbounded,    ``pag_tmr_assert``:
+(vote, feedback)   output of the voter or of                width 4       ``a_vote_two_agree``,
+                   ``pag_tmr_reg``, and is rewritten at                   ``a_vote_mismatch``, ``a_hold``,
+                   the next edge; feedback: with copy 1's                 ``a_write``, ``a_repair``;
+                   feedback voter cut free, the output and                ``a_others_follow``
+                   the other copies hold or take the
+                   written value
+``ingest_queue``   the row queue between the row stage and  unbounded     ``pag_ingest_assert``:
+(rh1, rh0)         the sequencer neither loses nor                        ``a_queue_model_count``,
+                   duplicates an event: its count and head                ``a_queue_model_head``
+                   follow a model queue of the same pushes
+``link_pack``      the packetizer sends every word it       bounded,      ``pag_link_assert``:
+(rh1, rh0)         reads from the output buffer once, in    depth 16      ``a_payload_order``,
+                   order, at the payload places of its                    ``a_sequence_step``,
+                   length word, and the sequence number                   ``a_length_bound``
+                   starts at 0 and rises by one per packet
+``bcode_progress`` with at least 12 free output-buffer      unbounded     ``pag_bcode_assert``:
+(rh1, rh0)         words, a segment is refused at most 2                  ``a_refuse_bound``,
+                   cycles in a row, a complete word leaves                ``a_word_bound``,
+                   the accumulator at most 2 cycles after                 ``a_retire_bound``
+                   it is complete, and a frame retires at
+                   most 4 cycles after its end-of-frame
+                   segment is accepted
+================== ======================================== ============= ===================================
+
+The environments assume only what a neighbour's checker asserts: the
+segment contract (``a_segment_length``, ``a_segment_clean``,
+``a_end_segment_padded``), no push into a full row queue
+(``a_queue_no_overflow``) and a payload length of at most 253 words
+(``a_length_bound``). The packetizer proof gives each output-buffer word its
+own address as data and cuts the CRC step, which no checked word depends on.
+Its depth of 16 cycles from reset reaches the sync and length words and
+about the first ten payload words of the first packet, so it checks neither
+the second sequence number nor a packet boundary. Those are checked only by
+the twins in simulation. Run unbounded (pdr), the proof did not converge in
+400 s, and a BMC run slowed to over 20 s per step past depth 16.
+
+The progress proof takes ``pag_bcode_pack`` alone, the smallest scope in
+which a coder record meets the output buffer, because the coder pipeline
+ahead of it advances in every cycle in which the packer accepts. A ready
+link that keeps 12 words free covers the write on the port, the words
+leaving and one more cycle of them, so the registered write limit stays at
+four words. The accumulator holds at most ten words, so a complete word
+leaves within three cycles and is written in the cycle after. A segment can
+wait for up to two cycles, for the first cycle after reset (write limit 0)
+or for the end-of-frame word ahead of it. The end-of-frame word is written
+one cycle after it leaves and the frame retires one cycle later. The bounds
+are the smallest that pass: one cycle less fails each of them. In
+simulation the twins count only while the buffer has 12 free words in the
+cycle and the cycle before, and restart otherwise.
+
+The proof times measured by ``make formal-NAME`` (two jobs, on a machine
+shared with other runs) are listed in the following table.
+
+================== =========
+Proof              Time
+================== =========
+``refstore``       REFSTORE_T
+``bcode_pack``     BCODE_PACK_T
+``tmr``            TMR_T
+``ingest_queue``   INGEST_T
+``link_pack``      LINK_T
+``bcode_progress`` PROGRESS_T
+================== =========
+
+Every bound checker holds its concurrent properties off by a flop that
+reset sets and the first edge after release clears, since a property
+disabled straight from ``rst_n`` would sample the last cycle of reset at the
+release edge. A unit bench can therefore offer traffic in that cycle.
+RESET_RUNS
+
+``make synth`` checks that every triplicated bit is three flip-flops in the netlist, each
 behind a feedback voter of its own, and lists the registers written in every
 cycle, which have no feedback path.
 
@@ -289,12 +374,6 @@ Each known issue is listed with its reason in the following table.
    * - Restart just after an end record not run
      - The case of design review finding 17 is specified but not run as a
        directed test.
-   * - Checkers sample reset before its release
-     - Most bound checkers disable their properties with ``!rst_n`` as seen
-       after the release edge. At the top level every unit shares one
-       synchronized reset, so no property can fire falsely, but a unit bench
-       that offers traffic in the last reset cycle can see false failures.
-       The LATENT checkers use a reset flop that clears one edge later.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
