@@ -263,19 +263,21 @@ are the smallest that pass: one cycle less fails each of them. In
 simulation the twins count only while the buffer has 12 free words in the
 cycle and the cycle before, and restart otherwise.
 
-The proof times measured by ``make formal-NAME`` (two jobs, on a machine
-shared with other runs) are listed in the following table.
+The proof times measured by ``make formal-NAME`` (two jobs) are listed in
+the following table. The second column comes from one ``make formal`` run
+on a machine loaded about six times over by other jobs, the first from
+single runs on a lighter load.
 
-================== =========
-Proof              Time
-================== =========
-``refstore``       REFSTORE_T
-``bcode_pack``     BCODE_PACK_T
-``tmr``            TMR_T
-``ingest_queue``   INGEST_T
-``link_pack``      LINK_T
-``bcode_progress`` PROGRESS_T
-================== =========
+================== ============ ============
+Proof              Light load   Heavy load
+================== ============ ============
+``refstore``       5 s          22 s
+``bcode_pack``     97 s         321 s
+``tmr``            1 s          4 s
+``ingest_queue``   90 s         220 s
+``link_pack``      43 s         36 s
+``bcode_progress`` 23 s         26 s
+================== ============ ============
 
 Every bound checker holds its concurrent properties off by a flop that
 reset sets and the first edge after release clears, since a property
