@@ -28,7 +28,10 @@ module pag_blockscan_assert
   // Disable from a flop that reset sets and the first edge after release
   // clears. Read straight from rst_n, the condition is already off at the
   // release edge, where the properties still sample the last cycle of reset.
-  logic in_reset;
+  // set from time 0, since a bench may hold rst_n low with no edge
+  /* verilator lint_off PROCASSINIT */
+  logic in_reset = 1'b1;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

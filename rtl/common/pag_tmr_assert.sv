@@ -140,7 +140,10 @@ module pag_tmr_assert #(
 
 `ifndef FORMAL
     // Disabled until the first edge after release, as in the unit checkers
-    logic in_reset;
+    // set from time 0, since a bench may hold rst_n low with no edge
+  /* verilator lint_off PROCASSINIT */
+  logic in_reset = 1'b1;
+  /* verilator lint_on PROCASSINIT */
 
     always_ff @(posedge clk or negedge rst_n_i[0]) begin
       if (!rst_n_i[0]) begin
