@@ -237,14 +237,16 @@ leave)             held, the fill stays within the          depth 2       ``a_fi
                    segment is accepted
 ================== ======================================== ============= ===================================
 
-The environments assume only what a neighbour's checker asserts: the
+Apart from the ready link of the progress proof, the environments assume
+only what a neighbour's checker asserts or another proof proves: the
 segment contract (``a_segment_length``, ``a_segment_clean``,
-``a_end_segment_padded``), no push into a full row queue
-(``a_queue_no_overflow``) and a payload length of at most 253 words
-(``a_length_bound``). The packetizer proof gives each output-buffer word its
+``a_end_segment_padded``), a refused segment held (the coder pipeline
+stalls), the fill bound (``bcode_pack``), no push into a full row queue
+(``a_queue_no_overflow``) and a partial packet of at most 253 words. The
+packetizer proof gives each output-buffer word its
 own address as data and cuts the CRC step, which no checked word depends on.
 Its depth of 16 cycles from reset reaches the sync and length words and
-about the first ten payload words of the first packet, so it checks neither
+the first nine payload words of the first packet, so it checks neither
 the second sequence number nor a packet boundary. Those are checked only by
 the twins in simulation. Run unbounded (pdr), the proof did not converge in
 400 s, and a BMC run slowed to over 20 s per step past depth 16.
@@ -255,9 +257,9 @@ ahead of it advances in every cycle in which the packer accepts. A ready
 link that keeps 12 words free covers the write on the port, the words
 leaving and one more cycle of them, so the registered write limit stays at
 four words. The accumulator holds at most ten words, so a complete word
-leaves within three cycles and is written in the cycle after. A segment can
-wait for up to two cycles, for the first cycle after reset (write limit 0)
-or for the end-of-frame word ahead of it. The end-of-frame word is written
+leaves within three cycles and is written in the cycle after. A segment
+waits for room in the accumulator, for the end-of-frame word ahead of it or
+for the first cycle after reset (write limit 0), up to two cycles in all. The end-of-frame word is written
 one cycle after it leaves and the frame retires one cycle later. The bounds
 are the smallest that pass: one cycle less fails each of them. In
 simulation the twins count only while the buffer has 12 free words in the
@@ -285,9 +287,9 @@ disabled straight from ``rst_n`` would sample the last cycle of reset at the
 release edge. A unit bench can therefore offer traffic in that cycle.
 RESET_RUNS
 
-``make synth`` checks that every triplicated bit is three flip-flops in the netlist, each
-behind a feedback voter of its own, and lists the registers written in every
-cycle, which have no feedback path.
+``make synth`` checks that every triplicated bit is three flip-flops in the
+netlist, each behind a feedback voter of its own, and lists the registers
+written in every cycle, which have no feedback path.
 
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
@@ -323,7 +325,9 @@ and branch coverage, place and route (``make pnr``) with its netlist test,
 netlist start from X and netlist upset run, and equivalence checking of a
 routed netlist. ``make synth`` is run outside CI. The concurrent assertions
 of the bound checkers are switched off during ``upset_unprotected``, on
-Verilator for the whole design.
+Verilator for the whole design, and those of ``pag_link`` during the
+campaign's control run, whose double upset breaks the voter checkers'
+premise on purpose.
 
 7. Known Issues
 ===============
