@@ -285,7 +285,14 @@ Every bound checker holds its concurrent properties off by a flop that
 reset sets and the first edge after release clears, since a property
 disabled straight from ``rst_n`` would sample the last cycle of reset at the
 release edge. A unit bench can therefore offer traffic in that cycle.
-RESET_RUNS
+The flop starts set, for a bench that holds ``rst_n`` low from time 0
+without an edge. With these checkers every unit test passed on the
+team's simulator, and ``link``, ``link_rh0``,
+``bcode``, ``ingest_blockscan``, ``common_tmr`` and ``latent`` passed on
+Verilator. ``smoke``, ``smoke_rh0``, ``smoke_lite`` and ``reset_mid_frame``
+passed on the team's simulator. The
+top-level tests were not run on Verilator with these checkers, because
+the build did not finish in time.
 
 ``make synth`` checks that every triplicated bit is three flip-flops in the
 netlist, each behind a feedback voter of its own, and lists the registers
@@ -326,8 +333,8 @@ netlist start from X and netlist upset run, and equivalence checking of a
 routed netlist. ``make synth`` is run outside CI. The concurrent assertions
 of the bound checkers are switched off during ``upset_unprotected``, on
 Verilator for the whole design, and those of ``pag_link`` during the
-campaign's control run, whose double upset breaks the voter checkers'
-premise on purpose.
+campaign's control run, whose double upset breaks the sequence step on
+purpose. The upset builds leave out the voter checker ``pag_tmr_assert``.
 
 7. Known Issues
 ===============
@@ -380,6 +387,12 @@ Each known issue is listed with its reason in the following table.
    * - Restart just after an end record not run
      - The case of design review finding 17 is specified but not run as a
        directed test.
+   * - Voter checkers triple top-level simulation time
+     - ``pag_tmr_assert`` is bound into every triplicated register of the
+       top-level testbench, which made ``smoke`` take 18 s instead of 6 s on
+       the team's simulator. In the upset builds it made ``upset_campaign_0``
+       run past its 900 s limit, so those builds leave it out. The effect on
+       the CI time of the whole suite has not been measured.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.

@@ -567,8 +567,7 @@ task automatic test_upset_campaign();
     fail("the packet sequence-number register of the control run is not found");
     return;
   end
-  // The link's checkers, the voter checkers among them, state that no
-  // register holds two wrong copies, so they are off for this run.
+  // The double upset breaks the link checker's sequence step on purpose
   $assertoff(0, u_dut.u_link);
   upset_run(UPSET_CONTROL, golden_cycles);
   $asserton(0, u_dut.u_link);
