@@ -289,8 +289,9 @@ The flop starts set, for a bench that holds ``rst_n`` low from time 0
 without an edge. With these checkers every unit test passed on the
 team's simulator, and ``link``, ``link_rh0``,
 ``bcode``, ``ingest_blockscan``, ``common_tmr`` and ``latent`` passed on
-Verilator. ``smoke``, ``smoke_rh0``, ``smoke_lite`` and ``reset_mid_frame``
-passed on the team's simulator. The
+Verilator. ``smoke``, ``smoke_rh0``, ``smoke_lite``, ``reset_mid_frame``,
+``latent_swap_upset`` and ``upset_campaign_0`` passed on the team's
+simulator. The
 top-level tests were not run on Verilator with these checkers, because
 the build did not finish in time.
 
