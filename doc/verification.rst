@@ -346,16 +346,113 @@ each packet kind (full, flushed) ``flush_single_frame``, ``workload_200``
 5. Formal Proofs and Synthesis Checks
 =====================================
 
-``make formal`` proves three properties with SymbiYosys, each also present as
-a concurrent assertion in the simulations: the reference banks never see a
-read and a write in one cycle (unbounded), the packer neither drops nor
-duplicates a bit (unbounded by induction at depth 2), and one wrong copy never
-reaches a voter's output, and with one copy's feedback voter cut free the
-output and the other two copies still hold or take the written value
-(unbounded, at a width of 4). ``make synth``
-checks that every triplicated bit is three flip-flops in the netlist, each
-behind a feedback voter of its own, and lists the registers written in every
-cycle, which have no feedback path.
+``make formal`` runs one SymbiYosys proof per file in ``formal/``. Each
+proof is also written as a concurrent assertion in a bound checker, its
+twin, so that it runs in every simulation in which that checker is bound
+(unit tests and top-level tests, on both simulators). The proof form stays
+in the formal environment, because the formal flow reads only immediate
+assertions and clocked assertions of one expression. The proofs, their
+depth and their twins are listed in the following table. A proof that
+fails, is undecided or runs over 400 s fails the target.
+
+================== ======================================== ============= ===================================
+Proof (tasks)      Property                                 Depth         Twin (checker: assertions)
+================== ======================================== ============= ===================================
+``refstore``       no cycle has an SRAM read and a write    unbounded     ``pag_refstore_assert``:
+(rh1, rh0)         in one reference bank                                  ``a_bank_exclusive``
+``bcode_pack``     conserve: bits accepted, pads included,  unbounded,    ``pag_bcode_assert``:
+(conserve, place,  equal the bits written plus the bits     induction     ``a_pack_conserves``,
+leave)             held, the fill stays within the          depth 2       ``a_fill_bound``, ``a_acc_clean``;
+                   accumulator and no bit is set below                    ``a_pack_place``;
+                   it; place: an accepted bit reaches its                 ``a_pack_hold``, ``a_pack_leave``
+                   place; leave: a held bit keeps its place
+                   and leaves in the right word and bit
+``tmr``            vote: one wrong copy never reaches the   unbounded,    ``pag_tmr_assert``:
+(vote, feedback)   output of the voter or of                width 4       ``a_vote_two_agree``,
+                   ``pag_tmr_reg``, and is rewritten at                   ``a_vote_mismatch``, ``a_hold``,
+                   the next edge; feedback: with copy 1's                 ``a_write``, ``a_repair``;
+                   feedback voter cut free, the output and                ``a_others_follow``
+                   the other copies hold or take the
+                   written value
+``ingest_queue``   the row queue between the row stage and  unbounded     ``pag_ingest_assert``:
+(rh1, rh0)         the sequencer neither loses nor                        ``a_queue_model_count``,
+                   duplicates an event: its count and head                ``a_queue_model_head``
+                   follow a model queue of the same pushes
+``link_pack``      the packetizer sends every word it       bounded,      ``pag_link_assert``:
+(rh1, rh0)         reads from the output buffer once, in    depth 16      ``a_payload_order``,
+                   order, at the payload places of its                    ``a_sequence_step``,
+                   length word, and the sequence number                   ``a_length_bound``
+                   starts at 0 and rises by one per packet
+``bcode_progress`` with at least 12 free output-buffer      unbounded     ``pag_bcode_assert``:
+(rh1, rh0)         words, a segment is refused at most 2                  ``a_refuse_bound``,
+                   cycles in a row, a complete word leaves                ``a_word_bound``,
+                   the accumulator at most 2 cycles after                 ``a_retire_bound``
+                   it is complete, and a frame retires at
+                   most 4 cycles after its end-of-frame
+                   segment is accepted
+================== ======================================== ============= ===================================
+
+Apart from the ready link of the progress proof, the environments assume
+only what a neighbour's checker asserts or another proof proves: the
+segment contract (``a_segment_length``, ``a_segment_clean``,
+``a_end_segment_padded``), a refused segment held (the coder pipeline
+stalls), the fill bound (``bcode_pack``), no push into a full row queue
+(``a_queue_no_overflow``) and a partial packet of at most 253 words. The
+packetizer proof gives each output-buffer word its
+own address as data and cuts the CRC step, which no checked word depends on.
+Its depth of 16 cycles from reset reaches the sync and length words and
+the first nine payload words of the first packet, so it checks neither
+the second sequence number nor a packet boundary. Those are checked only by
+the twins in simulation. Run unbounded (pdr), the proof did not converge in
+400 s, and a BMC run slowed to over 20 s per step past depth 16.
+
+The progress proof takes ``pag_bcode_pack`` alone, the smallest scope in
+which a coder record meets the output buffer, because the coder pipeline
+ahead of it advances in every cycle in which the packer accepts. A ready
+link that keeps 12 words free covers the write on the port, the words
+leaving and one more cycle of them, so the registered write limit stays at
+four words. The accumulator holds at most ten words, so a complete word
+leaves within three cycles and is written in the cycle after. A segment
+waits for room in the accumulator, for the end-of-frame word ahead of it or
+for the first cycle after reset (write limit 0), up to two cycles in all. The end-of-frame word is written
+one cycle after it leaves and the frame retires one cycle later. The bounds
+are the smallest that pass: one cycle less fails each of them. In
+simulation the twins count only while the buffer has 12 free words in the
+cycle and the cycle before, and restart otherwise.
+
+The proof times measured by ``make formal-NAME`` (two jobs) are listed in
+the following table. The second column comes from one ``make formal`` run
+on a machine loaded about six times over by other jobs, the first from
+single runs on a lighter load.
+
+================== ============ ============
+Proof              Light load   Heavy load
+================== ============ ============
+``refstore``       5 s          22 s
+``bcode_pack``     97 s         321 s
+``tmr``            1 s          4 s
+``ingest_queue``   90 s         220 s
+``link_pack``      43 s         36 s
+``bcode_progress`` 23 s         26 s
+================== ============ ============
+
+Every bound checker holds its concurrent properties off by a flop that
+reset sets and the first edge after release clears, since a property
+disabled straight from ``rst_n`` would sample the last cycle of reset at the
+release edge. A unit bench can therefore offer traffic in that cycle.
+The flop starts set, for a bench that holds ``rst_n`` low from time 0
+without an edge. With these checkers every unit test passed on the
+team's simulator, and ``link``, ``link_rh0``,
+``bcode``, ``ingest_blockscan``, ``common_tmr`` and ``latent`` passed on
+Verilator. ``smoke``, ``smoke_rh0``, ``smoke_lite``, ``reset_mid_frame``,
+``latent_swap_upset`` and ``upset_campaign_0`` passed on the team's
+simulator. The
+top-level tests were not run on Verilator with these checkers, because
+the build did not finish in time.
+
+``make synth`` checks that every triplicated bit is three flip-flops in the
+netlist, each behind a feedback voter of its own, and lists the registers
+written in every cycle, which have no feedback path.
 
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
@@ -401,7 +498,9 @@ netlist start from X and netlist upset run, equivalence checking of a
 routed netlist, and the Verilator counts of the cover points of section 4
 (``make coverage``). ``make synth`` is run outside CI. The concurrent assertions
 of the bound checkers are switched off during ``upset_unprotected``, on
-Verilator for the whole design.
+Verilator for the whole design, and those of ``pag_link`` during the
+campaign's control run, whose double upset breaks the sequence step on
+purpose. The upset builds leave out the voter checker ``pag_tmr_assert``.
 
 The tests ``restart_after_end``, ``err_cf_double_bound``,
 ``err_cf_double_small_roi``, ``err_cf_double_latent`` and
@@ -451,12 +550,12 @@ Each known issue is listed with its reason in the following table.
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
        ``upset_unprotected`` saw at most three frames decoded wrong.
-   * - Checkers sample reset before its release
-     - Most bound checkers disable their properties with ``!rst_n`` as seen
-       after the release edge. At the top level every unit shares one
-       synchronized reset, so no property can fire falsely, but a unit bench
-       that offers traffic in the last reset cycle can see false failures.
-       The LATENT checkers use a reset flop that clears one edge later.
+   * - Voter checkers triple top-level simulation time
+     - ``pag_tmr_assert`` is bound into every triplicated register of the
+       top-level testbench, which made ``smoke`` take 18 s instead of 6 s on
+       the team's simulator. In the upset builds it made ``upset_campaign_0``
+       run past its 900 s limit, so those builds leave it out. The effect on
+       the CI time of the whole suite has not been measured.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.

@@ -16,11 +16,28 @@ module pag_link_assert
     input logic   [        OCC_W-1:0] link_bcode_space,
     input logic   [        OCC_W-1:0] link_core_occupancy,
     input logic                       pack_ram_rd_en,
+    input logic   [       WORD_W-1:0] ram_pack_rd_data,
     input logic                       offset_pack_full,
     input logic   [PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
     input logic                       pack_offset_close,
     input logic                       pack_offset_pop
 );
+
+  // Disable from a flop that reset sets and the first edge after release
+  // clears. Read straight from rst_n, the condition is already off at the
+  // release edge, where the properties still sample the last cycle of reset.
+  // set from time 0, since a bench may hold rst_n low with no edge
+  /* verilator lint_off PROCASSINIT */
+  logic in_reset = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset <= 1'b1;
+    end else begin
+      in_reset <= 1'b0;
+    end
+  end
 
   logic                    in_packet_q;
   logic [WORD_INDEX_W-1:0] packet_word_q;
@@ -34,7 +51,7 @@ module pag_link_assert
   assign sync_word = (m_axis_tdata[31:16] == PACKET_SYNC);
 
   a_axis_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -42,7 +59,7 @@ module pag_link_assert
   ));
 
   a_axis_stays_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |=> m_axis_tvalid);
+  assert property (@(posedge clk) disable iff (in_reset) m_axis_tvalid |=> m_axis_tvalid);
 
   // Words of a packet, counted as they are accepted
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,28 +78,98 @@ module pag_link_assert
   end
 
   a_tlast_on_word_255 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     transfer |-> (m_axis_tlast == (in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_CRC)))));
 
   a_idle_outside_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     transfer && !in_packet_q |-> sync_word || (m_axis_tdata == IDLE_WORD));
+
+  // ==========================================================================
+  // Payload order and sequence number
+  // ==========================================================================
+  // Twins of the packetizer proof. Words read from the output buffer are
+  // queued here as their data returns, and every payload word sent must be
+  // the head of that queue, so none is dropped or sent twice. The sequence
+  // number is 0 in the first packet and rises by one per packet.
+  localparam int ReadQueueDepth = 8;
+  localparam int ReadIndexW = $clog2(ReadQueueDepth);
+
+  logic [       WORD_W-1:0] read_q       [ReadQueueDepth];
+  logic [     ReadIndexW:0] read_write_q;
+  logic [     ReadIndexW:0] read_read_q;
+  logic                     read_data_q;
+  logic [PAYLOAD_LEN_W-1:0] length_q;
+  logic [             15:0] expect_seq_q;
+  logic                     payload_word;
+
+  assign payload_word = transfer && in_packet_q
+                     && (packet_word_q >= WORD_INDEX_W'(WORD_PAYLOAD))
+                     && (packet_word_q != WORD_INDEX_W'(WORD_CRC))
+                     && ((packet_word_q - WORD_INDEX_W'(WORD_PAYLOAD)) < WORD_INDEX_W'(length_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_write_q <= '0;
+      read_read_q  <= '0;
+      read_data_q  <= 1'b0;
+      length_q     <= '0;
+      expect_seq_q <= '0;
+    end else begin
+      read_data_q <= pack_ram_rd_en;
+      if (read_data_q) begin
+        read_q[read_write_q[ReadIndexW-1:0]] <= ram_pack_rd_data;
+        read_write_q <= read_write_q + 1'b1;
+      end
+      if (payload_word) begin
+        read_read_q <= read_read_q + 1'b1;
+      end
+      if (transfer && in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_INFO))) begin
+        length_q <= PAYLOAD_LEN_W'(m_axis_tdata[15:0]);
+      end
+      if (transfer && !in_packet_q && sync_word) begin
+        expect_seq_q <= m_axis_tdata[15:0] + 16'd1;
+      end
+    end
+  end
+
+  a_payload_order :
+  assert property (@(posedge clk) disable iff (in_reset)
+    payload_word |-> (read_write_q != read_read_q)
+                     && (m_axis_tdata == read_q[read_read_q[ReadIndexW-1:0]]))
+  else $error("link: payload word differs from the next word read");
+
+  a_read_queue_bound :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (read_write_q - read_read_q) <= (ReadIndexW + 1)'(ReadQueueDepth - 1))
+  else $error("link: more words read than the packetizer holds");
+
+  a_sequence_step :
+  assert property (@(posedge clk) disable iff (in_reset)
+    transfer && !in_packet_q && sync_word |-> (m_axis_tdata[15:0] == expect_seq_q))
+  else $error("link: sequence number does not rise by one");
+
+  a_length_bound :
+  assert property (@(posedge clk) disable iff (in_reset)
+    transfer && in_packet_q && (packet_word_q == WORD_INDEX_W'(WORD_INFO))
+      |-> (m_axis_tdata[15:0] <= 16'(PAYLOAD_WORDS)))
+  else $error("link: payload length above a full packet");
 
   // ==========================================================================
   // Output buffer
   // ==========================================================================
   a_write_count :
-  assert property (@(posedge clk) disable iff (!rst_n) bcode_link_wr.count <= 3'(OB_WR_PORTS));
+  assert property (@(posedge clk) disable iff (in_reset) bcode_link_wr.count <= 3'(OB_WR_PORTS));
 
   a_write_within_space :
-  assert property (@(posedge clk) disable iff (!rst_n) OCC_W'(bcode_link_wr.count) <= link_bcode_space);
+  assert property (@(posedge clk) disable iff (in_reset) OCC_W'(bcode_link_wr.count) <= link_bcode_space);
 
   a_space_plus_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     (link_bcode_space + link_core_occupancy) == OCC_W'(OB_DEPTH));
 
   a_read_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_ram_rd_en |-> link_core_occupancy != '0);
+  assert property (@(posedge clk) disable iff (in_reset) pack_ram_rd_en |-> link_core_occupancy != '0);
 
   // ==========================================================================
   // Packet start
@@ -90,19 +177,19 @@ module pag_link_assert
   // A complete packet waits exactly when 253 unsent words are held, and a
   // partial packet takes every unsent word.
   a_start_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pack_offset_pop && pack_offset_close));
+  assert property (@(posedge clk) disable iff (in_reset) !(pack_offset_pop && pack_offset_close));
 
   a_full_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_pop |-> offset_pack_full && (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
 
   a_partial_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_close |-> !offset_pack_full && (offset_pack_fill_count != '0) &&
                           (OCC_W'(offset_pack_fill_count) == link_core_occupancy));
 
   a_full_means_253 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_pop || pack_offset_close |->
       offset_pack_full == (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
 
