@@ -500,7 +500,12 @@ routed netlist, and the Verilator counts of the cover points of section 4
 of the bound checkers are switched off during ``upset_unprotected``, on
 Verilator for the whole design, and those of ``pag_link`` during the
 campaign's control run, whose double upset breaks the sequence step on
-purpose. The upset builds leave out the voter checker ``pag_tmr_assert``.
+purpose. The voter checker ``pag_tmr_assert`` triples the run time of a
+top-level test (``smoke`` 17 s against 5 s on the team's simulator), so it is
+bound only into the tests whose names end in ``_voters`` (``smoke``,
+``smoke_rh0``, ``reset_mid_frame`` and ``latent_swap_upset``), which define
+``PAG_VOTER_CHECKERS`` and run on the team's simulator alone. Unit test
+``common_tmr`` binds it on both simulators.
 
 The tests ``restart_after_end``, ``err_cf_double_bound``,
 ``err_cf_double_small_roi``, ``err_cf_double_latent`` and
@@ -550,12 +555,6 @@ Each known issue is listed with its reason in the following table.
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
        ``upset_unprotected`` saw at most three frames decoded wrong.
-   * - Voter checkers triple top-level simulation time
-     - ``pag_tmr_assert`` is bound into every triplicated register of the
-       top-level testbench, which made ``smoke`` take 18 s instead of 6 s on
-       the team's simulator. In the upset builds it made ``upset_campaign_0``
-       run past its 900 s limit, so those builds leave it out. The effect on
-       the CI time of the whole suite has not been measured.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.

@@ -431,6 +431,33 @@ weight_parity_bound_rh0.params          := RAD_HARD=0
 weight_parity_bound_rh0.timeout         := 180
 
 # -----------------------------------------------------------------------------
+# Voter checkers
+# -----------------------------------------------------------------------------
+# The twin of the voter proof is bound into every triplicated register only
+# here, because it triples the run time. The team's simulator compiles every
+# run anew, so these tests need no image of their own.
+TOP_TESTS                               += smoke_voters
+smoke_voters.defines                    := PAG_VOTER_CHECKERS
+smoke_voters.sims                       := poppy
+smoke_voters.timeout                    := 300
+
+TOP_TESTS                               += smoke_rh0_voters
+smoke_rh0_voters.params                 := RAD_HARD=0
+smoke_rh0_voters.defines                := PAG_VOTER_CHECKERS
+smoke_rh0_voters.sims                   := poppy
+smoke_rh0_voters.timeout                := 300
+
+TOP_TESTS                               += reset_mid_frame_voters
+reset_mid_frame_voters.defines          := PAG_VOTER_CHECKERS
+reset_mid_frame_voters.sims             := poppy
+reset_mid_frame_voters.timeout          := 600
+
+TOP_TESTS                               += latent_swap_upset_voters
+latent_swap_upset_voters.defines        := PAG_VOTER_CHECKERS
+latent_swap_upset_voters.sims           := poppy
+latent_swap_upset_voters.timeout        := 600
+
+# -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=

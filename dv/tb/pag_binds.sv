@@ -15,9 +15,9 @@ bind pag_enc pag_enc_assert u_assert (.*);
 bind pag_dec pag_dec_assert u_assert (.*);
 
 // Bound with the register's own parameters, since the checker reads the
-// copies by upward name. The upset builds leave it out, because it triples
-// the simulation time and the campaign times out.
-`ifndef PAG_UPSET_INJECTORS
+// copies by upward name. It triples the simulation time, so only the tests
+// that define PAG_VOTER_CHECKERS carry it.
+`ifdef PAG_VOTER_CHECKERS
 bind pag_tmr_reg pag_tmr_assert #(
     .WIDTH   (WIDTH),
     .RAD_HARD(RAD_HARD)

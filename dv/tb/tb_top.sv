@@ -788,6 +788,12 @@ module tb_top
     // NAME_rh0 is test NAME on a RAD_HARD=0 build, NAME_lite on a LATENT=0
     // build, and NAME_lite_rh0 on both
     base_name = test_name;
+    if (base_name.len() > 7 && base_name.substr(base_name.len() - 7, base_name.len() - 1) == "_voters") begin
+      base_name = base_name.substr(0, base_name.len() - 8);
+`ifndef PAG_VOTER_CHECKERS
+      fail($sformatf("%s needs the voter checkers", test_name));
+`endif
+    end
     if (base_name.len() > 4 && base_name.substr(base_name.len() - 4, base_name.len() - 1) == "_rh0") begin
       base_name = base_name.substr(0, base_name.len() - 5);
       if (RAD_HARD) fail($sformatf("%s needs a RAD_HARD=0 build", test_name));
