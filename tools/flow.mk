@@ -127,6 +127,9 @@ VERILATOR_JOBS   ?= 2
 # build's testbench with the upset injectors took about fifteen.
 VERILATOR_OPT    ?= -O1
 BUILD_TIMEOUT    ?= 2400
+# Line, branch and user coverage of every Verilator image. Each run writes
+# its own data file, which make coverage merges.
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
@@ -211,7 +214,7 @@ $(VL_IMAGES): vl-image-%:
 	  -- \
 	  $(VERILATOR) --binary --assert --timing \
 	  --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
+	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) $(VL_COVERAGE_FLAGS) \
 	  --output-split 5000 --output-split-cfuncs 500 -CFLAGS $(VERILATOR_OPT) \
 	  --top-module $(call image_top,$*) \
 	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
@@ -222,12 +225,14 @@ $(VL_IMAGES): vl-image-%:
 
 $(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
 	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_DIR)/$*.coverage.dat
 	@$(FLOWRUN) run --name $* --sim verilator --dir $(TEST_DIR) \
 	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
 	  --pass-names '$(call pass_names,$*)' \
 	  --build-dir $(VL_DIR)/$(call test_image,$*) -- \
 	  $(VL_DIR)/$(call test_image,$*)/obj/sim $(call test_args,$*) \
 	  +verilator+seed+$(call test_seed,$*) \
+	  +verilator+coverage+file+$(TEST_DIR)/$*.coverage.dat \
 	  $(if $(call is_top,$*),+verilator+rand+reset+2)
 
 # -----------------------------------------------------------------------------
