@@ -38,7 +38,7 @@ TB_MODEL_C   := $(sort $(wildcard dv/model/*.c))
 SEED         ?= 1
 TEST_TIMEOUT ?= 600
 
-.PHONY: all lint elab test synth formal mutants
+.PHONY: all lint elab test synth formal mutants coverage
 all: lint elab test
 
 include dv/tests.mk
@@ -121,6 +121,19 @@ model-test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+# Line, branch and cover-point coverage from the Verilator runs of make test,
+# whose images are built with VL_COVERAGE_FLAGS. Each run leaves
+# build/tests/<test>.coverage.dat.
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+
+coverage: $(VERILATOR_RUNS)
+	@$(PYTHON) scripts/coverage.py --dir $(TEST_DIR) --tests '$(ALL_TESTS)' \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --summary $(TEST_DIR)/coverage.txt \
+	  --missed $(TEST_DIR)/coverage_missed.txt
 
 # Every shipped build at the slow corner, outside CI
 synth: $(SYNTH_RUNS)

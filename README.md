@@ -68,7 +68,7 @@ through `sw/pag_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make -k -j"$(nproc)" lint elab test formal mutants
+make -k -j"$(nproc)" lint elab test formal mutants coverage
 ```
 
 | Target    | What it does |
@@ -79,6 +79,7 @@ make -k -j"$(nproc)" lint elab test formal mutants
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and voting |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
+| `coverage` | line and branch coverage of `rtl/` and the `cp_` cover points, merged from the Verilator runs of `test`; fails under 90 % of lines or branches, on missing data and on a cover point never hit |
 
 The tools behind each target, with their versions, are described in
 `tools/README.rst`.
