@@ -129,7 +129,7 @@ VERILATOR_OPT    ?= -O1
 BUILD_TIMEOUT    ?= 2400
 # Line, branch and user coverage of every Verilator image. Each run writes
 # its own data file, which make coverage merges.
-VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user
+VL_COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage.vlt
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
