@@ -232,11 +232,11 @@ m037   ``pag_dec`` resets                waived                     The field ``
 ==============
 
 The following parts of the sign-off flow are not run in this release: line
-and branch coverage, place and route (``make pnr``) with its netlist test,
-netlist start from X and netlist upset run, and equivalence checking of a
-routed netlist. ``make synth`` is run outside CI. The concurrent assertions
-of the bound checkers are switched off during ``upset_unprotected``, on
-Verilator for the whole design.
+and branch coverage of the top-level tests (section 9), place and route
+(``make pnr``) with its netlist test, netlist start from X and netlist
+upset run, and equivalence checking of a routed netlist. ``make synth`` is
+run outside CI. The concurrent assertions of the bound checkers are switched
+off during ``upset_unprotected``, on Verilator for the whole design.
 
 7. Known Issues
 ===============
@@ -298,6 +298,12 @@ Each known issue is listed with its reason in the following table.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
+   * - Coverage defects of Verilator 5.052
+     - An ``if`` arm that ends in a ``return`` is never counted, so such
+       arms are excluded by name (section 9.2). With line coverage of the
+       testbench, ``ingest_blockscan`` stopped on a null class handle that
+       the run without coverage does not see, so ``dv/coverage.vlt`` leaves
+       the testbench out of line coverage.
    * - Mutant proof time
      - The equivalence proof of mutant m036 takes about 20 minutes on two
        cores, a large share of ``make mutants``.
@@ -454,3 +460,113 @@ uses a generator of its own and the sites in path order. It ran both builds
 before the coder FIFO record headers were triplicated, and gave the same
 results as the team's simulator there, in 31 to 39 s a share and 17 to 20 s
 for ``upset_unprotected``.
+
+9. Code Coverage
+================
+
+9.1 Method
+----------
+
+``make coverage`` merges the line and branch coverage of the RTL under
+``rtl/`` over every Verilator run of ``make test``, so the unit tests and the
+top-level tests of the four shipped builds add to one count per source line.
+The images are built with the coverage options in ``VL_COVERAGE_FLAGS``, and
+each run leaves its counts in ``build/tests/<test>.coverage.dat``, which
+``scripts/coverage.py`` reads. No second set of images is built.
+
+A line is covered when any instance executed it in any run. Branches are
+the arms of every ``if``, ``case`` and conditional operator, the empty
+``else`` of an ``if`` without one included. The bound checkers
+(``rtl/*/*_assert.sv``) are left out. Cover points are the coverpoints and
+crosses of the testbench's covergroups and its ``cover property``
+statements whose names start with ``cp_``. A coverpoint's hit count is the
+sum over its bins, over every run.
+
+The target fails when a data file is missing, empty or holds a line that the
+script cannot parse, when lines or branches in total fall under 90 %, when an
+exclusion is malformed, matches nothing or leaves a file without any point,
+and when no cover point named ``cp_*`` is found or one of them was never hit.
+Units under 90 % are listed but do not fail the target. The report is kept
+in ``build/tests/coverage.txt``, and every line and branch never reached in
+``build/tests/coverage_missed.txt``.
+
+9.2 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, each with its
+reason. They fall in three groups:
+
+- Constant functions that run only while parameters are worked out (SECDED
+  matrices, SRAM macro choice, correctable syndromes), which the simulator
+  counts as never executed.
+- Default arms of ``case`` statements on 2-bit kinds with three values
+  (``pag_seq`` event kind, ``pag_link_pack`` word kind).
+- ``if`` arms that end in a ``return``, which Verilator 5.052 never counts
+  although the enclosing block counts more entries than the other arms
+  (``pag_mode`` bound, ``pag_mon_log`` request tree, saturation in
+  ``pag_enc`` and ``pag_dec``).
+
+9.3 Results
+-----------
+
+Verilator counts the lines of procedural statements. A continuous
+assignment has no line point and counts only through the arms of its
+conditional operators.
+
+``make coverage`` has been run over the 23 unit tests that the machine could
+build in the time available. The top-level tests, ``wstore`` and
+``ingest_blockscan_rh0`` were not in the merge, so the target still fails
+on their missing data, on the ``top`` unit without any point and on the
+absence of ``cp_`` cover points, which the testbench does not define yet.
+The following table gives the figures of that merge after the exclusions
+(119 lines and 44 branches).
+
+========== =============== ========= ================ =========
+Unit       Lines           %         Branches         %
+========== =============== ========= ================ =========
+ingest     163 of 163      100.0     88 of 90         97.8
+blockscan  48 of 48        100.0     36 of 36         100.0
+refstore   58 of 58        100.0     34 of 34         100.0
+enc        30 of 30        100.0     32 of 32         100.0
+dec        44 of 44        100.0     52 of 52         100.0
+mode       195 of 195      100.0     169 of 169       100.0
+bcode      180 of 180      100.0     107 of 107       100.0
+link       55 of 55        100.0     61 of 62         98.4
+wstore     106 of 109      97.2      87 of 90         96.7
+seq        81 of 81        100.0     53 of 53         100.0
+mon        107 of 107      100.0     46 of 46         100.0
+common     25 of 25        100.0     37 of 37         100.0
+top        0 of 0          (none)    0 of 0           (none)
+total      1,092 of 1,095  99.7      802 of 808       99.3
+========== =============== ========= ================ =========
+
+The points that no unit test reached are the saturation of the row beat
+count at 65,535 beats (``pag_ingest_parse``), the saturation of the link's
+quiet count (``pag_link_pack``), the out-of-range arm of the weight CRC read
+(``pag_wstore_bank``), the write of E in a LATENT=1 build and the
+``RC_T34`` threshold register (``pag_wstore_cfg``, whose unit test runs only
+LATENT=0). The top-level tests are expected to reach the last two.
+
+9.4 Cost
+--------
+
+The cost of the coverage options was measured on the loaded machine with
+and without ``VL_COVERAGE_FLAGS``, in CPU time of the build and the run
+together. The following table gives the figures.
+
+====================== ================================= =========== ===========
+Image                  Flags                             Without     With
+====================== ================================= =========== ===========
+``mode`` and ``link``  testbench counted as well         92 s        125 s
+``bcode``              testbench counted as well         103 s       115 s
+``bcode`` run only     testbench counted as well         3.1 s       4.0 s
+``ingest_blockscan``   as shipped (``dv/coverage.vlt``)  73 s        90 s
+``ingest_blockscan``   as shipped, run only              0.7 s       0.6 s
+====================== ================================= =========== ===========
+
+The generated C++ of the top-level testbench grows from 39.9 MB to 54.2 MB
+(36 %) with the testbench counted as well. Its C++ build took 733 s of CPU
+and peaked at 5.5 GB before the machine ran out of memory, and the build
+without coverage did not finish either, so the cost at the top level was
+not measured. From the unit figures, a budget of about a third more CPU
+time for the Verilator builds and runs should be planned.

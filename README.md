@@ -125,6 +125,7 @@ Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 17 registers
 that are written in every cycle, which the check lists (`make synth`,
 triplication check).
-Place and route, equivalence checking of a routed netlist, netlist simulation
-and line and branch coverage are not run in this release. Open items are
+Place and route, equivalence checking of a routed netlist and netlist
+simulation are not run in this release, and line and branch coverage
+(`make coverage`) has been measured over the unit tests only. Open items are
 listed in the known-issues list of `doc/verification.rst`.
