@@ -476,6 +476,8 @@ module tb_wstore;
     check_reg(REG_SH_CODING, LATENT ? 32'h0000_0003 : 32'h0000_0000);
     write_reg(REG_SH_RC_T12, 32'hFFFF_FFFF);
     check_reg(REG_SH_RC_T12, 32'h0FFF_0FFF);
+    write_reg(REG_SH_RC_T34, 32'hF123_FABC);
+    check_reg(REG_SH_RC_T34, 32'h0123_0ABC);
     write_reg(REG_SH_RC_T7, 32'h1234_5678);
     check_reg(REG_SH_RC_T7, 32'h0000_0678);
     check_reg(REG_ACT_ROI, 32'h0100_0100);
@@ -574,6 +576,7 @@ module tb_wstore;
     check_reg(REG_ACT_ROI, 32'h0080_0008);
     check_reg(REG_ACT_CODING, LATENT ? 32'h0000_0003 : 32'h0000_0000);
     check_reg(REG_ACT_RC_T12, 32'h0FFF_0FFF);
+    check_reg(REG_ACT_RC_T34, 32'h0123_0ABC);
     check_reg(REG_ACT_RC_T7, 32'h0000_0678);
     check_reg(REG_ACT_W_SET_ID, 32'h0000_00A5);
     check_reg(REG_ACT_W_SHIFT1, 32'h8765_4321);
@@ -601,7 +604,7 @@ module tb_wstore;
         32'h0010_0020,
         CodingWritten,
         32'h0FFF_0FFF,
-        32'h0680_05C0,
+        32'h0123_0ABC,
         32'h0780_0700,
         32'h0000_0678
     };
