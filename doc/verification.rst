@@ -513,13 +513,15 @@ Verilator counts the lines of procedural statements. A continuous
 assignment has no line point and counts only through the arms of its
 conditional operators.
 
-``make coverage`` has been run over the 23 unit tests that the machine could
-build in the time available. The top-level tests, ``wstore`` and
-``ingest_blockscan_rh0`` were not in the merge, so the target still fails
-on their missing data, on the ``top`` unit without any point and on the
-absence of ``cp_`` cover points, which the testbench does not define yet.
-The following table gives the figures of that merge after the exclusions
-(119 lines and 44 branches).
+``make coverage`` has been run over the 25 unit tests only. The top-level
+testbench with coverage did not finish its C++ build within the 40-minute
+limit on the loaded machine, so the target still fails on the missing data
+of the top-level tests, and on the absence of ``cp_`` cover points, which
+the testbench does not define yet. ``pag_top`` itself has no point outside
+the top-level tests.
+
+The following table gives the figures of the merge of the unit tests after
+the exclusions (119 lines and 44 branches).
 
 ========== =============== ========= ================ =========
 Unit       Lines           %         Branches         %
@@ -565,8 +567,9 @@ Image                  Flags                             Without     With
 ====================== ================================= =========== ===========
 
 The generated C++ of the top-level testbench grows from 39.9 MB to 54.2 MB
-(36 %) with the testbench counted as well. Its C++ build took 733 s of CPU
-and peaked at 5.5 GB before the machine ran out of memory, and the build
-without coverage did not finish either, so the cost at the top level was
-not measured. From the unit figures, a budget of about a third more CPU
-time for the Verilator builds and runs should be planned.
+(36 %) with the testbench counted as well. On the loaded machine its first
+C++ build ran out of memory after 733 s of CPU at a peak of 5.5 GB, and the
+second reached the 40-minute build limit. The build without coverage was
+stopped unfinished after 37 minutes to free the machine, so the cost at the
+top level was not measured. From the unit figures, about a third more CPU
+time should be planned for the Verilator builds and runs.
