@@ -534,20 +534,22 @@ dec        44 of 44        100.0     52 of 52         100.0
 mode       195 of 195      100.0     169 of 169       100.0
 bcode      180 of 180      100.0     107 of 107       100.0
 link       55 of 55        100.0     61 of 62         98.4
-wstore     106 of 109      97.2      87 of 90         96.7
+wstore     109 of 109      100.0     88 of 90         97.8
 seq        81 of 81        100.0     53 of 53         100.0
 mon        107 of 107      100.0     46 of 46         100.0
 common     25 of 25        100.0     37 of 37         100.0
 top        0 of 0          (none)    0 of 0           (none)
-total      1,092 of 1,095  99.7      802 of 808       99.3
+total      1,095 of 1,095  100.0     803 of 808       99.4
 ========== =============== ========= ================ =========
 
-The points that no unit test reached are the saturation of the row beat
-count at 65,535 beats (``pag_ingest_parse``), the saturation of the link's
-quiet count (``pag_link_pack``), the out-of-range arm of the weight CRC read
-(``pag_wstore_bank``), the write of E in a LATENT=1 build and the
-``RC_T34`` threshold register (``pag_wstore_cfg``, whose unit test runs only
-LATENT=0). The top-level tests are expected to reach the last two.
+The branches that no unit test reached are the saturation of the row beat
+count at 65,535 beats and the wait of a closing slice for queue space
+(``pag_ingest_parse``), the saturation of the link's quiet count
+(``pag_link_pack``), the out-of-range arm of the weight CRC read, which only
+an upset of the CRC index can reach (``pag_wstore_bank``), and the write of
+E in a LATENT=1 build (``pag_wstore_cfg``, whose unit test runs LATENT=0
+only). The ``wstore`` test was extended to write the ``SH_RC_T34``
+thresholds, which no unit test had reached.
 
 9.4 Cost
 --------
