@@ -135,11 +135,15 @@ VERILATOR_OPT      ?= -O1
 VERILATOR_UNIT_OPT ?= -O0
 BUILD_TIMEOUT      ?= 2400
 
-# Extra options of every Verilator image and run, such as coverage. The run
-# options are expanded for each run, so they can name the run's own file
-# with $*.
-VL_COVERAGE_FLAGS     ?=
-VL_COVERAGE_RUN_FLAGS ?=
+# Line, branch and user coverage of every Verilator image, and the data file
+# of each run, which make coverage merges. The run options are expanded for
+# each run, so they name the run's own file with $*. The top-level images
+# leave the common cells to the unit tests, because their thousands of
+# instances in the triplicated state grew the C++ of those images by a third.
+VL_COVERAGE_FLAGS     ?= --coverage-line --coverage-user
+VL_COVERAGE_UNIT_VLT  ?= dv/coverage.vlt
+VL_COVERAGE_TOP_VLT   ?= dv/coverage_top.vlt
+VL_COVERAGE_RUN_FLAGS ?= +verilator+coverage+file+$(TEST_DIR)/$*.coverage.dat
 
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
@@ -183,6 +187,7 @@ image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdi
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_opt      = $(if $(call image_is_top,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
 image_groups   = $(if $(call image_is_top,$1),--output-groups 0)
+image_coverage = $(if $(VL_COVERAGE_FLAGS),$(VL_COVERAGE_FLAGS) $(if $(call image_is_top,$1),$(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_UNIT_VLT)))
 
 # A test runs on the simulators named in NAME.sims, or on every one.
 test_sims      = $(or $($1.sims),$(SIMULATORS))
@@ -237,7 +242,7 @@ $(VL_IMAGES): vl-image-%:
 	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
 	  --output-split 5000 --output-split-cfuncs 500 $(call image_groups,$*) \
 	  -CFLAGS $(call image_opt,$*) \
-	  $(VL_COVERAGE_FLAGS) \
+	  $(call image_coverage,$*) \
 	  --top-module $(call image_top,$*) \
 	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
 	  -Mdir $(VL_DIR)/$*/obj -o sim \
@@ -265,6 +270,7 @@ $(POPPY_RUNS): run-%.poppy: $$(call poppy_lib,$$*)
 
 $(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
 	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_DIR)/$*.coverage.dat
 	@$(FLOWRUN) run --name $* --sim verilator --dir $(TEST_DIR) \
 	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
 	  --pass-names '$(call pass_names,$*)' \

@@ -69,7 +69,7 @@ through `sw/pag_regs.h`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make -k -j"$(nproc)" lint elab test formal mutants
+make -k -j"$(nproc)" lint elab test formal mutants coverage
 ```
 
 | Target    | What it does |
@@ -80,6 +80,7 @@ make -k -j"$(nproc)" lint elab test formal mutants
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and voting |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
+| `coverage` | line and branch coverage of `rtl/` and the `cp_` cover points, merged from the Verilator runs of `test`; fails under 90 % of lines or branches, on missing data and on a cover point never hit |
 
 The tools behind each target, with their versions, are described in
 `tools/README.rst`.
@@ -125,6 +126,7 @@ Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 17 registers
 that are written in every cycle, which the check lists (`make synth`,
 triplication check).
-Place and route, equivalence checking of a routed netlist, netlist simulation
-and line and branch coverage are not run in this release. Open items are
+Place and route, equivalence checking of a routed netlist and netlist
+simulation are not run in this release, and line and branch coverage
+(`make coverage`) has been measured over the unit tests only. Open items are
 listed in the known-issues list of `doc/verification.rst`.
