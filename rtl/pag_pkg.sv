@@ -82,6 +82,7 @@ package pag_pkg;
   localparam int HAZARD_SLOTS   = 3;   // earlier slots checked for the same block
   localparam int CODER_FIFO     = 8;   // records, pipeline (5) plus margin
   localparam int DRAIN_ROWS     = 8;   // fewer block rows drain the coder before the next frame
+  localparam int DRAIN_QUIET    = LAT_WB + 1;  // cycles without admission, pipeline to coder empty
 
   // --------------------------------------------------------------------------
   // LATENT path

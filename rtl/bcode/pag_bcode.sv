@@ -47,6 +47,7 @@ module pag_bcode
   logic                             fifo_line_uncorrectable;
   logic        [         PTR_W-1:0] fifo_used;
   logic        [       COUNT_W-1:0] fifo_outstanding;
+  logic                             fifo_quiet;
   logic                             fifo_tmr_error;
   beat_t                            walk_words_beat;
   logic        [         RUN_W-1:0] walk_run;
@@ -90,6 +91,7 @@ module pag_bcode
       .fifo_line_uncorrectable(fifo_line_uncorrectable),
       .fifo_used              (fifo_used),
       .fifo_outstanding       (fifo_outstanding),
+      .fifo_quiet             (fifo_quiet),
       .fifo_tmr_error         (fifo_tmr_error)
   );
 
@@ -207,13 +209,15 @@ module pag_bcode
     end
   end
 
-  // Drained when every admitted record has been popped and no line is being
-  // checked, so that a report on any popped block has already been made
+  // Drained when no record is between admission and push, the FIFO is empty
+  // by its pointers and no line is being checked, so that a report on any
+  // popped block has already been made. The credit count is left out,
+  // because an upset can leave it wrong for as long as records keep coming.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bcode_seq_drained <= 1'b0;
     end else begin
-      bcode_seq_drained <= (fifo_outstanding == '0) && !check_valid_q;
+      bcode_seq_drained <= fifo_quiet && fifo_walk_empty && !check_valid_q;
     end
   end
 
@@ -254,11 +258,12 @@ module pag_bcode
   // ==========================================================================
   // Unused
   // ==========================================================================
-  // Only the admission strobe of a record is needed here
+  // Only the admission strobe of a record is needed here, the rest is for
+  // the checker
   logic unused_rec;
   assign unused_rec = ^{seq_core_rec[$bits(
       rec_t
-  )-2:0], fifo_used, walk_run, pack_fill, pack_words_out, pack_pad_before, pack_pad_after,
-      pack_end_ahead, pack_end_pending};
+  )-2:0], fifo_used, fifo_outstanding, walk_run, pack_fill, pack_words_out, pack_pad_before,
+      pack_pad_after, pack_end_ahead, pack_end_pending};
 
 endmodule

@@ -20,6 +20,7 @@ module pag_bcode_assert
     input logic     [         OCC_W-1:0] link_bcode_space,
     input logic     [         PTR_W-1:0] fifo_used,
     input logic     [       COUNT_W-1:0] fifo_outstanding,
+    input logic                          fifo_quiet,
     input logic                          fifo_walk_empty,
     input sym_hdr_t                      fifo_walk_hdr,
     input logic                          walk_fifo_pop,
@@ -80,6 +81,17 @@ module pag_bcode_assert
   a_fifo_within_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) PTR_W'(fifo_outstanding) >= fifo_used)
   else $error("FIFO holds records that were never admitted");
+
+  // the drained flag and the count rebuild rely on the push latency
+  a_push_within_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_bcode_hdr_valid |-> !fifo_quiet)
+  else $error("record pushed after the quiet time of its admission");
+
+  // the count is rebuilt in the first quiet cycle and holds from the next
+  a_quiet_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q && fifo_quiet && $past(fifo_quiet) |-> PTR_W'(fifo_outstanding) == fifo_used)
+  else $error("outstanding count differs from the FIFO occupancy with the pipeline empty");
 
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) walk_fifo_pop |-> !fifo_walk_empty)

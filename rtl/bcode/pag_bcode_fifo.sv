@@ -30,6 +30,7 @@ module pag_bcode_fifo
     // state for the checker
     output logic        [     PTR_W-1:0] fifo_used,
     output logic        [   COUNT_W-1:0] fifo_outstanding,
+    output logic                         fifo_quiet,
     output logic                         fifo_tmr_error
 );
 
@@ -51,9 +52,11 @@ module pag_bcode_fifo
   logic [    SLOT_W-1:0] line_slot_d;
   logic [LINE_IDX_W-1:0] line_index_q;
   logic [LINE_IDX_W-1:0] line_index_d;
+  logic [   QUIET_W-1:0] quiet_q;
+  logic [   QUIET_W-1:0] quiet_d;
   logic                  push;
   logic                  block_push;
-  logic [           2:0] tmr_errors;
+  logic [           3:0] tmr_errors;
   logic [CODER_FIFO-1:0] hdr_errors;
 
   assign push        = mode_bcode_hdr_valid;
@@ -61,10 +64,21 @@ module pag_bcode_fifo
   assign write_ptr_d = write_ptr_q + PTR_W'(push);
   assign read_ptr_d  = read_ptr_q + PTR_W'(walk_fifo_pop);
 
-  // admitted and not yet popped
+  // Cycles left until every admitted record has been pushed. The timer
+  // counts down on its own, so an upset in it delays the drained flag by at
+  // most DRAIN_QUIET cycles and never holds it low.
+  assign quiet_d = seq_admit ? QUIET_W'(DRAIN_QUIET)
+                 : (quiet_q != '0) ? quiet_q - QUIET_W'(1) : '0;
+  assign fifo_quiet = (quiet_q == '0) && !seq_admit;
+
+  // Admitted and not yet popped. With no record between admission and push
+  // the count is rebuilt from the pointers, so that a wrong count lasts only
+  // until the pipeline next empties.
   always_comb begin
     outstanding_d = outstanding_q;
-    if (seq_admit && !walk_fifo_pop) begin
+    if (quiet_q == '0) begin
+      outstanding_d = COUNT_W'(write_ptr_q - read_ptr_d) + COUNT_W'(seq_admit);
+    end else if (seq_admit && !walk_fifo_pop) begin
       outstanding_d = outstanding_q + COUNT_W'(1);
     end else if (!seq_admit && walk_fifo_pop) begin
       outstanding_d = outstanding_q - COUNT_W'(1);
@@ -110,6 +124,19 @@ module pag_bcode_fifo
       .d_i    ({outstanding_d, credit_d}),
       .q_o    ({outstanding_q, credit_q}),
       .err_o  (tmr_errors[1])
+  );
+
+  pag_tmr_reg #(
+      .WIDTH      (QUIET_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_quiet_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (1'b1),
+      .d_i    (quiet_d),
+      .q_o    (quiet_q),
+      .err_o  (tmr_errors[3])
   );
 
   pag_tmr_reg #(

@@ -1176,11 +1176,14 @@ module tb_bcode;
     end
   end
 
-  // Drained two cycles after the last pop and the last line read, so that
-  // no report is left to come while it is high
+  // Drained two cycles after the last pop and the last line read, and one
+  // cycle after DRAIN_QUIET cycles without admission, so that no report is
+  // left to come while it is high
   int       drain_outstanding;
   bit [1:0] drain_expect;
   int       drain_settle;
+  longint   drain_cycle;
+  longint   last_admit_cycle;
   longint   last_report_cycle;
   int       drained_cycles;
   int       drained_after_report;
@@ -1190,7 +1193,11 @@ module tb_bcode;
       drain_outstanding = 0;
       drain_expect      = '0;
       drain_settle      = 2;
+      drain_cycle       = 0;
+      last_admit_cycle  = -1000;
     end else begin
+      drain_cycle++;
+      if (seq_core_rec.valid) last_admit_cycle = drain_cycle;
       if (drain_settle != 0) begin
         drain_settle--;
       end else if (bcode_seq_drained !== drain_expect[1]) begin
@@ -1205,7 +1212,10 @@ module tb_bcode;
       end
       if (bcode_seq_owe.valid) last_report_cycle = cycle;
       drain_outstanding += int'(seq_core_rec.valid) - int'(dut.walk_fifo_pop);
-      drain_expect = {drain_expect[0], drain_outstanding == 0 && !dut.walk_fifo_read};
+      drain_expect = {
+        drain_expect[0] && (drain_cycle - last_admit_cycle > DRAIN_QUIET),
+        drain_outstanding == 0 && !dut.walk_fifo_read
+      };
     end
   end
 
@@ -1250,6 +1260,75 @@ module tb_bcode;
     $display("%s: drained in %0d cycles, %0d of them within a slot of a report", Name,
              drained_cycles, drained_after_report);
     if (drained_after_report == 0) fail("never drained within a slot of a report");
+  endtask
+
+  // Credit count one too high in every copy, as a transient in its
+  // next-state logic or in the voter of its output leaves it. The drained
+  // flag must still rise once the records stop, and the count must equal
+  // the records admitted and not popped once the pipeline is empty.
+  event       wrong_count_now;
+  logic [4:0] wrong_count;
+
+  if (RAD_HARD) begin : g_wrong_count
+    always @(wrong_count_now) begin
+      force dut.u_fifo.u_credit_reg.g_tmr.copy0_q = wrong_count;
+      force dut.u_fifo.u_credit_reg.g_tmr.copy1_q = wrong_count;
+      force dut.u_fifo.u_credit_reg.g_tmr.copy2_q = wrong_count;
+      #1;
+      release dut.u_fifo.u_credit_reg.g_tmr.copy0_q;
+      release dut.u_fifo.u_credit_reg.g_tmr.copy1_q;
+      release dut.u_fifo.u_credit_reg.g_tmr.copy2_q;
+    end
+  end
+
+  task automatic run_wrong_count();
+    int     deposits;
+    int     waited;
+    int     count;
+    longint deposit_cycle;
+    deposits = 0;
+    phase          = PHASE_RANDOM;
+    bubble_percent = 20;
+    repeat (5) begin
+      frames_to_make = 20;
+      stimulus_on    = 1'b1;
+      waited         = 0;
+      // between two admissions, with a credit to spare
+      do begin
+        @(posedge clk);
+        #2;
+        waited++;
+        count = int'(dut.u_fifo.outstanding_q);
+      end while ((count == 0 || count >= CODER_FIFO - 1 || seq_core_rec.valid) && waited < 10_000);
+      if (waited >= 10_000) begin
+        fail("no cycle found for the credit count deposit");
+        break;
+      end
+      wrong_count = {4'(count + 1), 1'b1};
+      ->wrong_count_now;
+      #2;
+      deposit_cycle = drain_cycle;
+      deposits++;
+      // records stop after this frame, and the coder must drain
+      stimulus_on = 1'b0;
+      waited = 0;
+      while (!bcode_seq_drained && waited < 4_000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!bcode_seq_drained) begin
+        fail($sformatf("not drained %0d cycles after a credit count one too high", waited));
+      end else begin
+        if (int'(dut.u_fifo.outstanding_q) != drain_outstanding)
+          fail($sformatf("credit count %0d once drained, %0d records outstanding",
+                         dut.u_fifo.outstanding_q, drain_outstanding));
+        $display("%s: credit count %0d deposited as %0d, drained %0d cycles later", Name, count,
+                 count + 1, drain_cycle - deposit_cycle);
+      end
+      run_frames(frames_to_make, 400_000);
+    end
+    check_epoch("credit count one too high");
+    if (deposits != 5) fail($sformatf("%0d of 5 credit count deposits made", deposits));
   endtask
 
   // ==========================================================================
@@ -1436,6 +1515,10 @@ module tb_bcode;
       fail($sformatf("%0d slots lost to credit at 1,022 bits per block", lost_slots));
 
     run_fifo_errors();
+    if (RAD_HARD) begin
+      clear_model();
+      run_wrong_count();
+    end
 
     if (errors == 0) begin
       $display("PASS %s", Name);
