@@ -146,10 +146,27 @@ the report is seen. In a frame of eight or more block rows the first block of
 the row in the next frame is at least the tenth record after the failing
 block. After a frame of fewer rows, the sequencer holds the next frame-start
 record until ``pag_bcode`` signals that it is drained. The drained flag is
-registered from a credit count of zero (every admitted record popped) and no
-value line in its check stage, so a frame start issued in cycle c follows
-every report made up to cycle c-1. The sequencer keeps one state bit for
-this, set when it issues the start of a frame of fewer than eight rows.
+registered from three conditions: no record admitted in the last
+DRAIN_QUIET (32) cycles, so none is between admission and its push at A+31,
+equal FIFO pointers, and no value line in the check stage. A frame start
+issued in cycle c then follows every report made up to cycle c-1. The flag
+rises 34 cycles after the last admission at the earliest, the same cycle
+that a credit count of zero would give. The credit count is not used,
+because its register has its enable tied to 1 (section 6) and a transient
+in its next-state logic or output voter leaves it wrong in all three copies,
+or in the single copy of RAD_HARD=0. The admission timer counts down to 0
+by itself, so an upset in it delays the flag by at most 64 cycles. The
+sequencer keeps one state bit for this, set when it issues the start of a
+frame of fewer than eight rows. A restart leaves the bit as it is, because
+the discarded frame start no longer waits and the next one waits only for
+the coder to empty.
+
+While the timer is 0 the credit count is loaded with the FIFO occupancy from
+the pointers, so that a wrong count lasts only until the pipeline next
+empties. Before, a count left one too high withdrew one of the eight credits
+until ``rst_n``. The bound checker asserts that no header is pushed while
+the timer is 0 and that the count equals the occupancy from the second quiet
+cycle on.
 Credit, the report and the drained flag are the only paths from the coder
 back to the sequencer.
 
@@ -219,8 +236,9 @@ is left free changes neither the output nor the two other copies.
 
 A register whose enable is tied to 1 has no hold path, and synthesis removes
 its feedback voters. This is the case for the sequencer state and phase, the
-watchdog count and expiry, the coder credit, the packetizer quiet count and
-the port-open flags of the packetizer and the weight store (190 bits). Their
+watchdog count and expiry, the coder credit and admission timer, the
+packetizer quiet count and the port-open flags of the packetizer and the
+weight store (196 bits). Their
 copies all load the value that the unit computes from the output voter, so a
 transient in that voter or in the next-state logic reaches all three copies.
 Only a next-state logic of its own for each copy would cover this case.
@@ -238,5 +256,7 @@ Each weight bank of the RAD_HARD=0 build keeps one error flag per parity
 register (1,034 flags a bank), set by the register's error report and
 cleared by its write enable, and a registered OR of the next flag values. The
 OR goes to ``pag_mode``, which refuses LATENT in cycle A+28 when the block's
-bank is flagged, and to STATUS. The flags are absent from the RAD_HARD=1
-build, where the OR is tied low.
+bank is flagged, and to STATUS. A retiming register on this path would move
+the boundary, which the specification states only at the ports. The flags
+are single flops without parity (interface section 11). They are absent from
+the RAD_HARD=1 build, where the OR is tied low.

@@ -15,7 +15,11 @@ faults they could show. A second reading of the plan against the requirements
 added findings 11 to 16. The release that added the LATENT path, coder FIFO
 error containment and one feedback voter per triplicated copy was read again
 by a reviewer with no part in those changes, who had only the requirements,
-the specification and the microarchitecture, and added findings 17 to 27. Each finding below gives the failing case, its
+the specification and the microarchitecture, and added findings 17 to 27.
+The coder drain for small ROIs and the RAD_HARD=0 weight-bank containment
+were read in the same way by a reviewer with no part in them, who had only
+the requirements, the specification and the microarchitecture, and added
+findings 28 to 33. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -273,3 +277,85 @@ The findings are listed in the following table.
      - low
      - Documents updated.
      - None needed.
+   * - 28
+     - The drained flag was registered from a coder credit count of zero. The
+       count register has its enable tied to 1, so one transient in its
+       next-state logic or output voter leaves it one too high in all three
+       copies, as does one parity flip in RAD_HARD=0. With a 256 x 32 ROI the
+       next frame start then waits for ever, the input stalls, and a
+       watchdog restart does not help. The core is hung until ``rst_n``.
+     - medium
+     - The drained flag is taken from equal FIFO pointers, a self-clearing
+       timer of 32 cycles since the last admission and an idle check stage
+       (microarchitecture section 3.3). The credit count is reloaded from
+       the pointers whenever that timer is 0, so a wrong count no longer
+       lasts until ``rst_n``. A restart needs no step for the hold, which
+       ends once the coder empties (section 10.3).
+     - ``bcode`` unit test: five deposits of a count one too high in all
+       three copies, drained 32 cycles later each time and the count right
+       again, and the drained flag against a model of pops, line reads and
+       admissions. The same test on the old flag fails with "not drained
+       4000 cycles after a credit count one too high". Assertions
+       ``a_push_within_quiet`` and ``a_quiet_count``. ``roi_one_block``,
+       ``roi_odd``, ``err_cf_double``, ``err_cf_double_small_roi``,
+       ``smoke``, ``seq`` and ``seq_rh0`` pass on the team's simulator. The
+       bounded liveness proof of a held frame start was not written.
+   * - 29
+     - The hold applies below eight block rows, where seven would do. At
+       seven rows the first block of a row in the next frame is at least
+       record 9 after the failing block, and the report is seen six cycles
+       before record 9 can issue. Every frame of a 256 x 56 ROI pays about
+       32 cycles, leaving about 10 cycles of input margin per frame.
+     - low
+     - None. Eight rows keep the margin of one slot taken in finding 23,
+       so that no report timing is exactly at its bound. The hold ends in
+       the same cycle as before the change of finding 28.
+     - ``err_cf_double_bound`` (8 x 56 ROI). The 256 x 56 back-to-back run
+       of IN_STALL_CYCLES was not made.
+   * - 30
+     - The repair procedure of a flagged weight bank omitted the wait for
+       its BANK_COUNT to reach 0 after the swap. Frames accepted before the
+       swap still use the bank, so a driver that rewrites it at once gets
+       pslverr on every word and STATUS bit 4 or 5 stays set.
+     - low
+     - The procedure is a numbered list with the wait as its second step
+       (section 11).
+     - None yet. The directed APB test of the whole procedure is not
+       written.
+   * - 31
+     - The LATENT refusal boundary was stated at an internal cycle (28 cycles
+       after the record enters the core) that no port shows, so a testbench
+       at the ports could not tell the expected outcome of a block admitted
+       near the flip. A retiming register on the error OR would also move
+       it. The text about blocks decided LATENT with the flipped weight
+       described a case that cannot occur, because all weight reads end at
+       A+23.
+     - low
+     - Stated at the ports: no block whose rows were all accepted after the
+       error is LATENT, and one whose rows were accepted before may go
+       either way and matches the receiver when LATENT (section 11). Cycle
+       A+28 stays in the microarchitecture.
+     - ``mode_latent_rh0``: error state read in cycle A+28 alone.
+       ``weight_parity_bound_rh0``. The sweep of the flip over one slot and
+       the assertion of the A+28 rule in the ``pag_mode`` checker were not
+       written.
+   * - 32
+     - The 2,068 weight error flags of the RAD_HARD=0 build have no parity.
+       An upset that sets one stops LATENT for the bank's frames with no
+       count, log entry or interrupt.
+     - low
+     - Documented as an exception (section 11). A set flag only withholds
+       LATENT and shows in STATUS bit 4 or 5, and a cleared flag matters
+       only after a weight parity error that was already reported, so two
+       upsets. Software clears an unexplained STATUS bit with the repair
+       procedure.
+     - None needed for the exception. A flag upset test was not written.
+   * - 33
+     - Two flips of one weight byte give one TMR_CORRECTIONS increment,
+       because the second makes parity good, while the counter table said
+       one per flip.
+     - low
+     - The counter counts register parity errors reported (section 12.3),
+       with the reporting rule of section 11.
+     - ``wstore_rh0``: second flip keeps the error state. A counter check on
+       the double flip was not written.

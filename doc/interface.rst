@@ -524,10 +524,12 @@ block rows, the first block of the same row in any later frame is at least
 the tenth record after the failing block. When a frame has fewer than eight
 block rows, the first record of the frame issued after it waits until every
 earlier record has left the coder FIFO and every report on them has been
-made, so that all of them are seen before the new frame starts. The full ROI
-never waits. A restart in between needs nothing more, because the next frame
-refreshes every row, and several errors in one frame set their rows one by
-one. A receiver can therefore see the owed flag on a row that is not the
+made, so that all of them are seen before the new frame starts. The coder
+derives this from its FIFO pointers and from the time since the last record
+was issued, never from its credit count, so an upset can delay the frame
+start by at most 64 cycles but cannot hold it. The full ROI never waits.
+A restart in between needs nothing more, because the next frame refreshes
+every row, and several errors in one frame set their rows one by one. A receiver can therefore see the owed flag on a row that is not the
 refresh row and must not take it as the refresh row.
 
 ECC results of the reference are ignored for the blocks of a row whose fresh
@@ -640,7 +642,10 @@ until the restart completes. The sequencer then does the following.
 3. The line buffer and the parser are cleared, and the parser is out of frame.
 4. The next frame accepted is coded all INTRA with frame cause bit 9.
 
-The restart completes when the aborted frame's end has been issued, or at once
+A frame start held for the coder to drain (section 8.3) is discarded with the
+frame in step 2, and the next frame start waits at most until the coder has
+popped the aborted frame's end, so the restart needs no step of its own for
+it. The restart completes when the aborted frame's end has been issued, or at once
 when there is none. RESTARTS counts it, the log records it and IRQ_STATUS bit 5
 is set. The watchdog starts the same restart when CTRL.WDOG_RESTART_EN is set.
 A restart written while one is in progress has no further effect.
@@ -728,19 +733,36 @@ the cycle after its parity error is first seen until it is written, which
 leaves its parity good. A write of its word with the byte's strobe low does
 not clear it, and neither does a second flip that makes its parity good
 again. The bank is in error while any of its bytes is, and STATUS bit 4
-(bank 0) and bit 5 (bank 1) show it. A block is refused LATENT when its
-frame's bank is in error in the cycle of its step 5 (section 7.2), which is
-taken 28 cycles after the block's record enters the core (Pagosa-AE
-Microarchitecture, section 3.2). A parity error therefore stops LATENT for
-every block whose step 5 comes one cycle or more after the error is first
-seen. A block decided LATENT before that, whose latents or reconstruction
-were computed with the flipped weight, differs from the receiver's copy and
-is repaired, with every block predicted from it, by the next refresh of its
-row. The frames that use the bank are coded without LATENT until it is
-rewritten. Because the active bank cannot be written, software writes a
-correct set into the shadow bank, swaps it in and then rewrites the flagged
-bank, which is now the shadow bank. The parity error itself is counted,
-logged and raises IRQ bit 1 as any register parity error. In RAD_HARD=1
+(bank 0) and bit 5 (bank 1) show it. No block of a frame that uses the bank
+is LATENT if its rows were all accepted on ``s_axis`` after the cycle in
+which the error is first seen. A block whose rows were all accepted before
+that cycle may be LATENT or not. When it is LATENT, all its weight reads were
+made before the flip, so its latents and reconstruction match the
+receiver's copy. A testbench at the ports accepts either outcome for such a
+block. The exact boundary is internal: step 5 (section 7.2) reads the bank's
+error state 28 cycles after the block's record enters the core (Pagosa-AE
+Microarchitecture, section 3.2). The frames that use the bank are coded
+without LATENT until it is rewritten.
+
+Because the active bank cannot be written, software repairs a flagged bank
+in the following order.
+
+1. It writes a correct set into the shadow bank and swaps it in.
+2. It waits until COMMAND.SWAP reads 0 and then until BANK_COUNT shows no
+   frame using the flagged bank, which is now the shadow bank. Frames
+   accepted before the swap still use it, and every write to it returns
+   pslverr until they are coded (section 12.1).
+3. It rewrites all 260 words of the flagged bank with every byte strobe
+   set, after which STATUS bit 4 or 5 reads 0.
+
+The parity error itself is counted, logged and raises IRQ bit 1 as any
+register parity error. The 1,034 error flags of each bank carry no parity
+of their own. A flag set by an upset stops LATENT for the bank's frames and
+shows in STATUS bit 4 or 5, without a count, log entry or interrupt, and it
+never lets a wrong weight through. A flag cleared by an upset matters only
+after an earlier weight parity error, which was already reported, so it
+needs two upsets. Software that finds STATUS bit 4 or 5 set without a
+logged register parity error clears it with the same repair. In RAD_HARD=1
 builds the weights are triplicated and STATUS bits 4 and 5 read 0.
 
 The watchdog counts cycles in which ``s_axis_tvalid`` is high,
@@ -878,7 +900,7 @@ n   Name                     Counts
 18  REF_UNCORRECTABLE        reference words uncorrectable
 19  OB_CORRECTED             output-buffer words corrected
 20  OB_UNCORRECTABLE         output-buffer words uncorrectable
-21  TMR_CORRECTIONS          cycles with a voter mismatch, and register parity errors (one per flip)
+21  TMR_CORRECTIONS          cycles with a voter mismatch, and register parity errors reported (section 11)
 22  PACKETS                  packets sent
 23  IDLE_WORDS               idle words sent
 24  IN_STALL_CYCLES          cycles with s_axis_tvalid high and s_axis_tready low

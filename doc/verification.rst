@@ -71,7 +71,8 @@ bcode                  yes         every mode, runs, headers, padding, link spac
                                    throughput, upsets, stream read back by an
                                    independent reader, extreme latents, coder
                                    FIFO errors with clamped values, upsets in
-                                   queued record headers, drained flag
+                                   queued record headers, drained flag, credit
+                                   count deposited one too high
 mon                    yes         counters, meeting rules, log, alarm, watchdog
 link                   yes         packets, idle fill, flush, held backpressure,
                                    output-buffer double error
