@@ -9,6 +9,8 @@ module pag_mode_assert
     input logic                              clk,
     input logic                              rst_n,
     input rec_t                              seq_core_rec,
+    input frame_desc_t    [    NUM_TAGS-1:0] seq_core_desc,
+    input logic           [             1:0] wstore_mode_bank_error,
     input logic                              blockscan_mode_line_valid,
     input logic                              refstore_mode_line_valid,
     input logic                              line_valid_s3,
@@ -246,6 +248,28 @@ module pag_mode_assert
   ) && ($past(
       dec_mode_rec.line, RecToWb
   ) == mode_refstore_wb.line));
+
+  // A block is refused LATENT when its frame's weight bank is in error in
+  // cycle A+28 (RAD_HARD=0). The bank is taken at admission, and the error
+  // seen in A+28 is checked at the header push.
+  localparam int Step5 = LAT_LATENT_OK + 1;
+  logic [Step5-1:0] step5_bank_q;
+  logic             step5_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step5_bank_q <= '0;
+    end else begin
+      step5_bank_q <= {step5_bank_q[Step5-2:0], seq_core_desc[seq_core_rec.tag].hdr.bank};
+    end
+  end
+
+  assign step5_error = wstore_mode_bank_error[step5_bank_q[Step5-1]];
+
+  a_latent_bank_clean :
+  assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT) |-> !$past(
+      step5_error, LAT_WB - Step5
+  ));
 
   a_latent_lines_zero :
   assert property (mode_bcode_line_valid && (line_mode == MODE_LATENT) && !mode_bcode_hdr_valid
