@@ -257,6 +257,7 @@ register (1,034 flags a bank), set by the register's error report and
 cleared by its write enable, and a registered OR of the next flag values. The
 OR goes to ``pag_mode``, which refuses LATENT in cycle A+28 when the block's
 bank is flagged, and to STATUS. A retiming register on this path would move
-the boundary, which the specification states only at the ports. The flags
+the boundary, which the specification states only at the ports, so the
+``pag_mode`` checker asserts the A+28 rule (``a_latent_bank_clean``). The flags
 are single flops without parity (interface section 11). They are absent from
 the RAD_HARD=1 build, where the OR is tied low.

@@ -310,7 +310,11 @@ The findings are listed in the following table.
      - None. Eight rows keep the margin of one slot taken in finding 23,
        so that no report timing is exactly at its bound. The hold ends in
        the same cycle as before the change of finding 28.
-     - ``err_cf_double_bound`` (8 x 56 ROI). The 256 x 56 back-to-back run
+     - ``err_cf_double_small_roi``. ``err_cf_double_bound`` (8 x 56 ROI)
+       fails here and on the release before this change, because it expects
+       seven records after the failing block before the report, and the
+       hold at seven rows allows only the rest of the frame and its end
+       record. Its ROI needs eight block rows. The 256 x 56 back-to-back run
        of IN_STALL_CYCLES was not made.
    * - 30
      - The repair procedure of a flagged weight bank omitted the wait for
@@ -335,10 +339,11 @@ The findings are listed in the following table.
        error is LATENT, and one whose rows were accepted before may go
        either way and matches the receiver when LATENT (section 11). Cycle
        A+28 stays in the microarchitecture.
-     - ``mode_latent_rh0``: error state read in cycle A+28 alone.
-       ``weight_parity_bound_rh0``. The sweep of the flip over one slot and
-       the assertion of the A+28 rule in the ``pag_mode`` checker were not
-       written.
+     - Assertion ``a_latent_bank_clean`` in the ``pag_mode`` checker: no
+       LATENT header when the block's bank was flagged in cycle A+28, with
+       the bank taken at admission. ``mode``, ``mode_latent_rh0`` and
+       ``weight_parity_bound_rh0`` pass with it on the team's simulator.
+       The sweep of the flip over one slot was not written.
    * - 32
      - The 2,068 weight error flags of the RAD_HARD=0 build have no parity.
        An upset that sets one stops LATENT for the bank's frames with no
