@@ -251,7 +251,7 @@ The findings are listed in the following table.
      - ``bcode`` unit test: drained flag against a model of pops and line
        reads, never high with a report still to come. ``seq`` unit test and
        assertion ``a_start_drained``: frames after small frames start only
-       drained. ``err_cf_double_bound``: 8 x 56 ROI with the coder FIFO held
+       drained. ``err_cf_double_bound``: 8 x 64 ROI with the coder FIFO held
        full. ``err_cf_double_small_roi``: 24 x 16 and 8 x 8 ROIs, row
        refreshed in the next frame.
    * - 24
@@ -310,12 +310,9 @@ The findings are listed in the following table.
      - None. Eight rows keep the margin of one slot taken in finding 23,
        so that no report timing is exactly at its bound. The hold ends in
        the same cycle as before the change of finding 28.
-     - ``err_cf_double_small_roi``. ``err_cf_double_bound`` (8 x 56 ROI)
-       fails here and on the release before this change, because it expects
-       seven records after the failing block before the report, and the
-       hold at seven rows allows only the rest of the frame and its end
-       record. Its ROI needs eight block rows. The 256 x 56 back-to-back run
-       of IN_STALL_CYCLES was not made.
+     - ``err_cf_double_small_roi``. ``err_cf_double_bound`` runs on an 8 x 64
+       ROI, the smallest without the hold. The 256 x 56 back-to-back run of
+       IN_STALL_CYCLES was not made.
    * - 30
      - The repair procedure of a flagged weight bank omitted the wait for
        its BANK_COUNT to reach 0 after the swap. Frames accepted before the

@@ -181,7 +181,7 @@ err_cf_double_rh0              of a frame, among them the last of a slice and
                                their rows refreshed in the next frame
 err_cf_single                  corrected coder FIFO word, packets identical to
                                a run without it
-err_cf_double_bound            double error on an 8 x 56 ROI with the coder
+err_cf_double_bound            double error on an 8 x 64 ROI with the coder
                                FIFO held full behind the link: at most eight
                                records between the block and its report, row
                                refreshed in the next frame

@@ -461,6 +461,4 @@ latent_swap_upset_voters.timeout        := 600
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
-KNOWN_FAILING += err_cf_double_small_roi  # the coder FIFO refresh falls in the frame after next below seven block rows
-KNOWN_FAILING += weight_parity_bound_rh0  # no containment yet: LATENT keeps using a bank with a weight parity error
 

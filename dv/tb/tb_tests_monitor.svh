@@ -304,8 +304,9 @@ endtask
 // ----------------------------------------------------------------------------
 // err_cf_double_bound
 // ----------------------------------------------------------------------------
-// ROI of one block column and seven block rows, the smallest for which the
-// specification promises the refresh in the next frame. Eight records
+// ROI of one block column and eight block rows, the smallest whose frames
+// start without waiting for the coder to drain (section 8.3), so the
+// refresh in the next frame rests on the credit bound alone. Nine records
 // follow a block there before its row comes again: the rest of its frame,
 // the end record, the next header and the rows above it. The coder FIFO is
 // held full, so seven records wait behind the failing block when the coder
@@ -313,12 +314,12 @@ endtask
 // expects the owed flag on the row in the next frame.
 task automatic test_err_cf_double_bound();
   int target;
-  cf_backlog_run(8, 56, 3, 0, 40, target);
+  cf_backlog_run(8, 64, 3, 0, 40, target);
   check(owe_records >= 7,
         $sformatf("%0d records issued after the failing block before its report, so the coder FIFO was not full",
                   owe_records));
   // forced: frame 0 all, each refresh row, row 3 of the next frame
-  counter_check(C_FORCED_INTRA_BLOCKS, 7 + 39 + 1);
+  counter_check(C_FORCED_INTRA_BLOCKS, 8 + 39 + 1);
 endtask
 
 // ----------------------------------------------------------------------------
