@@ -130,8 +130,8 @@ mutants:
 # build/tests/<test>.coverage.dat.
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 
-coverage: $(VERILATOR_RUNS)
-	@$(PYTHON) scripts/coverage.py --dir $(TEST_DIR) --tests '$(ALL_TESTS)' \
+coverage: $(addprefix run-,$(addsuffix .verilator,$(VERILATOR_TESTS)))
+	@$(PYTHON) scripts/coverage.py --dir $(TEST_DIR) --tests '$(VERILATOR_TESTS)' \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --summary $(TEST_DIR)/coverage.txt \
 	  --missed $(TEST_DIR)/coverage_missed.txt
 
