@@ -90,6 +90,8 @@ class Coverage:
             if kind == "branch" or item.get("o") in ARMS:
                 self.branches[path, line, int(item.get("n", 0)), item.get("o", "")] += count
         elif kind == "covergroup":
+            if item.get("bin_type") in ("illegal", "ignore"):
+                return
             hier, name = item["h"], item["bin"]
             point = hier[:-len(name) - 1] if hier.endswith("." + name) else hier
             self.bins[point, name] += count
