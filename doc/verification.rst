@@ -516,7 +516,12 @@ to the end, so they have not run on Verilator.
 7. Known Issues
 ===============
 
-Each known issue is listed with its reason in the following table.
+Each known issue is listed with its reason in the following table. None of
+them is a known data corruption or hang of the product build (LATENT=1,
+RAD_HARD=1): where an item concerns upsets, the row says why its effect stays
+within the requirement that an upset corrupts decoded output for at most the
+refresh period plus one frame and nothing hangs, or which build it is
+confined to.
 
 .. list-table::
    :header-rows: 1
@@ -545,16 +550,26 @@ Each known issue is listed with its reason in the following table.
        registers (342 bits, among them the sequencer state and phase, the
        watchdog count, the coder credit and the link's quiet count) are
        written in every cycle, so a transient in that voter can reach all
-       copies (design review finding 20). ``make synth`` lists them.
+       copies (design review finding 20). ``make synth`` lists them. The
+       campaign injects upsets into flip-flops and RAM words, where a single
+       upset never reaches this case. A transient that does corrupts at most
+       the frames in flight: the coder credit is reloaded from the FIFO
+       pointers whenever the pipeline empties, and a stalled sequencer is
+       restarted by the watchdog when CTRL.WDOG_RESTART_EN is set.
    * - RAD_HARD=0 parity cannot repair computed state
      - A parity flip in a count, pointer or state register of the RAD_HARD=0
        build is reported once, but the register keeps computing from its
        flipped value until ``rst_n`` (finding 19). A flipped active weight
-       is contained (finding 21, ``weight_parity_bound_rh0``).
+       is contained (finding 21, ``weight_parity_bound_rh0``). This build is
+       the lab build without triplication, so the requirement's upset bound
+       is met by the RAD_HARD=1 product only. The flip is reported at once
+       (TMR_CORRECTIONS, log, IRQ bit 1), and software recovers with
+       ``rst_n``.
    * - Packer accumulator unprotected
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
-       ``upset_unprotected`` saw at most three frames decoded wrong.
+       ``upset_unprotected`` saw at most three frames decoded wrong, within
+       the refresh period plus one frame, and no hang.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
