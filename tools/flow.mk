@@ -145,6 +145,14 @@ VL_COVERAGE_UNIT_VLT  ?= dv/coverage.vlt
 VL_COVERAGE_TOP_VLT   ?= dv/coverage_top.vlt
 VL_COVERAGE_RUN_FLAGS ?= +verilator+coverage+file+$(TEST_DIR)/$*.coverage.dat
 
+# Only the product's top-level image (full build, RAD_HARD=1) takes line
+# coverage and -O1. The images of the reduced builds carry the cover points
+# alone and are compiled at -O0 like the unit images, because each top-level
+# image cost about a quarter hour of CPU time and CI must fit two cores. The
+# RTL of the reduced builds is reached by the unit tests of both settings.
+VL_FULL_IMAGE             ?= _top
+VL_COVERAGE_REDUCED_FLAGS ?= --coverage-user
+
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
 VL_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
@@ -185,9 +193,10 @@ image_options  = $(if $(call is_top_image,$1),$(image$1.options),$(call test_opt
 $(foreach t,$(TOP_TESTS),$(if $(call test_own_image,$t),,$(eval image$(call top_image,$t).params := $($t.params))$(eval image$(call top_image,$t).options := $(call test_options,$t))))
 image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdir $(c:.c=.o))))
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
-image_opt      = $(if $(call image_is_top,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
+image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
+image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
 image_groups   = $(if $(call image_is_top,$1),--output-groups 0)
-image_coverage = $(if $(VL_COVERAGE_FLAGS),$(VL_COVERAGE_FLAGS) $(if $(call image_is_top,$1),$(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_UNIT_VLT)))
+image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_UNIT_VLT)))
 
 # A test runs on the simulators named in NAME.sims, or on every one.
 test_sims      = $(or $($1.sims),$(SIMULATORS))
