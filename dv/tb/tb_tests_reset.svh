@@ -227,16 +227,20 @@ task automatic test_restart_after_end();
 
   foreach (delays[i]) begin
     frame_c stepped;
+    int     stepped_number;
     longint done_before;
     longint write_cycle;
     longint read_cycle;
     int     reads;
-    stepped     = flat_frame(47, width, height);
-    done_before = frames_done;
+    stepped        = flat_frame(47, width, height);
+    stepped_number = stepped.number;
+    done_before    = frames_done;
     fork
       u_source.send_frame(stepped);
     join_none
-    wait (end_issue_frame == stepped.number);
+    // Verilator evaluates a wait condition before the handle is set, so the
+    // frame number is waited on as a plain value
+    wait (end_issue_frame == stepped_number);
     next_cycle();
     if (delays[i] > 0) wait_cycles(delays[i]);
     u_apb.write(A_COMMAND, 32'h1, err);
