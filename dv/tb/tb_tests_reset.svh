@@ -238,8 +238,8 @@ task automatic test_restart_after_end();
     fork
       u_source.send_frame(stepped);
     join_none
-    // Verilator evaluates a wait condition before the handle is set, so the
-    // frame number is waited on as a plain value
+    // The frame number is waited on as a plain value, because one simulator
+    // evaluates a wait condition before the handle is set
     wait (end_issue_frame == stepped_number);
     next_cycle();
     if (delays[i] > 0) wait_cycles(delays[i]);
