@@ -1,0 +1,62 @@
+# =============================================================================
+# config.mk  Layout of one Pagosa-AE unit on IHP SG13G2
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+# PNR_UNIT names the unit and SYNTH_NETLIST_FILES its synthesized netlist.
+PNR_HOME := $(abspath $(dir $(DESIGN_CONFIG)))
+
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(PNR_HOME)/pag_unit.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNERS = slow fast
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist \
+              RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_512x8_c2_bm_bist \
+              RM_IHPSG13_2P_512x16_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS       = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+export MACRO_PLACE_HALO = 20 20
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# Core utilization by unit, from the cell area of synthesis. Units with
+# macros get room for the macros' halos and the channels between them.
+utilization.pag_refstore  = 30
+utilization.pag_link      = 30
+utilization.pag_bcode     = 35
+utilization.pag_blockscan = 20
+utilization.pag_ingest    = 40
+
+export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),50)
+export PDN_TCL          = $(PNR_HOME)/pdn.tcl
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 0.2
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+# Slack by corner and unrouted nets, after the flow's own final report
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
