@@ -5,8 +5,8 @@
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
-array set single {top "" files "" sdc "" out "" threads 1}
-array set multi {param {} define {} lib {} lef {} dont_use {} keep {} rebuild {}}
+array set single {top "" files "" sdc "" out "" threads 1 stages "" reference ""}
+array set multi {param {} define {} lib {} lef {} dont_use {} keep {} rebuild {} reset {}}
 
 set words $argv
 while {[llength $words] > 0} {
@@ -85,7 +85,10 @@ foreach param $multi(param) {
 }
 read_rtl {*}$options [expand_list $single(files)]
 
-set_reset_inputs rst_n
+if {[llength $multi(reset)] == 0} {
+  set multi(reset) rst_n
+}
+set_reset_inputs $multi(reset)
 set_design_rules -same_polarity
 if {[llength $multi(rebuild)] > 0} {
   set_design_rules -rebuild [join $multi(rebuild) ,]
@@ -99,9 +102,17 @@ read_sdc $single(sdc)
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {$single(stages) ne ""} {
+  synthesize -stages $single(stages)
+} else {
+  synthesize
+}
 
 set out $single(out)
+if {$single(reference) ne ""} {
+  write_reference -findings $single(reference).findings $single(reference)
+}
 write_netlist -flat -paths $out/$single(top).v
 write_register_record -flat $out/registers.tsv
 

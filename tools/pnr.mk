@@ -1,0 +1,132 @@
+# =============================================================================
+# pnr.mk  Tool commands for unit synthesis, layout and netlist checks
+# =============================================================================
+
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+PNR_BUILD   := full_rh
+PNR_UNITS   := pag_ingest pag_blockscan pag_refstore pag_enc pag_dec pag_mode \
+               pag_bcode pag_link pag_wstore pag_seq pag_mon
+PNR_DIR     := $(BUILD_DIR)/pnr
+PNR_CONFIG  := pnr/config.mk
+PNR_SDC     := pnr/pag_unit.sdc
+PNR_REPORT  := $(PYTHON) pnr/report.py
+PNR_CORES   ?= 6
+PNR_TIMEOUT ?= 10800
+EQ_TIMEOUT  ?= 3600
+
+# Units whose registers are triplicated in a RAD_HARD build
+PNR_TMR_UNITS := pag_ingest pag_blockscan pag_refstore pag_mode pag_bcode \
+                 pag_link pag_wstore pag_seq pag_mon
+
+# Parameters and reset ports of each unit as the top level sets them. The
+# coder arrays take neither parameter nor triplicated reset.
+pnr_params = $(if $(filter pag_enc pag_dec,$1),,$(if $(filter pag_mode pag_wstore,$1),LATENT=$(latent.full)) \
+             RAD_HARD=$(rad_hard.rh)) $(PNR_PARAMS.$1)
+pnr_resets = rst_n $(if $(filter pag_enc pag_dec,$1),,rst_tmr_n)
+
+pnr_flow    = $(PNR_DIR)/$1/flow
+pnr_results = $(call pnr_flow,$1)/results/ihp-sg13g2/$1/base
+pnr_netlist = $(call pnr_results,$1)/6_final.v
+pnr_make    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_UNIT=$1 \
+              WORK_HOME=$(abspath $(call pnr_flow,$1)) \
+              SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$1/synth/$1.v) \
+              OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
+
+PNR_SYNTH_RUNS  := $(addprefix pnr-synth-,$(PNR_UNITS))
+PNR_LAYOUT_RUNS := $(addprefix pnr-layout-,$(PNR_UNITS))
+PNR_EQ_RUNS     := $(addprefix pnr-eq-,$(PNR_UNITS))
+PNR_TMR_RUNS    := $(addprefix pnr-tmr-,$(PNR_TMR_UNITS))
+PNR_TARGETS     := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr pnr-report $(PNR_SYNTH_RUNS) $(PNR_LAYOUT_RUNS) $(PNR_EQ_RUNS) $(PNR_TMR_RUNS) \
+        $(PNR_TARGETS)
+
+# -----------------------------------------------------------------------------
+# Unit synthesis
+# -----------------------------------------------------------------------------
+# Each unit is synthesized alone with the layout's constraints. The stages and
+# the reference are written for the equivalence check of the routed netlist.
+$(PNR_SYNTH_RUNS): pnr-synth-%:
+	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
+	@$(SYNTHCHECK) run --log $(PNR_DIR)/$*/synth/synth.log \
+	  --time-file $(PNR_DIR)/$*/synth/runtime.txt --timeout $(SYNTH_TIMEOUT) -- \
+	  $(GATESYN) tools/synth.tcl -top $* -files $(call build_files,$(PNR_BUILD)) \
+	  -sdc $(PNR_SDC) -out $(PNR_DIR)/$*/synth -threads $(PNR_CORES) \
+	  -define PAG_SRAM_MACROS $(addprefix -param ,$(call pnr_params,$*)) \
+	  $(addprefix -reset ,$(call pnr_resets,$*)) \
+	  $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
+	  $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -rebuild ,$(SYNTH_REBUILD)) \
+	  -stages $(PNR_DIR)/$*/eq/in/stages -reference $(PNR_DIR)/$*/eq/in/ref.v
+	@$(SYNTHCHECK) report --name $* --dir $(PNR_DIR)/$*/synth --top $* \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) --summary $(PNR_DIR)/$*/synth/summary.txt
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The stock flow runs the router in place of openroad on the unit's netlist.
+$(PNR_LAYOUT_RUNS): pnr-layout-%:
+	@rm -rf $(call pnr_flow,$*) && mkdir -p $(call pnr_flow,$*)
+	@start=$$(date +%s); \
+	if timeout $(PNR_TIMEOUT) $(call pnr_make,$*) finish > $(call pnr_flow,$*)/flow.log 2>&1; then \
+	  result=0; else result=1; fi; \
+	echo $$(( $$(date +%s) - start )) > $(call pnr_flow,$*)/runtime.txt; \
+	echo "layout $* in $$(cat $(call pnr_flow,$*)/runtime.txt) s, log $(call pnr_flow,$*)/flow.log"; \
+	exit $$result
+
+# -----------------------------------------------------------------------------
+# Routed netlist checks
+# -----------------------------------------------------------------------------
+# The checker refuses inputs in its working folder, so they lie one below it.
+PNR_EQ_LIB = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+
+$(PNR_EQ_RUNS): pnr-eq-%:
+	@test -f $(call pnr_netlist,$*) || { echo "eqcheck $*: FAILED, no routed netlist"; exit 1; }
+	@cp $(call pnr_netlist,$*) $(PNR_DIR)/$*/eq/in/net.v
+	@printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$*'" \
+	  "verilog_design2_top: '$*'" \
+	  "liberty_files: ['$(PNR_EQ_LIB)']" \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: $(EQ_TIMEOUT)" > $(PNR_DIR)/$*/eq/job.yaml
+	@cd $(PNR_DIR)/$*/eq && start=$$(date +%s); \
+	if timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml > eq.log 2>&1; then \
+	  result=0; echo "PASS eqcheck $* in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  result=1; echo "FAILED eqcheck $* in $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/eq/eq.log"; \
+	fi; \
+	echo $$result > status; exit $$result
+
+$(PNR_TMR_RUNS): pnr-tmr-%:
+	@test -f $(call pnr_netlist,$*) || { echo "tmr $*: FAILED, no routed netlist"; exit 1; }
+	@$(SLANG) --quiet --top $* --ignore-unknown-modules -D PAG_SRAM_MACROS \
+	  $(addprefix -G ,$(call pnr_params,$*)) -f $(call build_files,$(PNR_BUILD)) \
+	  --ast-json $(PNR_DIR)/$*/elab.json > $(PNR_DIR)/$*/elab.log 2>&1 \
+	  || { echo "tmr $*: FAILED, the unit does not elaborate"; exit 1; }
+	@$(TMRCHECK) --name $* --elab $(PNR_DIR)/$*/elab.json --netlist $(call pnr_netlist,$*) \
+	  --record $(PNR_DIR)/$*/synth/registers.tsv --lib $(SYNTH_CELL_LIB) --rad-hard 1 \
+	  --summary $(PNR_DIR)/$*/tmr.txt > /dev/null
+
+# -----------------------------------------------------------------------------
+# All units
+# -----------------------------------------------------------------------------
+# Every step of a unit runs, so that the report shows all that failed.
+$(PNR_TARGETS): pnr-%:
+	-@$(MAKE) --no-print-directory pnr-synth-$* && $(MAKE) --no-print-directory pnr-layout-$*
+	-@$(MAKE) --no-print-directory pnr-eq-$*
+	-@$(if $(filter $*,$(PNR_TMR_UNITS)),$(MAKE) --no-print-directory pnr-tmr-$*)
+
+pnr-report:
+	@$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS)
+
+pnr: $(PNR_TARGETS)
+	@$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS)
