@@ -80,12 +80,17 @@ $(PNR_LAYOUT_RUNS): pnr-layout-%:
 # Routed netlist checks
 # -----------------------------------------------------------------------------
 # The checker refuses inputs in its working folder, so they lie one below it.
+# Where the reference holds an x (such as a read past the end of an array),
+# the netlist may take any value there.
 PNR_EQ_LIB = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 
 $(PNR_EQ_RUNS): pnr-eq-%:
+	@rm -f $(PNR_DIR)/$*/eq/status
 	@test -f $(call pnr_netlist,$*) || { echo "eqcheck $*: FAILED, no routed netlist"; exit 1; }
 	@cp $(call pnr_netlist,$*) $(PNR_DIR)/$*/eq/in/net.v
-	@printf '%s\n' \
+	@if grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/in/ref.v.findings; \
+	then golden_x=dont_care; else golden_x=free; fi; \
+	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
 	  "  - ['in/net.v', 'in/ref.v.boxes']" \
@@ -93,7 +98,7 @@ $(PNR_EQ_RUNS): pnr-eq-%:
 	  "verilog_design2_top: '$*'" \
 	  "liberty_files: ['$(PNR_EQ_LIB)']" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $$golden_x" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
@@ -107,6 +112,7 @@ $(PNR_EQ_RUNS): pnr-eq-%:
 	echo $$result > status; exit $$result
 
 $(PNR_TMR_RUNS): pnr-tmr-%:
+	@rm -f $(PNR_DIR)/$*/tmr.txt
 	@test -f $(call pnr_netlist,$*) || { echo "tmr $*: FAILED, no routed netlist"; exit 1; }
 	@$(SLANG) --quiet --top $* --ignore-unknown-modules -D PAG_SRAM_MACROS \
 	  $(addprefix -G ,$(call pnr_params,$*)) -f $(call build_files,$(PNR_BUILD)) \
@@ -114,7 +120,8 @@ $(PNR_TMR_RUNS): pnr-tmr-%:
 	  || { echo "tmr $*: FAILED, the unit does not elaborate"; exit 1; }
 	@$(TMRCHECK) --name $* --elab $(PNR_DIR)/$*/elab.json --netlist $(call pnr_netlist,$*) \
 	  --record $(PNR_DIR)/$*/synth/registers.tsv --lib $(SYNTH_CELL_LIB) --rad-hard 1 \
-	  --summary $(PNR_DIR)/$*/tmr.txt > /dev/null
+	  --summary $(PNR_DIR)/$*/tmr.txt > $(PNR_DIR)/$*/tmr.log; \
+	status=$$?; tail -n 1 $(PNR_DIR)/$*/tmr.log; exit $$status
 
 # -----------------------------------------------------------------------------
 # All units
@@ -129,4 +136,14 @@ pnr-report:
 	@$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS)
 
 pnr: $(PNR_TARGETS)
-	@$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS)
+	@failed=0; \
+	$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS) || failed=1; \
+	for unit in $(PNR_UNITS); do \
+	  [ "$$(cat $(PNR_DIR)/$$unit/eq/status 2>/dev/null)" = 0 ] \
+	    || { echo "eqcheck $$unit: FAILED or not run"; failed=1; }; \
+	done; \
+	for unit in $(PNR_TMR_UNITS); do \
+	  grep -q '^PASS tmr' $(PNR_DIR)/$$unit/tmr.txt 2>/dev/null \
+	    || { echo "tmr $$unit: FAILED or not run"; failed=1; }; \
+	done; \
+	exit $$failed

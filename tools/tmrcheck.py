@@ -10,8 +10,10 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
-PIN = re.compile(r"^\s*\.([\w$]+)\(\s*(.*?)\s*\)\s*,?\s*$")
+# Synthesis puts every pin on a line of its own. Layout writes the first pin
+# on the instance line and closes the cell on the last pin's line.
+INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\((.*)$")
+PIN = re.compile(r"^\s*\.([\w$]+)\(\s*(.*?)\s*\)\s*(?:,|\);)?\s*$")
 COPY_NAME = re.compile(r"^(.*)\.g_tmr\.copy([012])_q(?:\[(\d+)\])?$")
 VOTER_NAME = re.compile(r"^(.*)\.g_tmr\.u_(vote|feedback[012])\.")
 COPIES = 3
@@ -168,9 +170,12 @@ def read_netlist(path, flops, outputs):
         for line in netlist:
             if current is None:
                 match = INSTANCE.match(line)
-                if match and match.group(1) in outputs:
-                    current = (match.group(1), match.group(2).lstrip("\\"), {})
-                continue
+                if not match or match.group(1) not in outputs:
+                    continue
+                current = (match.group(1), match.group(2).lstrip("\\"), {})
+                line = match.group(3)
+                if not line.strip():
+                    continue
             pin = PIN.match(line)
             if pin:
                 current[2][pin.group(1)] = pin.group(2)
