@@ -49,6 +49,9 @@ utilization.pag_ingest    = 40
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),50)
 export PDN_TCL          = $(PNR_HOME)/pdn.tcl
 
+export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/floorplan.tcl
+export POST_FLOORPLAN_TCL = $(PNR_HOME)/floorplan.tcl
+
 # -----------------------------------------------------------------------------
 # Timing repair
 # -----------------------------------------------------------------------------
