@@ -82,7 +82,9 @@ $(PNR_LAYOUT_RUNS): pnr-layout-%:
 # The checker refuses inputs in its working folder, so they lie one below it.
 # Where the reference holds an x (such as a read past the end of an array),
 # the netlist may take any value there.
-PNR_EQ_LIB = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+# The SRAM macros' Liberty files make them boxes compared at their pins.
+comma      := ,
+pnr_eq_libs = $(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYNTH_LIBS)))
 
 $(PNR_EQ_RUNS): pnr-eq-%:
 	@rm -f $(PNR_DIR)/$*/eq/status
@@ -96,7 +98,7 @@ $(PNR_EQ_RUNS): pnr-eq-%:
 	  "  - ['in/net.v', 'in/ref.v.boxes']" \
 	  "verilog_design1_top: '$*'" \
 	  "verilog_design2_top: '$*'" \
-	  "liberty_files: ['$(PNR_EQ_LIB)']" \
+	  "liberty_files: [$(pnr_eq_libs)]" \
 	  "mode: replace" \
 	  "golden_x: $$golden_x" \
 	  "coarse_cells: true" \
