@@ -47,15 +47,19 @@ utilization.pag_blockscan = 20
 utilization.pag_ingest    = 40
 
 # The weight banks pass between wstore and the coder arrays as some 16,000
-# port bits. These units take a pin on every track, and the coder arrays a
-# core large enough for the pins rather than for the cells.
+# port bits. wstore takes a pin on every track. The coder arrays get a core
+# large enough for the pins rather than for the cells and place their pins on
+# two layers each way, because pins on every track of their shorter edges
+# left thousands of spacing faults.
 utilization.pag_enc = 20
 utilization.pag_dec = 20
 
-wide_ports = pag_wstore pag_enc pag_dec
+wide_ports = pag_enc pag_dec
 
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),50)
-export PLACE_PINS_ARGS  = $(if $(filter $(PNR_UNIT),$(wide_ports)),-min_distance 1 -min_distance_in_tracks)
+export PLACE_PINS_ARGS  = $(if $(filter $(PNR_UNIT),pag_wstore),-min_distance 1 -min_distance_in_tracks)
+export IO_PLACER_H      = $(if $(filter $(PNR_UNIT),$(wide_ports)),Metal3 Metal5,Metal3)
+export IO_PLACER_V      = $(if $(filter $(PNR_UNIT),$(wide_ports)),Metal2 Metal4,Metal2)
 export PDN_TCL          = $(PNR_HOME)/pdn.tcl
 
 export PRE_FLOORPLAN_TCL  = $(PNR_HOME)/floorplan.tcl
