@@ -134,10 +134,8 @@ $(PNR_TARGETS): pnr-%:
 	-@$(MAKE) --no-print-directory pnr-eq-$*
 	-@$(if $(filter $*,$(PNR_TMR_UNITS)),$(MAKE) --no-print-directory pnr-tmr-$*)
 
+# The figures of every unit, then the verdicts of its netlist checks
 pnr-report:
-	@$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS)
-
-pnr: $(PNR_TARGETS)
 	@failed=0; \
 	$(PNR_REPORT) --dir $(PNR_DIR) $(PNR_UNITS) || failed=1; \
 	for unit in $(PNR_UNITS); do \
@@ -148,4 +146,8 @@ pnr: $(PNR_TARGETS)
 	  grep -q '^PASS tmr' $(PNR_DIR)/$$unit/tmr.txt 2>/dev/null \
 	    || { echo "tmr $$unit: FAILED or not run"; failed=1; }; \
 	done; \
+	[ $$failed = 0 ] && echo "PASS pnr: layout, equivalence and triplication of every unit"; \
 	exit $$failed
+
+pnr: $(PNR_TARGETS)
+	@$(MAKE) --no-print-directory pnr-report
