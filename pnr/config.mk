@@ -49,8 +49,8 @@ utilization.pag_ingest    = 40
 # The weight banks pass between wstore and the coder arrays as some 16,000
 # port bits. wstore takes a pin on every track. The coder arrays get a core
 # large enough for the pins rather than for the cells and place their pins on
-# two layers each way, because pins on every track of their shorter edges
-# left thousands of spacing faults.
+# two layers each way. With a pin on every track of one layer their edges
+# were nearly full, and routing left thousands of spacing faults there.
 utilization.pag_enc = 20
 utilization.pag_dec = 20
 
