@@ -29,7 +29,7 @@ pnr_resets = rst_n $(if $(filter pag_enc pag_dec,$1),,rst_tmr_n)
 pnr_flow    = $(PNR_DIR)/$1/flow
 pnr_results = $(call pnr_flow,$1)/results/ihp-sg13g2/$1/base
 pnr_netlist = $(call pnr_results,$1)/6_final.v
-pnr_make    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+pnr_make    = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) PNR_UNIT=$1 \
               WORK_HOME=$(abspath $(call pnr_flow,$1)) \
               SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$1/synth/$1.v) \
@@ -67,6 +67,7 @@ $(PNR_SYNTH_RUNS): pnr-synth-%:
 # Layout
 # -----------------------------------------------------------------------------
 # The stock flow runs the router in place of openroad on the unit's netlist.
+# Its steps must run in order, so it takes no jobs from a parallel make.
 $(PNR_LAYOUT_RUNS): pnr-layout-%:
 	@rm -rf $(call pnr_flow,$*) && mkdir -p $(call pnr_flow,$*)
 	@start=$$(date +%s); \
