@@ -539,7 +539,34 @@ confined to.
        path from the packer's write limit into the coder's word stage, where
        ideal clocks give 1.62 ns. The figures move by a few tenths of a
        nanosecond from run to run. The README gives the figures of each
-       build. Place and route has not been run.
+       build. Laid out unit by unit (``make pnr``), every unit meets both
+       corners with at least 1.03 ns of setup slack at the slow corner
+       (``pag_wstore``), and the reference read path of ``pag_refstore``
+       keeps 3.33 ns. The top level is not laid out as one block.
+   * - Layout of four units predates the last RTL changes
+     - ``pag_seq``, ``pag_bcode``, ``pag_mode`` and ``pag_wstore`` were laid
+       out, proved equal to their RTL and checked for triplication before
+       the coder-drain and weight-bank containment changes. They have not
+       been laid out again, so their layout figures are of the earlier RTL.
+   * - Equivalence of ``pag_wstore`` with one unknown
+     - The equivalence checker reported one finding of kind x (an index that
+       can leave its range) in the reference of ``pag_wstore``, and the check
+       of that unit ran with unknown values taken as free. Its source was not
+       traced.
+   * - Layout files beyond the configuration and constraints
+     - Besides ``pnr/config.mk``, ``pnr/pag_unit.sdc`` and the report reader
+       ``pnr/report.py``, the layout needs three short hooks: the macro power
+       grid (``pnr/pdn.tcl``), a floorplan hook that leaves the unbuffered
+       reset out of the floorplan's timing repair (``pnr/floorplan.tcl``),
+       and the slack and unrouted-net report (``pnr/signoff.tcl``).
+   * - Two-core CI time not measured on the final tree
+     - The two-core run of ``.ci/run`` (``taskset -c 0,1``) was started on
+       the final tree but could not finish within the time of the work that
+       produced it. An earlier two-core run, before the reduced builds'
+       top-level images went to ``-O0`` without line coverage, had passed only
+       its unit images and team's-simulator runs after 31 minutes, so it
+       would have run well past 60 minutes. The README gives the eight-core
+       time of the final tree.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the

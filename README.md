@@ -122,6 +122,38 @@ known-issues list, and their figures move by a few tenths of a nanosecond from
 run to run. The triplicated registers and their per-copy voters are most of
 the area of `pag_wstore`, which holds the two weight banks.
 
+## Layout
+
+`make pnr` (outside CI) synthesizes each unit of the full build on its own and
+lays it out with the stock OpenROAD-flow-scripts flow on IHP SG13G2 at 64 MHz,
+from one `pnr/config.mk` and one `pnr/pag_unit.sdc`, at the slow (1.08 V) and
+fast (1.32 V) corners with a hold margin of 0.2 ns. The SRAM macros come from
+the kit and get a power grid of their own. Every unit was laid out whole. The
+following table gives the figures of `make pnr-report` (slack in ns, worst of
+all end points; no unit has negative total slack).
+
+| Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL |
+|------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|
+| `pag_ingest`    | 7,549   | 0  | 44.0 % | +4.15 | +0.48 | +5.38 | +0.20 | 0 | 0 | yes |
+| `pag_blockscan` | 5,557   | 4  | 20.7 % | +4.96 | +0.23 | +8.78 | +0.15 | 0 | 0 | yes |
+| `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes |
+| `pag_enc`       | 101,747 | 0  | 24.5 % | +2.51 | +0.47 | +7.49 | +0.20 | 0 | 0 | yes |
+| `pag_dec`       | 96,243  | 0  | 24.8 % | +3.54 | +0.47 | +7.92 | +0.18 | 0 | 0 | yes |
+| `pag_mode`      | 42,502  | 0  | 54.1 % | +6.00 | +0.45 | +8.91 | +0.18 | 0 | 0 | yes |
+| `pag_bcode`     | 34,173  | 3  | 36.8 % | +6.05 | +0.34 | +9.32 | +0.14 | 0 | 0 | yes |
+| `pag_link`      | 11,373  | 8  | 30.8 % | +6.13 | +0.36 | +9.03 | +0.14 | 0 | 0 | yes |
+| `pag_wstore`    | 504,209 | 0  | 52.5 % | +1.03 | +0.47 | +4.58 | +0.20 | 0 | 0 | yes |
+| `pag_seq`       | 23,887  | 0  | 54.0 % | +3.38 | +0.48 | +5.04 | +0.20 | 0 | 0 | yes |
+| `pag_mon`       | 13,174  | 0  | 53.6 % | +2.81 | +0.47 | +4.84 | +0.20 | 0 | 0 | yes |
+
+The equivalence checker proved every routed netlist equal to its RTL, and the
+triplication check found three flip-flops and three feedback voters for every
+protected bit of the nine units with triplicated state after layout repair
+(`pag_wstore`: 17,078 bits, 51,234 flip-flops). These layouts were made from
+the RTL before the coder-drain and weight-bank containment changes, which
+touched `pag_seq`, `pag_bcode`, `pag_mode` and `pag_wstore`, and those four
+units have not been laid out again. KLayout DRC and LVS were not run.
+
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 17 registers
 that are written in every cycle, which the check lists (`make synth`,
