@@ -160,6 +160,11 @@ TOP_TESTS :=
 TOP_TESTS                               += smoke
 smoke.timeout                           := 120
 
+# The smoke stimulus at 32 x 32 under backpressure, which also runs on the
+# synthesized netlist
+TOP_TESTS                               += smoke_backpressure
+smoke_backpressure.timeout              := 120
+
 TOP_TESTS                               += workload_200
 workload_200.timeout                    := 1200
 

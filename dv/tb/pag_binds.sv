@@ -2,6 +2,9 @@
 // pag_binds.sv : checker modules bound into the design
 // ============================================================================
 
+// The netlist keeps no unit modules to bind into.
+`ifndef PAG_NETLIST
+
 bind pag_ingest pag_ingest_assert u_assert (.*);
 bind pag_blockscan pag_blockscan_assert u_assert (.*);
 bind pag_seq pag_seq_assert u_assert (.*);
@@ -13,3 +16,5 @@ bind pag_wstore pag_wstore_assert u_assert (.*);
 bind pag_mon pag_mon_assert u_assert (.*);
 bind pag_enc pag_enc_assert u_assert (.*);
 bind pag_dec pag_dec_assert u_assert (.*);
+
+`endif

@@ -7,7 +7,9 @@
 // ----------------------------------------------------------------------------
 task automatic check_clean_run(input int frames);
   check_frames_decoded(frames);
+`ifndef PAG_NETLIST
   check_value("snapshots of the on-chip reference", snapshots_taken, frames);
+`endif
   counter_check(C_FRAMES_IN, frames);
   counter_check(C_FRAMES_OUT, frames);
   counter_check(C_PACKETS, u_sink.packets);
@@ -33,6 +35,31 @@ task automatic test_smoke();
   report_stats();
   check_clean_run(3);
   check_value("reference pixels compared", model_stat(PM_STAT_REF_PIXELS), 3 * 64 * 64);
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h00);
+  check(irq === 1'b0, "irq is set after a clean run");
+endtask
+
+// ----------------------------------------------------------------------------
+// smoke_backpressure
+// ----------------------------------------------------------------------------
+// The smoke stimulus at 32 x 32 with the sink ready in about half the cycles.
+// It is short enough to run on the netlist.
+task automatic test_smoke_backpressure();
+  longint stalls;
+  setup(32, 32);
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = 50;
+  stalls               = out_stall_total;
+  send_workload(PM_WL_BEAMLINE, 0, 3, 32, 32);
+  drain(3, 1'b1);
+  report_stats();
+  check_clean_run(3);
+`ifndef PAG_NETLIST
+  check_value("reference pixels compared", model_stat(PM_STAT_REF_PIXELS), 3 * 32 * 32);
+`endif
+  check(out_stall_total > stalls, "the sink never held a word back");
   error_counters_zero();
   log_count_check(0);
   irq_status_check(7'h00);

@@ -45,10 +45,15 @@ module tb_top
   logic         pslverr;
   logic         irq;
 
-  pag_top #(
+  // The netlist is synthesized for one set of parameters and takes none.
+  pag_top
+`ifndef PAG_NETLIST
+  #(
       .LATENT  (LATENT),
       .RAD_HARD(RAD_HARD)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_axis_tdata (s_axis_tdata),
@@ -133,6 +138,16 @@ module tb_top
 
   function automatic void check(input bit condition, input string text);
     if (!condition) fail(text);
+  endfunction
+
+  // Words in the output buffer. The netlist keeps no internal names, so there
+  // it reads 0 and the sink's packet state alone shows a drained link.
+  function automatic int link_occupancy();
+`ifdef PAG_NETLIST
+    return 0;
+`else
+    return int'(u_dut.link_core_occupancy);
+`endif
   endfunction
 
   function automatic void check_value(input string what, input longint actual, input longint expected);
@@ -358,8 +373,7 @@ module tb_top
         frame_open = 1'b0;
       end
 
-      if (measuring && int'(u_dut.link_core_occupancy) > peak_occupancy)
-        peak_occupancy = int'(u_dut.link_core_occupancy);
+      if (measuring && link_occupancy() > peak_occupancy) peak_occupancy = link_occupancy();
     end
   end
 
@@ -416,6 +430,36 @@ module tb_top
   endtask
 
   // ==========================================================================
+  // Control outputs
+  // ==========================================================================
+  // From edge 1 of a reset release on, every control output is known, also in
+  // a run that starts from unknown state. Each output fails once, at its first
+  // unknown value.
+  localparam int CONTROLS = 6;
+  localparam string CONTROL_NAMES[CONTROLS] = '{"s_axis_tready", "m_axis_tvalid", "m_axis_tlast",
+                                                 "pready", "pslverr", "irq"};
+
+  bit reset_released = 1'b0;
+  bit control_failed[CONTROLS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_released <= 1'b0;
+    end else begin
+      logic [CONTROLS-1:0] controls;
+      controls = {irq, pslverr, pready, m_axis_tlast, m_axis_tvalid, s_axis_tready};
+      reset_released <= 1'b1;
+      for (int n = 0; n < CONTROLS; n++) begin
+        if ($isunknown(controls[n]) && !control_failed[n]) begin
+          control_failed[n] = 1'b1;
+          fail($sformatf("%s is %b at cycle %0d, %s reset release", CONTROL_NAMES[n], controls[n], cycle,
+                         reset_released ? "after" : "at the first edge of"));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // On-chip reference snapshot
   // ==========================================================================
   typedef struct {
@@ -429,6 +473,8 @@ module tb_top
   bit        snapshot_enable = 1'b0;
   int        snapshots_taken = 0;
 
+  // The netlist has no memory names to read the snapshot from
+`ifndef PAG_NETLIST
   function automatic bit [79:0] ref_word(input int y, input int xblk);
     int address;
     address = (y >> 1) * 32 + xblk;
@@ -463,10 +509,14 @@ module tb_top
       end
     end
   end
+`endif
 
   // ==========================================================================
   // Upset injection
   // ==========================================================================
+  // The netlist keeps no memory or register names, so there every injector
+  // fails the test that calls it.
+`ifndef PAG_NETLIST
   // Uncorrectable is two flipped bits under SECDED and one under parity.
   task automatic ref_flip(input int y, input int xblk, input int first_bit, input int second_bit = -1);
     int address;
@@ -535,6 +585,34 @@ module tb_top
     end
   endtask
 
+`else
+  task automatic ref_flip(input int y, input int xblk, input int first_bit, input int second_bit = -1);
+    fail("no reference upset can be placed in the netlist");
+  endtask
+
+  task automatic ref_uncorrectable(input int y, input int xblk);
+    ref_flip(y, xblk, 3);
+  endtask
+
+  task automatic lb_flip(input int half, input int row, input int col, input int first_bit,
+                         input int second_bit = -1);
+    fail("no line buffer upset can be placed in the netlist");
+  endtask
+
+  function automatic logic [63:0] ob_word(input int address);
+    fail("the output buffer cannot be read in the netlist");
+    return 'x;
+  endfunction
+
+  task automatic ob_fill(input int address);
+    fail("the output buffer cannot be written in the netlist");
+  endtask
+
+  task automatic ob_flip(input int address, input int first_bit, input int second_bit = -1);
+    fail("no output buffer upset can be placed in the netlist");
+  endtask
+`endif
+
   // Flips one bit in copy 1 of a weight bank's SET_ID and of byte 1 of its
   // weight word UPSET_WEIGHT_WORD. The copies exist in the RAD_HARD build
   // only, so the flip runs in a generate branch started by an event and the
@@ -547,6 +625,7 @@ module tb_top
   int   shadow_upset_bank = 0;
   int   shadow_upsets     = 0;
 
+`ifndef PAG_NETLIST
   if (RAD_HARD) begin : g_shadow_upset
     always @(shadow_upset) begin
       if (shadow_upset_bank == 0) begin
@@ -563,6 +642,7 @@ module tb_top
       shadow_upsets++;
     end
   end
+`endif
 
   // ==========================================================================
   // Sequences
@@ -649,7 +729,7 @@ module tb_top
     quiet = 0;
     while (quiet < flush_cycles + 600 || (frames_expected >= 0 && pm_frames_decoded() < frames_expected)) begin
       @(posedge clk);
-      if (int'(u_dut.link_core_occupancy) == 0 && !u_sink.in_packet) quiet++;
+      if (link_occupancy() == 0 && !u_sink.in_packet) quiet++;
       else quiet = 0;
     end
     #1;
@@ -680,14 +760,17 @@ module tb_top
   `include "tb_tests_reset.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_latent.svh"
+`ifndef PAG_NETLIST
   `include "tb_tests_upset.svh"
   `include "tb_tests_monitor.svh"
+`endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
   // tasks can compile as a function of its own.
   task automatic run_test();
     case (base_name)
       "smoke":                        fork test_smoke(); join
+      "smoke_backpressure":           fork test_smoke_backpressure(); join
       "workload_200":                 fork test_workload(200); join
       "workload_20":                  fork test_workload(20); join
       "flush_single_frame":           fork test_flush_single_frame(); join
@@ -724,8 +807,10 @@ module tb_top
       default: begin
         bit found;
         run_tests_latent(found);
+`ifndef PAG_NETLIST
         if (!found) run_tests_upset(found);
         if (!found) run_tests_monitor(found);
+`endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     endcase
@@ -772,7 +857,7 @@ module tb_top
       fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
       $display("state: s_axis valid %b ready %b, source jobs %0d of %0d, frame row %0d, m_axis valid %b ready %b, occupancy %0d, APB requests %0d of %0d",
                s_axis_tvalid, s_axis_tready, u_source.jobs_done, u_source.jobs_submitted, u_source.frame_row,
-               m_axis_tvalid, m_axis_tready, u_dut.link_core_occupancy, u_apb.responses, u_apb.requests);
+               m_axis_tvalid, m_axis_tready, link_occupancy(), u_apb.responses, u_apb.requests);
       finish_test();
     end
   end

@@ -5,6 +5,7 @@
 // The injectors roughly double the size of the compiled testbench, so only the
 // upset tests build them in.
 `ifdef PAG_UPSET_INJECTORS
+`ifndef PAG_NETLIST
 
 bind pag_tmr_reg tb_upset_tmr #(
     .WIDTH   (WIDTH),
@@ -35,4 +36,5 @@ bind pag_ram_tp tb_upset_ram_tp #(
     .waddr_i(waddr_i)
 );
 
+`endif
 `endif
