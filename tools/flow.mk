@@ -68,6 +68,12 @@ synth_keep  = $(SYNTH_KEEP) $(if $(filter full,$(call build_variant,$1)),pag_enc
 # CRC of 128 bits a cycle became a chain of 45 gates.
 SYNTH_REBUILD := parities
 
+# With SYNTH_STAGES=1 a run also writes the inner stages and the netlist with
+# its kept modules, which the equivalence checks read. Neither changes the
+# flat netlist.
+SYNTH_STAGES ?=
+synth_extra   = $(if $(SYNTH_STAGES),-stages $(SYNTH_DIR)/$1/stages -hier $(SYNTH_DIR)/$1/$(TOP).hier.v)
+
 SYNTH_RUNS    := $(addprefix synth-run-,$(BUILDS))
 SYNTH_TARGETS := $(addprefix synth-,$(BUILDS))
 
@@ -90,7 +96,7 @@ $(SYNTH_RUNS): synth-run-%:
 	    -define PAG_SRAM_MACROS $(addprefix -param ,$(call build_params,$*)) \
 	    $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
 	    $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -keep ,$(call synth_keep,$*)) \
-	    $(addprefix -rebuild ,$(SYNTH_REBUILD)); then \
+	    $(addprefix -rebuild ,$(SYNTH_REBUILD)) $(call synth_extra,$*); then \
 	  failed="synthesis"; \
 	else \
 	  $(SYNTHCHECK) report --name $* --dir $(SYNTH_DIR)/$* --top $(TOP) \

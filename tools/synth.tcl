@@ -5,7 +5,7 @@
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
-array set single {top "" files "" sdc "" out "" threads 1}
+array set single {top "" files "" sdc "" out "" threads 1 stages "" hier ""}
 array set multi {param {} define {} lib {} lef {} dont_use {} keep {} rebuild {}}
 
 set words $argv
@@ -99,10 +99,19 @@ read_sdc $single(sdc)
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+# Inner stages guide the equivalence checker and leave the netlist as it is.
+if {$single(stages) ne ""} {
+  file mkdir $single(stages)
+  synthesize -stages $single(stages)
+} else {
+  synthesize
+}
 
 set out $single(out)
 write_netlist -flat -paths $out/$single(top).v
+if {$single(hier) ne ""} {
+  write_netlist $single(hier)
+}
 write_register_record -flat $out/registers.tsv
 
 report_results > $out/results.rpt

@@ -1,0 +1,112 @@
+# =============================================================================
+# netlist.mk  Equivalence checks and simulation of the synthesized netlist
+# =============================================================================
+
+EQCHECK ?= eqcheck
+
+NETLIST_BUILD := full_rh
+NETLIST_DIR   := $(BUILD_DIR)/netlist
+NETLIST_SYNTH  = $(SYNTH_DIR)/$(NETLIST_BUILD)
+
+# -----------------------------------------------------------------------------
+# Netlist simulation
+# -----------------------------------------------------------------------------
+# The flat netlist of make synth with the kit's cell models, without their
+# timing, and the functional models of the SRAM macros. Every flop and SRAM
+# word starts unknown: there is no two-state start.
+NETLIST_TEST    ?= smoke_backpressure
+NETLIST_SEED    ?= 1
+NETLIST_TIMEOUT ?= 7200
+NETLIST_FILES   := dv/tb/tb_netlist.f
+CELL_MODELS      = $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                   $(IHP_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+SRAM_CORE_MODELS = $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+                   $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+.PHONY: netlist-sim netlist-sim-run
+netlist-sim: netlist-sim-run
+	@$(FLOWRUN) summary --dir $(NETLIST_DIR) --tests '$(NETLIST_TEST)' --sims netlist \
+	  $(NETLIST_TEST).netlist
+
+# Runs on the netlist that is there; make synth-full_rh writes it.
+netlist-sim-run:
+	@mkdir -p $(NETLIST_DIR)
+	@$(FLOWRUN) run --name $(NETLIST_TEST) --sim netlist --dir $(NETLIST_DIR) \
+	  --seed $(NETLIST_SEED) --timeout $(NETLIST_TIMEOUT) --top $(TB_TOP) \
+	  --pass-names '$(NETLIST_TEST)' \
+	  --needs '$(NETLIST_SYNTH)/$(TOP).v $(NETLIST_FILES) $(TB_MODEL_C) $(CELL_MODELS) $(SRAM_CORE_MODELS)' \
+	  --sim-state $(NETLIST_DIR)/$(NETLIST_TEST).poppy.state -- \
+	  $(POPPY) sim -DPAG_NETLIST -DFUNCTIONAL -nospecify \
+	  -f $(NETLIST_FILES) $(NETLIST_SYNTH)/$(TOP).v \
+	  $(addprefix -v ,$(CELL_MODELS) $(SRAM_CORE_MODELS)) -y $(SRAM_MODELS) +libext+.v \
+	  $(TB_MODEL_C) --top $(TB_TOP) --seed $(NETLIST_SEED) --threads $(POPPY_THREADS) \
+	  --status $(NETLIST_DIR)/$(NETLIST_TEST).poppy.state --status-ended \
+	  +test=$(NETLIST_TEST) +seed=$(NETLIST_SEED)
+
+# -----------------------------------------------------------------------------
+# Equivalence of the synthesized netlist, unit by unit
+# -----------------------------------------------------------------------------
+# Each job proves one kept unit of the netlist, or a few together, equal to
+# the RTL behind wrappers whose ports are the signals of the RTL top. The
+# candidate's wrapper wires the netlist units as the top of the netlist does,
+# with its buffers left out, so the ports that synthesis added to a unit get
+# their copies of other signals. Output bits that nothing reads are left out
+# of both sides. The top holds only buffers, inverters, ties and units, and
+# equnits.py checks that it connects each unit port bit to the signal that
+# the RTL top connects. Where synthesis took a tie or an equal signal of the
+# producing unit instead, that unit's job gets one more output, which
+# compares the two. The stages and the netlist with its kept modules come
+# from the same run as the flat netlist: make synth-full_rh SYNTH_STAGES=1.
+EQUNITS    := $(PYTHON) tools/equnits.py
+EQ_DIR     := $(BUILD_DIR)/eqcheck
+EQ_WALL    ?= 3600
+EQ_THREADS ?= 4
+EQ_RSS_GB  ?= 8
+
+EQ_UNITS := rst_sync ingest blockscan seq refstore mode bcode link wstore mon enc dec
+eq_instance = $(if $(filter enc dec,$1),g_latent.u_$1,u_$1)
+eq_params   = $(if $(filter enc dec,$1),,$(if $(filter mode wstore,$1),LATENT=$(latent.full) )RAD_HARD=$(rad_hard.rh))
+eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(space),,$(foreach p,$(call eq_params,$1),:$p))
+
+# Jobs of one unit, or of several joined by +. pag_blockscan reads the slice
+# half over the equal write half from pag_ingest, so the two are proved
+# together.
+EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode link wstore mon enc dec
+eq_name   = $(subst +,_,$1)
+eq_job    = $(call eq_name,$1)=$(subst $(space),+,$(addprefix pag_,$(subst +, ,$1)))
+EQ_NAMES := $(foreach j,$(EQ_JOBS),$(call eq_name,$j))
+
+EQ_REF = $(GATESYN) ref $(addprefix --lib ,$(SYNTH_LIBS)) -D PAG_SRAM_MACROS
+
+EQ_RUNS := $(addprefix eqcheck-job-,$(EQ_NAMES))
+
+.PHONY: eqcheck eqcheck-prepare $(EQ_RUNS)
+eqcheck: $(EQ_RUNS)
+	@$(EQUNITS) summary --dir $(EQ_DIR) --glue $(EQ_DIR)/glue.txt $(EQ_NAMES)
+
+eqcheck-prepare:
+	@for file in $(NETLIST_SYNTH)/$(TOP).v $(NETLIST_SYNTH)/$(TOP).hier.v $(NETLIST_SYNTH)/stages/ladder.txt; do \
+	  if [ ! -f $$file ]; then \
+	    echo "eqcheck: $$file is missing, run make synth-$(NETLIST_BUILD) SYNTH_STAGES=1"; exit 1; \
+	  fi; \
+	done
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/plain
+	@$(foreach u,$(EQ_UNITS),$(EQ_REF) --top pag_$u $(addprefix -G ,$(call eq_params,$u)) \
+	  -o $(EQ_DIR)/plain/pag_$u.v -f $(call build_files,$(NETLIST_BUILD)) \
+	  > $(EQ_DIR)/plain/pag_$u.log 2>&1 || { echo "eqcheck: reference of pag_$u failed"; exit 1; };)
+	@$(EQUNITS) prepare --netlist $(NETLIST_SYNTH)/$(TOP).hier.v --top $(TOP) --dir $(EQ_DIR) \
+	  --rtl rtl/$(TOP).sv $(foreach u,$(EQ_UNITS),--unit $(call eq_unit_arg,$u)) \
+	  $(foreach j,$(EQ_JOBS),--job $(call eq_job,$j))
+	@$(foreach n,$(EQ_NAMES),$(EQ_REF) --top eq_$n -o $(EQ_DIR)/$n/in/ref.v \
+	  --findings $(EQ_DIR)/$n/in/findings.txt -f $(call build_files,$(NETLIST_BUILD)) \
+	  $(EQ_DIR)/$n/wrapper.sv > $(EQ_DIR)/$n/ref.log 2>&1 \
+	  || { echo "eqcheck: reference of eq_$n failed"; exit 1; }; \
+	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$n/in/stages; \
+	  $(EQUNITS) job --job $(EQ_DIR)/$n/job.yaml --top eq_$n $(addprefix --lib ,$(SYNTH_LIBS)) \
+	    --wall $(EQ_WALL) --threads $(EQ_THREADS) --rss $(EQ_RSS_GB);)
+
+# The checker refuses paths through symbolic links, so it runs in the real
+# folder of each job.
+$(EQ_RUNS): eqcheck-job-%: eqcheck-prepare
+	@$(EQUNITS) run --dir "$$(cd $(EQ_DIR)/$* 2>/dev/null && pwd -P)" --name $* \
+	  --timeout $$(( $(EQ_WALL) + 600 )) -- $(EQCHECK) --config job.yaml
