@@ -68,10 +68,11 @@ eq_instance = $(if $(filter enc dec,$1),g_latent.u_$1,u_$1)
 eq_params   = $(if $(filter enc dec,$1),,$(if $(filter mode wstore,$1),LATENT=$(latent.full) )RAD_HARD=$(rad_hard.rh))
 eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(space),,$(foreach p,$(call eq_params,$1),:$p))
 
-# Jobs of one unit, or of several joined by +. pag_blockscan reads the slice
-# half over the equal write half from pag_ingest, so the two are proved
-# together.
-EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode link wstore mon enc dec
+# Jobs of one unit, or of several joined by +. Units whose netlist rests on
+# what their neighbour sends are proved together: pag_blockscan reads the
+# slice half over the equal write half from pag_ingest, and pag_wstore and
+# pag_mon alone differ on the APB read data.
+EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode link wstore+mon enc dec
 eq_name   = $(subst +,_,$1)
 eq_job    = $(call eq_name,$1)=$(subst $(space),+,$(addprefix pag_,$(subst +, ,$1)))
 EQ_NAMES := $(foreach j,$(EQ_JOBS),$(call eq_name,$j))
