@@ -43,6 +43,7 @@ all: lint elab test
 
 include dv/tests.mk
 include tools/flow.mk
+include tools/netlist.mk
 
 # -----------------------------------------------------------------------------
 # Lint

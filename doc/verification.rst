@@ -81,14 +81,20 @@ ingest_blockscan       yes         parser faults, truncation, missing slices,
 ==================
 
 Every top-level test runs on the full build (LATENT=1, RAD_HARD=1) unless
-its name ends in ``_rh0`` (RAD_HARD=0), ``_lite`` (LATENT=0) or both. The
-top-level tests are listed in the following table. The design-review findings
+its name ends in ``_rh0`` (RAD_HARD=0), ``_lite`` (LATENT=0) or both. Every
+top-level test fails when ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``pready``, ``pslverr`` or ``irq`` is unknown at a clock
+edge from edge 1 of the reset release on (interface specification, section
+10.1). The top-level tests are listed in the following table. The design-review findings
 they cover are named in ``doc/design_review.rst``.
 
 ============================== =================================================
 Test                           Stimulus and checks
 ============================== =================================================
 smoke                          three small beamline frames, model agreement
+smoke_backpressure             the smoke stimulus at 32 x 32 with the sink
+                               ready in about half the cycles, also run on the
+                               synthesized netlist (section 5)
 workload_200                   200 beamline frames at full ROI, sink always
                                ready: no input stall, no degraded slice,
                                ratio at least 4.5 : 1, model agreement
@@ -202,6 +208,21 @@ checks that every triplicated bit is three flip-flops in the netlist, each
 behind a feedback voter of its own, and lists the registers written in every
 cycle, which have no feedback path.
 
+The synthesized netlist of the full build is checked two ways, outside CI.
+``make eqcheck`` proves it equal to the RTL by the equivalence checker in jobs
+of one kept unit each (``pag_ingest`` with ``pag_blockscan`` and ``pag_wstore``
+with ``pag_mon`` in one job each), and
+checks that the top of the netlist, which holds only buffers, inverters and
+ties, connects every unit port bit to the signal that the RTL top connects.
+Where synthesis took a tie or an equal signal of the producing unit instead,
+that unit's proof compares the two. ``make netlist-sim`` runs
+``smoke_backpressure`` on the netlist with the kit's cell models and the SRAM
+macros' models, from unknown state, and compares the stream with the
+reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
+the upset injectors and the probes of design internals, among them the
+on-chip reference snapshot, so the netlist run checks the stream, the
+registers and the ports only. ``tools/README.rst`` describes both.
+
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
 deliberate bug, planted only to test the tests. A mutant that no test can
@@ -233,8 +254,10 @@ m037   ``pag_dec`` resets                waived                     The field ``
 
 The following parts of the sign-off flow are not run in this release: line
 and branch coverage, place and route (``make pnr``) with its netlist test,
-netlist start from X and netlist upset run, and equivalence checking of a
-routed netlist. ``make synth`` is run outside CI. The concurrent assertions
+the netlist upset run, and equivalence checking of a routed netlist. ``make
+synth``, ``make eqcheck`` and ``make netlist-sim`` are run outside CI, on the
+synthesized netlist of the full build only. The netlist test is one test at a
+32 x 32 ROI. The concurrent assertions
 of the bound checkers are switched off during ``upset_unprotected``, on
 Verilator for the whole design.
 

@@ -79,6 +79,8 @@ make -k -j"$(nproc)" lint elab test formal mutants
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and voting |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
+| `eqcheck` | equivalence of the synthesized full build with the RTL, unit by unit, and the wiring of its top (outside CI, after `make synth-full_rh SYNTH_STAGES=1`) |
+| `netlist-sim` | test `smoke_backpressure` on the synthesized full build from unknown state (outside CI) |
 
 The tools behind each target, with their versions, are described in
 `tools/README.rst`.
@@ -124,6 +126,6 @@ Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 17 registers
 that are written in every cycle, which the check lists (`make synth`,
 triplication check).
-Place and route, equivalence checking of a routed netlist, netlist simulation
-and line and branch coverage are not run in this release. Open items are
+Place and route, equivalence checking and simulation of a routed netlist, and
+line and branch coverage are not run in this release. Open items are
 listed in the known-issues list of `doc/verification.rst`.
