@@ -606,6 +606,8 @@ def write_job(args):
         "report_json: report.json",
         "log_file: eqcheck.log",
     ]
+    if args.race_hold:
+        lines.append("race: hold")
     Path(args.job).write_text("\n".join(lines) + "\n")
     return 0
 
@@ -689,6 +691,7 @@ def main():
     step.add_argument("--wall", type=int, default=3600)
     step.add_argument("--rss", type=int, default=8)
     step.add_argument("--threads", type=int, default=4)
+    step.add_argument("--race-hold", action="store_true")
     step.set_defaults(function=write_job)
     step = commands.add_parser("run")
     step.add_argument("--dir", required=True)
