@@ -222,6 +222,9 @@ reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
 the upset injectors and the probes of design internals, among them the
 on-chip reference snapshot, so the netlist run checks the stream, the
 registers and the ports only. ``tools/README.rst`` describes both.
+In the last run the netlist test passed (1,846 cycles, no unknown control
+output), the wiring check passed, and 7 of the 10 jobs proved their units
+equal. The other three are listed in section 7.
 
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
@@ -321,6 +324,14 @@ Each known issue is listed with its reason in the following table.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
+   * - Synthesized netlist not proved equal in whole
+     - ``make eqcheck`` proved ``pag_rst_sync``, ``pag_ingest`` with
+       ``pag_blockscan``, ``pag_seq``, ``pag_refstore``, ``pag_mode``,
+       ``pag_bcode`` and ``pag_link`` equal to the RTL. ``pag_wstore`` with
+       ``pag_mon`` differed on ``pslverr`` where a unit reset ended at a clock
+       edge, which the synchronized reset rules out, and its run that
+       excludes this case had not ended. ``pag_enc`` and ``pag_dec`` gave no
+       answer within 3,600 s each.
    * - Mutant proof time
      - The equivalence proof of mutant m036 takes about 20 minutes on two
        cores, a large share of ``make mutants``.

@@ -100,6 +100,8 @@ from the full build unless the row says otherwise.
 | LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
+| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 7 of 10 jobs, 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
+| Synthesized full build from unknown state, test `smoke_backpressure` | pass, no unknown control output | pass | `make netlist-sim` |
 | Formal proofs (bank schedule, packer, voter output and per-copy feedback) | 3 of 3 proven, unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed, proved equivalent, waived | 33, 2 and 1 of 36 | at most 2 waived | `make mutants` |
 
