@@ -329,8 +329,10 @@ Each known issue is listed with its reason in the following table.
        ``pag_blockscan``, ``pag_seq``, ``pag_refstore``, ``pag_mode``,
        ``pag_bcode`` and ``pag_link`` equal to the RTL. ``pag_wstore`` with
        ``pag_mon`` differed on ``pslverr`` where a unit reset ended at a clock
-       edge, which the synchronized reset rules out, and its run that
-       excludes this case had not ended. ``pag_enc`` and ``pag_dec`` gave no
+       edge, which the synchronized reset rules out. With that case excluded
+       it differed on the monitor's read data after 20 clocks, with the
+       inputs from the other units free. Whether those units rule the input
+       sequence out is not known. ``pag_enc`` and ``pag_dec`` gave no
        answer within 3,600 s each.
    * - Mutant proof time
      - The equivalence proof of mutant m036 takes about 20 minutes on two
