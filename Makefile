@@ -44,6 +44,7 @@ all: lint elab test
 include dv/tests.mk
 include tools/flow.mk
 include tools/pnr.mk
+include tools/netlist.mk
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -87,14 +87,20 @@ ingest_blockscan       yes         parser faults, truncation, missing slices,
 ==================
 
 Every top-level test runs on the full build (LATENT=1, RAD_HARD=1) unless
-its name ends in ``_rh0`` (RAD_HARD=0), ``_lite`` (LATENT=0) or both. The
-top-level tests are listed in the following table. The design-review findings
+its name ends in ``_rh0`` (RAD_HARD=0), ``_lite`` (LATENT=0) or both. Every
+top-level test fails when ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``pready``, ``pslverr`` or ``irq`` is unknown at a clock
+edge from edge 1 of the reset release on (interface specification, section
+10.1). The top-level tests are listed in the following table. The design-review findings
 they cover are named in ``doc/design_review.rst``.
 
 ============================== =================================================
 Test                           Stimulus and checks
 ============================== =================================================
 smoke                          three small beamline frames, model agreement
+smoke_backpressure             the smoke stimulus at 32 x 32 with the sink
+                               ready in about half the cycles, also run on the
+                               synthesized netlist (section 5)
 workload_200                   200 beamline frames at full ROI, sink always
                                ready: no input stall, no degraded slice,
                                ratio at least 4.5 : 1, model agreement
@@ -455,6 +461,24 @@ the build did not finish in time.
 netlist, each behind a feedback voter of its own, and lists the registers
 written in every cycle, which have no feedback path.
 
+The synthesized netlist of the full build is checked two ways, outside CI.
+``make eqcheck`` proves it equal to the RTL by the equivalence checker in jobs
+of one kept unit each (``pag_ingest`` with ``pag_blockscan`` and ``pag_wstore``
+with ``pag_mon`` in one job each), and
+checks that the top of the netlist, which holds only buffers, inverters and
+ties, connects every unit port bit to the signal that the RTL top connects.
+Where synthesis took a tie or an equal signal of the producing unit instead,
+that unit's proof compares the two. ``make netlist-sim`` runs
+``smoke_backpressure`` on the netlist with the kit's cell models and the SRAM
+macros' models, from unknown state, and compares the stream with the
+reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
+the upset injectors and the probes of design internals, among them the
+on-chip reference snapshot, so the netlist run checks the stream, the
+registers and the ports only. ``tools/README.rst`` describes both.
+In the last run the netlist test passed (1,846 cycles, no unknown control
+output), the wiring check passed, and 7 of the 10 jobs proved their units
+equal. The other three are listed in section 7.
+
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
 deliberate bug, planted only to test the tests. A mutant that no test can
@@ -493,25 +517,22 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 6. Not Yet Run
 ==============
 
-The following parts of the sign-off flow are not run in this release: line
-place and route (``make pnr``) with its netlist test, netlist start from X
-and netlist upset run, and equivalence checking of a routed netlist.
-``make synth`` is run outside CI. The concurrent assertions
-of the bound checkers are switched off during ``upset_unprotected``, on
-Verilator for the whole design, and those of ``pag_link`` during the
-campaign's control run, whose double upset breaks the sequence step on
-purpose. The voter checker ``pag_tmr_assert`` triples the run time of a
-top-level test (``smoke`` 17 s against 5 s on the team's simulator), so it is
-bound only into the tests whose names end in ``_voters`` (``smoke``,
-``smoke_rh0``, ``reset_mid_frame`` and ``latent_swap_upset``), which define
-``PAG_VOTER_CHECKERS`` and run on the team's simulator alone. Unit test
-``common_tmr`` binds it on both simulators.
+``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
+outside CI. The layouts, their equivalence and triplication checks, the
+equivalence check of the synthesized full build and the netlist test were
+made from the RTL before the coder-drain and weight-bank containment changes
+(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
+LVS, simulation of a routed netlist and a netlist upset run are not run.
 
-The tests ``restart_after_end``, ``err_cf_double_bound``,
-``err_cf_double_small_roi``, ``err_cf_double_latent`` and
-``weight_parity_bound_rh0`` have been run on the team's simulator only, at
-seed 1. Their Verilator images passed the front end but were not compiled
-to the end, so they have not run on Verilator.
+The concurrent assertions of the bound checkers are switched off during
+``upset_unprotected``, on Verilator for the whole design, and those of
+``pag_link`` during the campaign's control run, whose double upset breaks the
+sequence step on purpose. The voter checker ``pag_tmr_assert`` triples the run
+time of a top-level test (``smoke`` 17 s against 5 s on the team's
+simulator), so it is bound only into the tests whose names end in ``_voters``
+(``smoke``, ``smoke_rh0``, ``reset_mid_frame`` and ``latent_swap_upset``),
+which define ``PAG_VOTER_CHECKERS`` and run on the team's simulator alone.
+Unit test ``common_tmr`` binds it on both simulators.
 
 7. Known Issues
 ===============
@@ -606,6 +627,27 @@ confined to.
        testbench, ``ingest_blockscan`` stopped on a null class handle that
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
+   * - Synthesized netlist not proved equal in whole
+     - ``make eqcheck`` proved ``pag_rst_sync``, ``pag_ingest`` with
+       ``pag_blockscan``, ``pag_seq``, ``pag_refstore``, ``pag_mode``,
+       ``pag_bcode`` and ``pag_link`` equal to the RTL. ``pag_wstore`` with
+       ``pag_mon`` differed on ``pslverr`` where a unit reset ended at a clock
+       edge, which the synchronized reset rules out. With that case excluded
+       it differed on the monitor's read data after 20 clocks, with the
+       inputs from the other units free. Whether those units rule the input
+       sequence out is not known. ``pag_enc`` and ``pag_dec`` gave no
+       answer within 3,600 s each.
+   * - Four-state start of the decoder checker
+     - Started from X with no random start state, the RTL run of
+       ``smoke_backpressure`` fails the checker property ``a_result_latents``
+       of ``pag_dec`` 16 times with both sides unknown, while the stream stays
+       correct. The CI runs start from a random two-state state and do not see
+       it. Its cause was not traced.
+   * - Registers written every cycle
+     - The last synthesis of the full build for ``make eqcheck`` listed 19
+       registers (346 bits) written in every cycle, where the README and
+       ``make synth`` record 17 (342). The two more are the packer's write
+       limit and the link's port-open flag.
 
 8. Upset Campaign
 =================

@@ -5,7 +5,7 @@
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
-array set single {top "" files "" sdc "" out "" threads 1 stages "" reference ""}
+array set single {top "" files "" sdc "" out "" threads 1 stages "" reference "" hier ""}
 array set multi {param {} define {} lib {} lef {} dont_use {} keep {} rebuild {} reset {}}
 
 set words $argv
@@ -102,8 +102,9 @@ read_sdc $single(sdc)
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-# The stages guide the equivalence checker and leave the netlist as it is.
+# Inner stages guide the equivalence checker and leave the netlist as it is.
 if {$single(stages) ne ""} {
+  file mkdir $single(stages)
   synthesize -stages $single(stages)
 } else {
   synthesize
@@ -114,6 +115,9 @@ if {$single(reference) ne ""} {
   write_reference -findings $single(reference).findings $single(reference)
 }
 write_netlist -flat -paths $out/$single(top).v
+if {$single(hier) ne ""} {
+  write_netlist $single(hier)
+}
 write_register_record -flat $out/registers.tsv
 
 report_results > $out/results.rpt

@@ -2,6 +2,9 @@
 // pag_binds.sv : checker modules bound into the design
 // ============================================================================
 
+// The netlist keeps no unit modules to bind into.
+`ifndef PAG_NETLIST
+
 bind pag_ingest pag_ingest_assert u_assert (.*);
 bind pag_blockscan pag_blockscan_assert u_assert (.*);
 bind pag_seq pag_seq_assert u_assert (.*);

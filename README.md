@@ -81,6 +81,8 @@ make -k -j"$(nproc)" lint elab test formal mutants coverage
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
 | `coverage` | line and branch coverage of `rtl/` and the `cp_` cover points, merged from the Verilator runs of `test`; fails under 90 % of lines or branches, on missing data and on a cover point never hit |
+| `eqcheck` | equivalence of the synthesized full build with the RTL, unit by unit, and the wiring of its top (outside CI, after `make synth-full_rh SYNTH_STAGES=1`) |
+| `netlist-sim` | test `smoke_backpressure` on the synthesized full build from unknown state (outside CI) |
 
 The tools behind each target, with their versions, are described in
 `tools/README.rst`.
@@ -100,6 +102,8 @@ from the full build unless the row says otherwise.
 | LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
+| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 7 of 10 jobs, 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
+| Synthesized full build from unknown state, test `smoke_backpressure` | pass, no unknown control output | pass | `make netlist-sim` |
 | Formal proofs (bank schedule, packer, voter output and per-copy feedback) | 3 of 3 proven, unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed, proved equivalent, waived | 33, 2 and 1 of 36 | at most 2 waived | `make mutants` |
 
@@ -158,7 +162,7 @@ Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 17 registers
 that are written in every cycle, which the check lists (`make synth`,
 triplication check).
-Place and route, equivalence checking of a routed netlist and netlist
-simulation are not run in this release, and line and branch coverage
-(`make coverage`) has been measured over the unit tests only. Open items are
+Equivalence checking and simulation of a routed netlist, the whole
+synthesized netlist proved equal as one job, and KLayout DRC and LVS are not
+run. Open items are
 listed in the known-issues list of `doc/verification.rst`.
