@@ -26,3 +26,5 @@ bind pag_tmr_reg pag_tmr_assert #(
     .RAD_HARD(RAD_HARD)
 ) u_assert (.*);
 `endif
+
+`endif
