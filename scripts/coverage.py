@@ -97,7 +97,9 @@ class Coverage:
             self.bins[point, name] += count
         elif kind == "user":
             label = item.get("o", "")
-            module = item.get("page", "").partition("/")[2]
+            # A parameterized module is named with its parameters, so
+            # the builds' copies of one cover property are summed.
+            module = item.get("page", "").partition("/")[2].partition("__")[0]
             self.bins[f"{module}.{label}", ""] += count
         elif kind not in ("toggle", "expr"):
             raise Broken(f"unknown point type {kind!r}")
@@ -211,7 +213,7 @@ def report(coverage, excluded, runs):
 def cover_points(coverage):
     points = defaultdict(lambda: [0, 0, 0])
     for (point, name), hits in coverage.bins.items():
-        if not point.rsplit(".", 1)[-1].startswith(PREFIX):
+        if not any(part.startswith(PREFIX) for part in point.split(".")):
             continue
         points[point][0] += hits
         points[point][1] += hits > 0

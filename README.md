@@ -77,7 +77,7 @@ make -k -j"$(nproc)" lint elab test formal mutants coverage
 | `lint`    | Verilator `-Wall` and slang on each shipped build |
 | `elab`    | synthesis front end reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `test`    | reference-model self-test, unit tests and top-level tests on both simulators, including the upset campaign |
-| `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and voting |
+| `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and progress, voting, the ingest row queue and the packetizer |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
 | `coverage` | line and branch coverage of `rtl/` and the `cp_` cover points, merged from the Verilator runs of `test`; fails under 90 % of lines or branches, on missing data and on a cover point never hit |
@@ -104,8 +104,12 @@ from the full build unless the row says otherwise.
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
 | Synthesized full build: jobs proved equal to the RTL, top wiring faults | 7 of 10 jobs, 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, no unknown control output | pass | `make netlist-sim` |
-| Formal proofs (bank schedule, packer, voter output and per-copy feedback) | 3 of 3 proven, unbounded | all | `make formal` |
-| Planted faults (deliberate test bugs) killed, proved equivalent, waived | 33, 2 and 1 of 36 | at most 2 waived | `make mutants` |
+| Line and branch coverage of `rtl/`, 92 Verilator runs of four builds | 100.0 % of lines, 99.5 % of branches | at least 90 % each | `make coverage` |
+| Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
+| `.ci/run` on eight cores, clean clone, empty HOME | 25 minutes (1,507 s) | within 30 minutes aimed | `bash .ci/run` |
+| `.ci/run` on two cores | not measured on this tree | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Formal proofs (bank schedule, packer, voting, row queue, coder progress, packetizer) | 6 of 6 proven, 5 unbounded, the packetizer bounded at depth 16 | all | `make formal` |
+| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
 build, all from `make synth`. The estimate slack is the synthesis tool's
