@@ -19,7 +19,11 @@ the specification and the microarchitecture, and added findings 17 to 27.
 The coder drain for small ROIs and the RAD_HARD=0 weight-bank containment
 were read in the same way by a reviewer with no part in them, who had only
 the requirements, the specification and the microarchitecture, and added
-findings 28 to 33. Each finding below gives the failing case, its
+findings 28 to 33. The RTL of release 1.0 was then read unit by unit
+against the specification by a reviewer with no part in it, who added
+findings 34 to 39. Findings 34 to 37 were shown by single deposits in a
+scratch copy of the top-level testbench on the team's simulator, which is not
+part of the project. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -361,3 +365,101 @@ The findings are listed in the following table.
        with the reporting rule of section 11.
      - ``wstore_rh0``: second flip keeps the error state. A counter check on
        the double flip was not written.
+   * - 34
+     - The eight slice queue entries in ``pag_ingest_queue`` are plain
+       flops, though an entry waits as long as the core is busy and without
+       limit under output backpressure. One flip of bit 1 in the kind of a
+       queued frame end turns it into a frame start. The frame's end record
+       is never issued, its tag stays busy and started, and three frames
+       later the parser waits for that tag for good. A restart frees only
+       frames that have not started, so only ``rst_n`` recovers, and
+       BANK_COUNT of the bank never returns to 0. A kind that reads 2'b11
+       halts the sequencer at once, and the input stays stalled unless the
+       watchdog restart is enabled.
+     - high
+     - Open. Triplicate the entries (parity in RAD_HARD=0), and close the
+       retirement hole of finding 35.
+     - Deposit run at 32 x 32, eight frames: 4 headers accepted, input
+       stalled for 59,381 cycles, tag 0 busy and started. With the watchdog
+       restart enabled the state was the same after one restart. Kind
+       2'b11: input stalled, recovered by one watchdog restart. The covering
+       test (a deposit on a queued frame end, with every later frame
+       decoded and no stall past WDOG_LIMIT) is not written.
+   * - 35
+     - A frame's tag and bank count are freed only by the coder's one-cycle
+       done pulse. The frame end reaches it through single-copy flops
+       (``seq_core_rec``, the ``pag_mode`` context and ``mode_bcode_hdr``,
+       the coder stages, which hold under backpressure, and
+       ``end_written_q``, ``done_q`` and ``done_tag_q`` in the packer). One
+       upset there leaves the tag busy and started for ever, with the same
+       hang as finding 34, which no restart clears. Finding 18 closed this
+       for the coder FIFO headers only, and the known issue on the packer
+       says "no hang".
+     - high
+     - Open. Retire from protected state, for example the falling edge of
+       the triplicated ``end_pending_q`` with ``end_tag_q``. Let a restart
+       or the drained flag retire any started tag whose end record was
+       issued and has left the pipeline.
+     - Deposit run at 32 x 32: ``done_q`` cleared in its one high cycle, 4 of
+       8 frames decoded, input stalled for 59,499 cycles, the same with the
+       watchdog restart enabled. The covering test (a deposit on each
+       carrier as a frame end passes, the coder stages under held
+       backpressure) is not written.
+   * - 36
+     - The read slot of ``pag_blockscan`` (``slot_q``) is a plain flop that
+       decides which line-buffer column, or with ``last`` which whole half,
+       is released. One flip of ``half``, ``active`` or ``line`` during a
+       slice's last block leaves a column never released, and the parser
+       waits for it for good. The watchdog restart, off after reset, is the
+       only way out. A flip of ``last`` or ``bcol`` on an earlier block
+       releases columns still to be read, and the parser overwrites rows
+       that are then coded as the picture with no flag.
+     - high
+     - Open. Take the release from triplicated state, either the slot fields
+       in ``pag_tmr_reg`` or the record's fields carried to cycle A+8.
+     - Deposit run at 32 x 32: ``slot_q.half`` inverted on a last block, 1
+       of 8 frames decoded, input stalled for 59,992 cycles, recovered
+       after one watchdog restart when it was enabled. The covering test (a
+       deposit on each slot field in a last and in a middle block, watchdog
+       restart off) is not written.
+   * - 37
+     - The credit count is reloaded from the FIFO pointers while the
+       admission timer reads 0. The timer's enable is tied to 1, so a
+       transient in its output voter at 32, 16, 8, 4, 2 or 1 loads 0 into
+       all copies with up to five records in flight. Credit then exceeds
+       the FIFO, and when the output buffer fills, more than eight records
+       are pushed, which corrupts the stream and the reference. The known
+       issue on a voter that reaches all copies says such a transient is
+       contained by this reload.
+     - medium
+     - Open. Confirm the empty pipeline from independent state with its own
+       feedback voters before reloading, or give the timer a next-state
+       logic per copy, and correct the known issue and microarchitecture
+       section 3.3.
+     - Deposit run at 128 x 128 with the link held: the three timer copies
+       set to 0 one cycle after an admission, the coder FIFO then held 10
+       records, 9 model mismatches and the on-chip reference differed from
+       the decoder's. The same run without the deposit held at most 8 and
+       was clean. The covering test is not written.
+   * - 38
+     - The hardening rule protects control state that outlives a slice, but
+       findings 34 to 36 come from state that carries a single per-frame
+       event or holds under backpressure. ``upset_unprotected`` draws only
+       from ``pag_mode``, ``pag_bcode`` and the MAC arrays, so no run ever
+       struck ``pag_ingest``, ``pag_blockscan``, ``pag_seq``,
+       ``pag_refstore``, the packer's end flops or ``pag_link_pack``. The
+       "no hang" statements of the known issues rest on no run.
+     - low
+     - Open. Restate the rule as state whose loss the next frame does not
+       repair. Extend the unprotected target list to those units, and add
+       timed deposits on each single-event carrier.
+     - None yet.
+   * - 39
+     - Microarchitecture section 6 lists the registers with an enable tied
+       to 1 as 196 bits. The RTL also ties the weight-store read words, the
+       CRC pass state, the packer's write limit, the watchdog fired flag
+       and the ring pointer of ``pag_mode``, and the known issues give 342
+       and 346 bits.
+     - low
+     - Open. Take the list and figure from the ``make synth`` report.
+     - ``make synth`` listing, not rerun.
