@@ -1,21 +1,22 @@
 # =============================================================================
 # link_pack.sby  Packetizer payload order and sequence proof
 # =============================================================================
-# Bounded proof (BMC from reset, depth 16) for RAD_HARD=1 and RAD_HARD=0
-# that the packetizer sends every output-buffer word it reads once and in
-# order, at the payload places that the length word gives, and that the
-# sequence number starts at 0 and rises by one per packet. The depth reaches
-# the first payload words of the first packet only. The unbounded form did
-# not converge within the time limit, and each step past 16 adds tens of
-# seconds. The CRC step is cut, because no checked word depends on it.
+# Unbounded proof by k-induction (depth 2) for RAD_HARD=1 and RAD_HARD=0 at
+# the product's packet of 256 words. The packetizer sends every output-buffer
+# word it reads once and in order, at the payload places that the length
+# word gives, with zero padding after them, tlast on word 255 only and only
+# sync and idle words between packets, and the sequence number starts at 0
+# and rises by one per packet. The helping invariants of the environment tie the
+# generator, the FIFO and the output register to the receiver's count. The
+# CRC step is cut, because no checked word depends on it.
 
 [tasks]
 rh1
 rh0
 
 [options]
-mode bmc
-depth 16
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla

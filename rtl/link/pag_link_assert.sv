@@ -90,8 +90,9 @@ module pag_link_assert
   // ==========================================================================
   // Twins of the packetizer proof. Words read from the output buffer are
   // queued here as their data returns, and every payload word sent must be
-  // the head of that queue, so none is dropped or sent twice. The sequence
-  // number is 0 in the first packet and rises by one per packet.
+  // the head of that queue, so none is dropped or sent twice. The words after
+  // the payload are zero. The sequence number is 0 in the first packet and
+  // rises by one per packet.
   localparam int ReadQueueDepth = 8;
   localparam int ReadIndexW = $clog2(ReadQueueDepth);
 
@@ -138,6 +139,12 @@ module pag_link_assert
     payload_word |-> (read_write_q != read_read_q)
                      && (m_axis_tdata == read_q[read_read_q[ReadIndexW-1:0]]))
   else $error("link: payload word differs from the next word read");
+
+  a_padding_zero :
+  assert property (@(posedge clk) disable iff (in_reset)
+    transfer && in_packet_q && (packet_word_q >= WORD_INDEX_W'(WORD_PAYLOAD))
+      && (packet_word_q != WORD_INDEX_W'(WORD_CRC)) && !payload_word |-> (m_axis_tdata == '0))
+  else $error("link: padding word is not zero");
 
   a_read_queue_bound :
   assert property (@(posedge clk) disable iff (in_reset)
