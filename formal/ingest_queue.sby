@@ -11,9 +11,10 @@ rh0
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 rh1: read_slang -DFORMAL rtl/pag_pkg.sv -f rtl/common/pag_common.f rtl/ingest/pag_ingest_pkg.sv rtl/ingest/pag_ingest_queue.sv formal/ingest_queue_env.sv --top ingest_queue_env -G RAD_HARD=1

@@ -32,11 +32,11 @@ module ingest_queue_env
   // ==========================================================================
   // Queue
   // ==========================================================================
-  logic                   evt_valid;
-  slice_evt_t             evt_out;
-  logic [QUEUE_PTR_W-1:0] count;
-  logic                   tmr_error;
-  logic                   pop;
+  logic                         evt_valid;
+  slice_evt_t                   evt_out;
+  logic       [QUEUE_PTR_W-1:0] count;
+  logic                         tmr_error;
+  logic                         pop;
 
   pag_ingest_queue #(
       .RAD_HARD(RAD_HARD)
@@ -67,7 +67,7 @@ module ingest_queue_env
   // ==========================================================================
   // Every event pushed outside a flush leaves the queue once, in the order
   // it came, so no row is lost or duplicated.
-  slice_evt_t                   model_q      [SLICE_QUEUE];
+  slice_evt_t                   model_q       [SLICE_QUEUE];
   logic       [QUEUE_PTR_W-1:0] model_write_q;
   logic       [QUEUE_PTR_W-1:0] model_read_q;
 
@@ -90,6 +90,31 @@ module ingest_queue_env
     if (rst_n) begin
       a_row_count : assert (count == model_write_q - model_read_q);
       a_row_head : assert (!evt_valid || (evt_out == model_q[model_read_q[IndexW-1:0]]));
+    end
+  end
+
+  // ==========================================================================
+  // Helping invariants
+  // ==========================================================================
+  // The queue's pointers equal the model's, and every held entry equals the
+  // model's, which makes the two properties inductive.
+  always_comb begin
+    if (rst_n) begin
+      a_model_write : assert (u_queue.pointers_q.write == model_write_q);
+      a_model_read : assert (u_queue.pointers_q.read == model_read_q);
+      a_model_bound : assert (count <= QUEUE_PTR_W'(SLICE_QUEUE));
+    end
+  end
+
+  for (genvar entry = 0; entry < SLICE_QUEUE; entry++) begin : g_entry
+    logic [IndexW-1:0] index;
+
+    assign index = model_read_q[IndexW-1:0] + IndexW'(entry);
+
+    always_comb begin
+      if (rst_n && (QUEUE_PTR_W'(entry) < count)) begin
+        a_model_entry : assert (u_queue.entries_q[index] == model_q[index]);
+      end
     end
   end
 
