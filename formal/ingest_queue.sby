@@ -1,9 +1,11 @@
 # =============================================================================
 # ingest_queue.sby  Row queue order proof
 # =============================================================================
-# Unbounded proof (abc pdr) for RAD_HARD=1 and RAD_HARD=0 that the row queue
-# between the row stage and the sequencer neither loses nor duplicates an
-# event: its count and head follow a model queue fed by the same pushes.
+# Unbounded proof by k-induction (depth 2) for RAD_HARD=1 and RAD_HARD=0
+# that the row queue between the row stage and the sequencer neither loses
+# nor duplicates an event: its count and head follow a model queue fed by
+# the same pushes. The queue's pointers and held entries equal the model's
+# as helping invariants.
 
 [tasks]
 rh1
