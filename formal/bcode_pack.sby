@@ -18,7 +18,7 @@ depth 2
 
 [engines]
 conserve: smtbmc bitwuzla
-place: smtbmc --stbv bitwuzla
+place: smtbmc bitwuzla
 leave: smtbmc bitwuzla
 
 [script]

@@ -158,7 +158,9 @@ module bcode_pack_env
 
     if (PART == 1) begin : g_place
 
-      // any bit of an accepted segment, behind the words that leave now
+      // Any bit of an accepted segment, behind the words that leave now. The
+      // bit is picked by its index from the segment's last bit, which the
+      // solver takes about three times faster than the index from its first.
       logic               placed_q;
       logic               placed_value_q;
       logic [PLACE_W-1:0] placed_place_q;
@@ -170,9 +172,9 @@ module bcode_pack_env
           placed_place_q <= '0;
         end else begin
           placed_q <= accept && watch_start && (watch_index < seg.len);
-          placed_value_q <= seg.bits[seg.len-SEG_LEN_W'(1)-watch_index];
+          placed_value_q <= seg.bits[watch_index];
           placed_place_q <= PLACE_W'(fill) - leave_bits + PLACE_W'(pad_before)
-                          + PLACE_W'(watch_index);
+                          + PLACE_W'(seg.len) - PLACE_W'(1) - PLACE_W'(watch_index);
         end
       end
 
