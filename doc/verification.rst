@@ -360,14 +360,15 @@ twin, so that it runs in every simulation in which that checker is bound
 (unit tests and top-level tests, on both simulators). The proof form stays
 in the formal environment, because the formal flow reads only immediate
 assertions and clocked assertions of one expression. The proofs, their
-depth and their twins are listed in the following table. A proof that
-fails, is undecided or runs over 400 s fails the target.
+depth and scope and their twins are listed in the following table. Every
+proof is unbounded. A proof that fails, is undecided or runs over 400 s
+fails the target.
 
 ================== ======================================== ============= ===================================
-Proof (tasks)      Property                                 Depth         Twin (checker: assertions)
+Proof (tasks)      Property                                 Depth, scope  Twin (checker: assertions)
 ================== ======================================== ============= ===================================
 ``refstore``       no cycle has an SRAM read and a write    unbounded     ``pag_refstore_assert``:
-(rh1, rh0)         in one reference bank                                  ``a_bank_exclusive``
+(rh1, rh0)         in one reference bank                    (pdr)         ``a_bank_exclusive``
 ``bcode_pack``     conserve: bits accepted, pads included,  unbounded,    ``pag_bcode_assert``:
 (conserve, place,  equal the bits written plus the bits     induction     ``a_pack_conserves``,
 leave)             held, the fill stays within the          depth 2       ``a_fill_bound``, ``a_acc_clean``;
@@ -375,24 +376,27 @@ leave)             held, the fill stays within the          depth 2       ``a_fi
                    it; place: an accepted bit reaches its                 ``a_pack_hold``, ``a_pack_leave``
                    place; leave: a held bit keeps its place
                    and leaves in the right word and bit
-``tmr``            vote: one wrong copy never reaches the   unbounded,    ``pag_tmr_assert``:
-(vote, feedback)   output of the voter or of                width 4       ``a_vote_two_agree``,
-                   ``pag_tmr_reg``, and is rewritten at                   ``a_vote_mismatch``, ``a_hold``,
-                   the next edge; feedback: with copy 1's                 ``a_write``, ``a_repair``;
-                   feedback voter cut free, the output and                ``a_others_follow``
-                   the other copies hold or take the
+``tmr``            vote: one wrong copy never reaches the   unbounded     ``pag_tmr_assert``:
+(vote, feedback)   output of the voter or of                (pdr),        ``a_vote_two_agree``,
+                   ``pag_tmr_reg``, and is rewritten at     width 4       ``a_vote_mismatch``, ``a_hold``,
+                   the next edge; feedback: with copy 1's                 ``a_write``, ``a_repair``,
+                   feedback voter cut free, the output and                ``a_converge``;
+                   the other copies hold or take the                      ``a_others_follow``
                    written value
-``ingest_queue``   the row queue between the row stage and  unbounded     ``pag_ingest_assert``:
-(rh1, rh0)         the sequencer neither loses nor                        ``a_queue_model_count``,
-                   duplicates an event: its count and head                ``a_queue_model_head``
+``ingest_queue``   the row queue between the row stage and  unbounded,    ``pag_ingest_assert``:
+(rh1, rh0)         the sequencer neither loses nor          induction     ``a_queue_model_count``,
+                   duplicates an event: its count and head  depth 2       ``a_queue_model_head``
                    follow a model queue of the same pushes
-``link_pack``      the packetizer sends every word it       bounded,      ``pag_link_assert``:
-(rh1, rh0)         reads from the output buffer once, in    depth 16      ``a_payload_order``,
-                   order, at the payload places of its                    ``a_sequence_step``,
-                   length word, and the sequence number                   ``a_length_bound``
-                   starts at 0 and rises by one per packet
+``link_pack``      the packetizer sends every word it       unbounded,    ``pag_link_assert``:
+(rh1, rh0)         reads from the output buffer once, in    induction     ``a_payload_order``,
+                   order, at the payload places of its      depth 2,      ``a_padding_zero``,
+                   length word, the words after them are    packets of    ``a_length_bound``,
+                   zero, tlast marks word 255 alone, only   256 words     ``a_tlast_on_word_255``,
+                   sync and idle words come between                       ``a_idle_outside_packet``,
+                   packets, and the sequence number starts                ``a_sequence_step``
+                   at 0 and rises by one per packet
 ``bcode_progress`` with at least 12 free output-buffer      unbounded     ``pag_bcode_assert``:
-(rh1, rh0)         words, a segment is refused at most 2                  ``a_refuse_bound``,
+(rh1, rh0)         words, a segment is refused at most 2    (pdr)         ``a_refuse_bound``,
                    cycles in a row, a complete word leaves                ``a_word_bound``,
                    the accumulator at most 2 cycles after                 ``a_retire_bound``
                    it is complete, and a frame retires at
@@ -405,14 +409,25 @@ only what a neighbour's checker asserts or another proof proves: the
 segment contract (``a_segment_length``, ``a_segment_clean``,
 ``a_end_segment_padded``), a refused segment held (the coder pipeline
 stalls), the fill bound (``bcode_pack``), no push into a full row queue
-(``a_queue_no_overflow``) and a partial packet of at most 253 words. The
-packetizer proof gives each output-buffer word its
-own address as data and cuts the CRC step, which no checked word depends on.
-Its depth of 16 cycles from reset reaches the sync and length words and
-the first nine payload words of the first packet, so it checks neither
-the second sequence number nor a packet boundary. Those are checked only by
-the twins in simulation. Run unbounded (pdr), the proof did not converge in
-400 s, and a BMC run slowed to over 20 s per step past depth 16.
+(``a_queue_no_overflow``) and a partial packet of at most 253 words.
+
+The packetizer proof runs the unit as built, at the product's packet of
+256 words, and covers any number of packets from reset. It gives each
+output-buffer word its own address as data and cuts the CRC step, which no
+checked word depends on. A receiver in the environment counts the words of
+each packet as they are accepted. The induction needs helping invariants
+that tie this count to the words still inside the unit. The words held in
+the output register, the four-entry FIFO and the word stage take their
+places in the packet in send order, and each must hold what its place
+calls for (sync word and sequence number, length, payload address, zero
+padding, tlast). The FIFO is never empty inside a packet, and the
+generator's word index, the sequence number and the read pointer lead the
+receiver by exactly the words, sync words and payload words in flight. A
+packet of 256 words wraps the 8-bit word index by itself, so no scaling
+argument is needed. The row queue proof holds the queue's pointers and
+held entries equal to those of its model. Helping invariants are proved
+together with the properties, but they name state inside the unit and are
+steps of the proof, so they have no twin.
 
 The progress proof takes ``pag_bcode_pack`` alone, the smallest scope in
 which a coder record meets the output buffer, because the coder pipeline
@@ -428,21 +443,34 @@ are the smallest that pass: one cycle less fails each of them. In
 simulation the twins count only while the buffer has 12 free words in the
 cycle and the cycle before, and restart otherwise.
 
-The proof times measured by ``make formal-NAME`` (two jobs) are listed in
-the following table. The second column comes from one ``make formal`` run
-on a machine loaded about six times over by other jobs, the first from
-single runs on a lighter load.
+The proof times are listed in the following table. Each proof was run by
+``make formal-NAME`` pinned to one core (``taskset -c 7 nice -n 5``), so
+the tasks of a proof share that core. The machine was loaded three to four
+times over by other jobs, which stretched the wall times by the same
+factor, so the table gives the CPU time of each proof as well, which that
+load leaves unchanged. The wall times are those of one pinned ``make
+formal`` run, which passed in 377 s of wall time and 161 s of CPU time.
 
-================== ============ ============
-Proof              Light load   Heavy load
-================== ============ ============
-``refstore``       5 s          22 s
-``bcode_pack``     97 s         321 s
-``tmr``            1 s          4 s
-``ingest_queue``   90 s         220 s
-``link_pack``      43 s         36 s
-``bcode_progress`` 23 s         26 s
-================== ============ ============
+================== ========================= ============ ==================
+Proof              Engine                    CPU time     Wall time, loaded
+================== ========================= ============ ==================
+``refstore``       pdr                       8 s          23 s
+``bcode_pack``     k-induction               103 s        220 s
+``tmr``            pdr                       1 s          5 s
+``ingest_queue``   k-induction               6 s          23 s
+``link_pack``      k-induction               32 s         75 s
+``bcode_progress`` pdr                       10 s         31 s
+================== ========================= ============ ==================
+
+The place task of ``bcode_pack`` picks its watched bit by the index from
+the segment's last bit and runs without the solver's state-vector option,
+which took its CPU time down by a factor of three and that of the whole
+proof from 172 s to 103 s. The row queue proof took 101 s of wall time
+under pdr before it was given its helping invariants. Under a heavier load
+one pinned run of ``make formal-bcode_pack`` got 54 s of CPU time in
+400 s and was stopped by the time limit, so that proof keeps a margin of
+about four times its CPU time on a core of its own, but not on a core
+shared with three or more other jobs.
 
 Every bound checker holds its concurrent properties off by a flop that
 reset sets and the first edge after release clears, since a property

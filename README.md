@@ -108,7 +108,7 @@ from the full build unless the row says otherwise.
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
 | `.ci/run` on eight cores, clean clone, empty HOME | 25 minutes (1,507 s) | within 30 minutes aimed | `bash .ci/run` |
 | `.ci/run` on two cores | not measured on this tree | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
-| Formal proofs (bank schedule, packer, voting, row queue, coder progress, packetizer) | 6 of 6 proven, 5 unbounded, the packetizer bounded at depth 16 | all | `make formal` |
+| Formal proofs (bank schedule, packer, voting, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
