@@ -253,7 +253,8 @@ module link_pack_env
       a_read_ahead : assert (u_pack.rd_ptr_q == expect_addr_q + OB_ADDR_W'(payload_flight));
       a_receiver_length :
       assert (!in_packet_q || (word_q < WORD_INDEX_W'(WORD_PAYLOAD))
-          || ((length_q <= PAYLOAD_LEN_W'(PAYLOAD_WORDS)) && (wrapped || (length_q == gen.length))));
+          || ((length_q <= PAYLOAD_LEN_W'(PAYLOAD_WORDS))
+              && (wrapped || (length_q == gen.length))));
 
       // The FIFO never runs dry inside a packet
       a_next_word : assert (!out_word || (place == WORD_INDEX_W'(WORD_CRC)) || (fifo_count != '0));
