@@ -445,21 +445,21 @@ cycle and the cycle before, and restart otherwise.
 
 The proof times are listed in the following table. Each proof was run by
 ``make formal-NAME`` pinned to one core (``taskset -c 7 nice -n 5``), so
-the tasks of a proof share that core. The machine was loaded three to four
-times over by other jobs, which stretched the wall times by the same
-factor, so the table gives the CPU time of each proof as well, which that
-load leaves unchanged. The wall times are those of one pinned ``make
-formal`` run, which passed in 377 s of wall time and 161 s of CPU time.
+the tasks of a proof share that core. The machine was shared with other
+jobs, which stretched the wall times, so the table gives the CPU time of
+each proof as well, which that load leaves unchanged. The wall times are
+those of the last pinned ``make formal`` run, which passed in 243 s of wall
+time and 159 s of CPU time.
 
 ================== ========================= ============ ==================
-Proof              Engine                    CPU time     Wall time, loaded
+Proof              Engine                    CPU time     Wall time
 ================== ========================= ============ ==================
-``refstore``       pdr                       8 s          23 s
-``bcode_pack``     k-induction               103 s        220 s
-``tmr``            pdr                       1 s          5 s
-``ingest_queue``   k-induction               6 s          23 s
-``link_pack``      k-induction               32 s         75 s
-``bcode_progress`` pdr                       10 s         31 s
+``refstore``       pdr                       8 s          16 s
+``bcode_pack``     k-induction               103 s        162 s
+``tmr``            pdr                       1 s          1 s
+``ingest_queue``   k-induction               6 s          8 s
+``link_pack``      k-induction               32 s         41 s
+``bcode_progress`` pdr                       10 s         14 s
 ================== ========================= ============ ==================
 
 The place task of ``bcode_pack`` picks its watched bit by the index from
