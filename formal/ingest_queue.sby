@@ -1,9 +1,11 @@
 # =============================================================================
 # ingest_queue.sby  Row queue order proof
 # =============================================================================
-# Unbounded proof (abc pdr) for RAD_HARD=1 and RAD_HARD=0 that the row queue
-# between the row stage and the sequencer neither loses nor duplicates an
-# event: its count and head follow a model queue fed by the same pushes.
+# Unbounded proof by k-induction (depth 2) for RAD_HARD=1 and RAD_HARD=0
+# that the row queue between the row stage and the sequencer neither loses
+# nor duplicates an event: its count and head follow a model queue fed by
+# the same pushes. The queue's pointers and held entries equal the model's
+# as helping invariants.
 
 [tasks]
 rh1
@@ -11,9 +13,10 @@ rh0
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 rh1: read_slang -DFORMAL rtl/pag_pkg.sv -f rtl/common/pag_common.f rtl/ingest/pag_ingest_pkg.sv rtl/ingest/pag_ingest_queue.sv formal/ingest_queue_env.sv --top ingest_queue_env -G RAD_HARD=1
