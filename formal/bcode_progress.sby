@@ -3,9 +3,9 @@
 # =============================================================================
 # Unbounded proof (abc pdr) for RAD_HARD=1 and RAD_HARD=0 that, while the
 # output buffer keeps 12 free words, the packer refuses a segment for at
-# most 3 cycles, writes every complete word at most 4 cycles after it is
-# complete, and retires a frame at most 5 cycles after its end-of-frame
-# segment is accepted.
+# most 2 cycles in a row, writes every complete word at most 2 cycles after
+# it is complete, and retires a frame at most 4 cycles after its end-of-frame
+# segment is accepted (the bounds of bcode_progress_env.sv).
 
 [tasks]
 rh1
