@@ -62,6 +62,7 @@ module bcode_pack_env
   logic   [        FILL_W-1:0] pad_after;
   logic   [ACC_WORD_IDX_W-1:0] end_ahead;
   logic                        end_pending;
+  logic                        done_busy;
   logic   [         ACC_W-1:0] acc;
 
   pag_bcode_pack #(
@@ -84,7 +85,8 @@ module bcode_pack_env
       .pack_pad_before         (pad_before),
       .pack_pad_after          (pad_after),
       .pack_end_ahead          (end_ahead),
-      .pack_end_pending        (end_pending)
+      .pack_end_pending        (end_pending),
+      .pack_done_busy          (done_busy)
   );
 
   assign acc = u_pack.acc_q;

@@ -78,6 +78,7 @@ module bcode_progress_env
   logic   [        FILL_W-1:0] pad_after;
   logic   [ACC_WORD_IDX_W-1:0] end_ahead;
   logic                        end_pending;
+  logic                        done_busy;
 
   pag_bcode_pack #(
       .RAD_HARD(RAD_HARD)
@@ -99,7 +100,8 @@ module bcode_progress_env
       .pack_pad_before         (pad_before),
       .pack_pad_after          (pad_after),
       .pack_end_ahead          (end_ahead),
-      .pack_end_pending        (end_pending)
+      .pack_end_pending        (end_pending),
+      .pack_done_busy          (done_busy)
   );
 
   // The fill bound proven by bcode_pack.sby

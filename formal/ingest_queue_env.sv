@@ -42,7 +42,6 @@ module ingest_queue_env
       .RAD_HARD(RAD_HARD)
   ) u_queue (
       .clk                 (clk),
-      .rst_n               (rst_n),
       .rst_tmr_n           ({3{rst_n}}),
       .row_queue_push      (push),
       .row_queue_evt       (evt_in),

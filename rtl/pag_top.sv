@@ -110,6 +110,7 @@ module pag_top
   logic           [      TAG_W-1:0]                   bcode_seq_frame_done_tag;
   owe_req_t                                           bcode_seq_owe;
   logic                                               bcode_seq_drained;
+  logic                                               bcode_seq_idle;
   logic                                               mode_bcode_hdr_valid;
   sym_hdr_t                                           mode_bcode_hdr;
   logic                                               mode_bcode_line_valid;
@@ -228,6 +229,7 @@ module pag_top
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .bcode_seq_owe           (bcode_seq_owe),
       .bcode_seq_drained       (bcode_seq_drained),
+      .bcode_seq_idle          (bcode_seq_idle),
       .wstore_seq_restart      (wstore_seq_restart),
       .mon_seq_wdog_restart    (mon_seq_wdog_restart),
       .seq_wstore_restart_busy (seq_wstore_restart_busy),
@@ -326,6 +328,7 @@ module pag_top
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .bcode_seq_owe           (bcode_seq_owe),
       .bcode_seq_drained       (bcode_seq_drained),
+      .bcode_seq_idle          (bcode_seq_idle),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),

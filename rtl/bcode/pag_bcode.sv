@@ -19,6 +19,7 @@ module pag_bcode
     output logic        [   TAG_W-1:0] bcode_seq_frame_done_tag,
     output owe_req_t                   bcode_seq_owe,
     output logic                       bcode_seq_drained,
+    output logic                       bcode_seq_idle,
     // symbols from the mode decision
     input  logic                       mode_bcode_hdr_valid,
     input  sym_hdr_t                   mode_bcode_hdr,
@@ -63,6 +64,7 @@ module pag_bcode
   logic        [        FILL_W-1:0] pack_pad_after;
   logic        [ACC_WORD_IDX_W-1:0] pack_end_ahead;
   logic                             pack_end_pending;
+  logic                             pack_done_busy;
 
   // The whole coder pipeline holds while the packer refuses a segment
   assign advance = pack_accept || !concat_pack_seg.valid;
@@ -154,7 +156,8 @@ module pag_bcode
       .pack_pad_before         (pack_pad_before),
       .pack_pad_after          (pack_pad_after),
       .pack_end_ahead          (pack_end_ahead),
-      .pack_end_pending        (pack_end_pending)
+      .pack_end_pending        (pack_end_pending),
+      .pack_done_busy          (pack_done_busy)
   );
 
   // ==========================================================================
@@ -222,6 +225,41 @@ module pag_bcode
   end
 
   // ==========================================================================
+  // Idle
+  // ==========================================================================
+  // A beat reaches the packer TailDepth advancing cycles after the walker
+  // issues it, since every stage after the walker moves on the same advance.
+  // The coder is idle when it is drained, no beat has been issued for that
+  // many advances, and no frame end is pending or on its way to the
+  // sequencer.
+  localparam int TailW = 3;
+  localparam logic [TailW-1:0] TailDepth = TailW'(7);
+
+  logic             walk_issue;
+  logic [TailW-1:0] tail_q;
+  logic [TailW-1:0] tail_d;
+  logic             tail_tmr_error;
+
+  assign walk_issue = advance && !fifo_walk_empty;
+  assign tail_d     = walk_issue ? '0 : tail_q + TailW'(1);
+
+  pag_tmr_reg #(
+      .WIDTH      (TailW),
+      .RESET_VALUE(TailDepth),
+      .RAD_HARD   (RAD_HARD)
+  ) u_tail_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (walk_issue || (advance && (tail_q != TailDepth))),
+      .d_i    (tail_d),
+      .q_o    (tail_q),
+      .err_o  (tail_tmr_error)
+  );
+
+  assign bcode_seq_idle = fifo_quiet && fifo_walk_empty && (tail_q == TailDepth)
+      && !pack_end_pending && !pack_done_busy;
+
+  // ==========================================================================
   // Events
   // ==========================================================================
   logic tmr_error_q;
@@ -236,7 +274,7 @@ module pag_bcode
       bcode_mon_log      <= '0;
       bcode_seq_owe      <= '0;
     end else begin
-      tmr_error_q        <= fifo_tmr_error || walk_tmr_error || pack_tmr_error;
+      tmr_error_q        <= fifo_tmr_error || walk_tmr_error || pack_tmr_error || tail_tmr_error;
       cf_corrected_q     <= line_corrected;
       cf_uncorrectable_q <= line_uncorrectable;
       bcode_mon_log      <= '{

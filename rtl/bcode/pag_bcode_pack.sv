@@ -29,7 +29,8 @@ module pag_bcode_pack
     output logic   [        FILL_W-1:0] pack_pad_before,
     output logic   [        FILL_W-1:0] pack_pad_after,
     output logic   [ACC_WORD_IDX_W-1:0] pack_end_ahead,
-    output logic                        pack_end_pending
+    output logic                        pack_end_pending,
+    output logic                        pack_done_busy
 );
 
   localparam int WordBits = $clog2(WORD_W);
@@ -173,7 +174,9 @@ module pag_bcode_pack
   // End-of-frame word tracking
   // ==========================================================================
   // Words up to and including the end-of-frame word, counted from the top
-  // of the accumulator. The frame retires in the cycle after the write.
+  // of the accumulator. The frame retires in the cycle after the write, and
+  // the pulse to it is triplicated, because the sequencer frees the frame's
+  // tag on this pulse alone.
   logic [ACC_WORD_IDX_W-1:0] end_ahead_q;
   logic [ACC_WORD_IDX_W-1:0] end_ahead_d;
   logic [         TAG_W-1:0] end_tag_q;
@@ -185,6 +188,8 @@ module pag_bcode_pack
   logic                      done_q;
   logic [         TAG_W-1:0] done_tag_q;
   logic                      end_tmr_error;
+  logic                      done_en;
+  logic                      done_tmr_error;
 
   assign end_out = end_pending_q && (ACC_WORD_IDX_W'(out_count) >= end_ahead_q);
 
@@ -217,21 +222,28 @@ module pag_bcode_pack
       .err_o  (end_tmr_error)
   );
 
-  assign pack_tmr_error = end_tmr_error || limit_tmr_error;
+  assign done_en = end_out || end_written_q || done_q;
+
+  pag_tmr_reg #(
+      .WIDTH      (2 + 2 * TAG_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_done_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (done_en),
+      .d_i    ({end_out, end_tag_q, end_written_q, end_written_tag_q}),
+      .q_o    ({end_written_q, end_written_tag_q, done_q, done_tag_q}),
+      .err_o  (done_tmr_error)
+  );
+
+  assign pack_tmr_error = end_tmr_error || limit_tmr_error || done_tmr_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_written_q       <= 1'b0;
-      end_written_tag_q   <= '0;
-      done_q              <= 1'b0;
-      done_tag_q          <= '0;
       pack_missing_slice  <= 1'b0;
       pack_degraded_slice <= 1'b0;
     end else begin
-      end_written_q       <= end_out;
-      end_written_tag_q   <= end_tag_q;
-      done_q              <= end_written_q;
-      done_tag_q          <= end_written_tag_q;
       pack_missing_slice  <= pack_accept && seg.ctl.missing;
       pack_degraded_slice <= pack_accept && seg.ctl.degraded;
     end
@@ -249,5 +261,6 @@ module pag_bcode_pack
   assign pack_pad_after           = pack_accept ? FILL_W'(fill_padded - fill_end) : '0;
   assign pack_end_ahead           = end_ahead_q;
   assign pack_end_pending         = end_pending_q;
+  assign pack_done_busy           = end_written_q || done_q;
 
 endmodule

@@ -138,7 +138,6 @@ module pag_ingest
       .RAD_HARD(RAD_HARD)
   ) u_queue (
       .clk                 (clk),
-      .rst_n               (rst_n),
       .rst_tmr_n           (rst_tmr_n),
       .row_queue_push      (row_queue_push),
       .row_queue_evt       (row_queue_evt),

@@ -9,7 +9,6 @@ module pag_ingest_queue
     parameter bit RAD_HARD = 1'b1
 ) (
     input  logic                         clk,
-    input  logic                         rst_n,
     input  logic       [            2:0] rst_tmr_n,
     input  logic                         row_queue_push,
     input  slice_evt_t                   row_queue_evt,
@@ -28,11 +27,14 @@ module pag_ingest_queue
     logic [QUEUE_PTR_W-1:0] read;
   } pointers_t;
 
-  pointers_t  pointers_q;
-  pointers_t  pointers_d;
-  logic       pointers_en;
-  logic       pop;
-  slice_evt_t entries_q   [SLICE_QUEUE];
+  pointers_t                    pointers_q;
+  pointers_t                    pointers_d;
+  logic                         pointers_en;
+  logic                         pointers_error;
+  logic                         pop;
+  slice_evt_t                   entries_q     [SLICE_QUEUE];
+  logic       [SLICE_QUEUE-1:0] entry_write;
+  logic       [SLICE_QUEUE-1:0] entry_error;
 
   assign queue_parse_count    = pointers_q.write - pointers_q.read;
   assign ingest_seq_evt_valid = queue_parse_count != '0;
@@ -65,18 +67,29 @@ module pag_ingest_queue
       .en_i   (pointers_en),
       .d_i    (pointers_d),
       .q_o    (pointers_q),
-      .err_o  (queue_tmr_error)
+      .err_o  (pointers_error)
   );
 
-  // Entries
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int entry = 0; entry < SLICE_QUEUE; entry++) begin
-        entries_q[entry] <= '0;
-      end
-    end else if (row_queue_push && !seq_ingest_flush) begin
-      entries_q[pointers_q.write[IndexW-1:0]] <= row_queue_evt;
-    end
+  // Entries wait behind earlier slices for as long as the core is held, so
+  // they are protected like the pointers.
+  for (genvar entry = 0; entry < SLICE_QUEUE; entry++) begin : g_entry
+    assign entry_write[entry] = row_queue_push && !seq_ingest_flush
+        && (pointers_q.write[IndexW-1:0] == IndexW'(unsigned'(entry)));
+
+    pag_tmr_reg #(
+        .WIDTH      ($bits(slice_evt_t)),
+        .RESET_VALUE('0),
+        .RAD_HARD   (RAD_HARD)
+    ) u_entry (
+        .clk    (clk),
+        .rst_n_i(rst_tmr_n),
+        .en_i   (entry_write[entry]),
+        .d_i    (row_queue_evt),
+        .q_o    (entries_q[entry]),
+        .err_o  (entry_error[entry])
+    );
   end
+
+  assign queue_tmr_error = pointers_error || (|entry_error);
 
 endmodule

@@ -28,6 +28,7 @@ module pag_seq
     input  logic        [   TAG_W-1:0]                   bcode_seq_frame_done_tag,
     input  owe_req_t                                     bcode_seq_owe,
     input  logic                                         bcode_seq_drained,
+    input  logic                                         bcode_seq_idle,
     // restart and weight banks
     input  logic                                         wstore_seq_restart,
     input  logic                                         mon_seq_wdog_restart,
@@ -68,6 +69,7 @@ module pag_seq
     logic                        slice_owed;    // owed bit when the slice began
     logic                        owe_again;     // coder report since it began
     logic                        drain_wait;    // last frame started had few rows
+    logic                        sweep_wait;    // restart done, coder not yet idle
     logic [BCOORD_W-1:0]         bcol;          // next column of the slice
     logic [BCOORD_W-1:0]         refresh_next;  // R
     logic [MAX_BLOCKS-1:0]       owed;
@@ -108,7 +110,9 @@ module pag_seq
   // ==========================================================================
   logic                start_valid;
   logic [   TAG_W-1:0] start_tag;
+  logic                end_valid;
   logic                discard;
+  logic                sweep;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_TAGS-1:0] tag_started;
@@ -125,9 +129,12 @@ module pag_seq
       .ingest_seq_desc         (ingest_seq_desc),
       .start_valid             (start_valid),
       .start_tag               (start_tag),
+      .end_valid               (end_valid),
+      .end_tag                 (start_tag),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .discard                 (discard),
+      .sweep                   (sweep),
       .seq_core_desc           (seq_core_desc),
       .tag_busy                (seq_ingest_tag_busy),
       .tag_started             (tag_started),
@@ -149,6 +156,7 @@ module pag_seq
   logic                candidate_hazard;
   logic                start_wait;
   logic                issue;
+  logic                event_illegal;
 
   assign event_width    = seq_core_desc[ingest_seq_evt.tag].hdr.cfg.roi_w_blocks;
   assign event_height   = seq_core_desc[ingest_seq_evt.tag].hdr.cfg.roi_h_blocks;
@@ -237,17 +245,26 @@ module pag_seq
   // After a frame of few block rows the next frame starts only once the coder
   // has reported on every earlier record, so that a row owed for a coder FIFO
   // error is refreshed in the next frame that delivers it.
-  assign start_wait = (candidate.kind == REC_FRAME_START) && state_q.drain_wait
-      && !bcode_seq_drained;
+  assign start_wait = (candidate.kind == REC_FRAME_START)
+      && ((state_q.drain_wait && !bcode_seq_drained) || state_q.sweep_wait);
 
   assign issue = slot_edge && candidate_valid && bcode_seq_credit
       && !((candidate.kind == REC_BLOCK) && candidate_hazard) && !start_wait;
 
-  // queue events are dropped from the start of a restart to its end
-  assign seq_ingest_evt_ready = restart_active || (issue && candidate_from_event);
+  // An event of no known kind is dropped, so that it cannot hold the queue.
+  // Queue events are dropped from the start of a restart to its end.
+  assign event_illegal = (state_q.fsm == ST_RUN) && !state_q.in_slice && ingest_seq_evt_valid
+      && !(ingest_seq_evt.kind inside {EVT_FRAME_START, EVT_SLICE, EVT_FRAME_END});
+  assign seq_ingest_evt_ready = restart_active || (issue && candidate_from_event) || event_illegal;
 
   assign start_valid = issue && (candidate.kind == REC_FRAME_START);
   assign start_tag = candidate.tag;
+  assign end_valid = issue && (candidate.kind == REC_FRAME_END);
+
+  // Once the coder holds nothing issued before a restart, every frame still
+  // started has lost its end record or its done pulse to an upset, and is
+  // retired. The next frame start waits for this.
+  assign sweep = state_q.sweep_wait && bcode_seq_idle;
 
   // ==========================================================================
   // Next state
@@ -336,6 +353,10 @@ module pag_seq
       end
     end
 
+    if (sweep) begin
+      state_d.sweep_wait = 1'b0;
+    end
+
     // restart sequence
     unique case (state_q.fsm)
       ST_RUN: begin
@@ -353,7 +374,8 @@ module pag_seq
         if (slot_edge) state_d.fsm = ST_FLUSH;
       end
       ST_FLUSH: begin
-        state_d.fsm = ST_RUN;
+        state_d.fsm        = ST_RUN;
+        state_d.sweep_wait = 1'b1;
       end
     endcase
   end

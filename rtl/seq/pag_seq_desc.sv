@@ -16,10 +16,14 @@ module pag_seq_desc
     // frame started at the issuing side, frame retired
     input  logic                                         start_valid,
     input  logic        [   TAG_W-1:0]                   start_tag,
+    input  logic                                         end_valid,
+    input  logic        [   TAG_W-1:0]                   end_tag,
     input  logic                                         bcode_seq_frame_done,
     input  logic        [   TAG_W-1:0]                   bcode_seq_frame_done_tag,
-    // restart drops every frame not yet started
+    // restart drops every frame not yet started, and the sweep after it
+    // retires every frame started before it
     input  logic                                         discard,
+    input  logic                                         sweep,
     output frame_desc_t [NUM_TAGS-1:0]                   seq_core_desc,
     output logic        [NUM_TAGS-1:0]                   tag_busy,
     output logic        [NUM_TAGS-1:0]                   tag_started,
@@ -51,38 +55,49 @@ module pag_seq_desc
   end
 
   // ==========================================================================
-  // Busy and started bits
+  // Busy, started and ended bits
   // ==========================================================================
   logic [NUM_TAGS-1:0] done_hit;
   logic [NUM_TAGS-1:0] start_hit;
+  logic [NUM_TAGS-1:0] end_hit;
+  logic [NUM_TAGS-1:0] retire;
   logic [NUM_TAGS-1:0] busy_d;
   logic [NUM_TAGS-1:0] started_d;
+  logic [NUM_TAGS-1:0] ended_d;
+  logic [NUM_TAGS-1:0] tag_ended;
   logic                flags_en;
   logic                flags_error;
 
-  // A header reported in the cycle of the discard belongs to a dropped frame
+  // A done pulse retires a tag only once its end record has been issued, so
+  // that a pulse left over from a frame that the sweep retired never frees
+  // the next frame on the same tag. A header reported in the cycle of the
+  // discard belongs to a dropped frame.
   always_comb begin
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       done_hit[tag] = bcode_seq_frame_done && (bcode_seq_frame_done_tag == TAG_W'(unsigned'(tag)));
       start_hit[tag] = start_valid && (start_tag == TAG_W'(unsigned'(tag)));
-      busy_d[tag] = (tag_busy[tag] && !done_hit[tag] && !(discard && !tag_started[tag]))
+      end_hit[tag] = end_valid && (end_tag == TAG_W'(unsigned'(tag)));
+      retire[tag] = (done_hit[tag] && tag_ended[tag]) || (sweep && tag_started[tag]);
+      busy_d[tag] = (tag_busy[tag] && !retire[tag] && !(discard && !tag_started[tag]))
           || (desc_write[tag] && !discard);
-      started_d[tag] = busy_d[tag] && ((tag_started[tag] && !done_hit[tag]) || start_hit[tag]);
+      started_d[tag] = busy_d[tag] && ((tag_started[tag] && !retire[tag]) || start_hit[tag]);
+      ended_d[tag] = started_d[tag] && (tag_ended[tag] || end_hit[tag]);
     end
   end
 
-  assign flags_en = ingest_seq_desc_valid || start_valid || bcode_seq_frame_done || discard;
+  assign flags_en = ingest_seq_desc_valid || start_valid || end_valid || bcode_seq_frame_done
+      || discard || sweep;
 
   pag_tmr_reg #(
-      .WIDTH      (2 * NUM_TAGS),
+      .WIDTH      (3 * NUM_TAGS),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_flags (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (flags_en),
-      .d_i    ({started_d, busy_d}),
-      .q_o    ({tag_started, tag_busy}),
+      .d_i    ({ended_d, started_d, busy_d}),
+      .q_o    ({tag_ended, tag_started, tag_busy}),
       .err_o  (flags_error)
   );
 

@@ -43,6 +43,7 @@ module tb_bcode;
   logic        [   TAG_W-1:0] bcode_seq_frame_done_tag;
   owe_req_t                   bcode_seq_owe;
   logic                       bcode_seq_drained;
+  logic                       bcode_seq_idle;
   logic                       mode_bcode_hdr_valid;
   sym_hdr_t                   mode_bcode_hdr;
   logic                       mode_bcode_line_valid;
@@ -70,6 +71,7 @@ module tb_bcode;
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
       .bcode_seq_owe           (bcode_seq_owe),
       .bcode_seq_drained       (bcode_seq_drained),
+      .bcode_seq_idle          (bcode_seq_idle),
       .mode_bcode_hdr_valid    (mode_bcode_hdr_valid),
       .mode_bcode_hdr          (mode_bcode_hdr),
       .mode_bcode_line_valid   (mode_bcode_line_valid),
@@ -1187,6 +1189,9 @@ module tb_bcode;
   longint   last_report_cycle;
   int       drained_cycles;
   int       drained_after_report;
+  int       ends_admitted;
+  int       ends_done;
+  int       idle_cycles;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1195,7 +1200,18 @@ module tb_bcode;
       drain_settle      = 2;
       drain_cycle       = 0;
       last_admit_cycle  = -1000;
+      ends_admitted     = 0;
+      ends_done         = 0;
     end else begin
+      // idle only once every frame end admitted has been reported
+      if (bcode_seq_idle === 1'b1) begin
+        idle_cycles++;
+        if (ends_admitted != ends_done)
+          fail($sformatf("idle with %0d frame ends to report", ends_admitted - ends_done));
+      end
+      if (seq_core_rec.valid && seq_core_rec.kind == REC_FRAME_END) ends_admitted++;
+      if (bcode_seq_frame_done) ends_done++;
+
       drain_cycle++;
       if (seq_core_rec.valid) last_admit_cycle = drain_cycle;
       if (drain_settle != 0) begin
@@ -1260,6 +1276,8 @@ module tb_bcode;
     $display("%s: drained in %0d cycles, %0d of them within a slot of a report", Name,
              drained_cycles, drained_after_report);
     if (drained_after_report == 0) fail("never drained within a slot of a report");
+    $display("%s: idle in %0d cycles", Name, idle_cycles);
+    if (idle_cycles == 0) fail("never idle");
   endtask
 
   // Credit count one too high in every copy, as a transient in its

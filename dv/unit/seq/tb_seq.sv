@@ -47,6 +47,7 @@ module tb_seq;
   logic        [   TAG_W-1:0]                   frame_done_tag;
   owe_req_t                                     owe;
   logic                                         drained;
+  logic                                         idle;
   logic                                         sw_restart;
   logic                                         wdog_restart;
   logic                                         restart_busy;
@@ -80,6 +81,7 @@ module tb_seq;
       .bcode_seq_frame_done_tag(frame_done_tag),
       .bcode_seq_owe           (owe),
       .bcode_seq_drained       (drained),
+      .bcode_seq_idle          (idle),
       .wstore_seq_restart      (sw_restart),
       .mon_seq_wdog_restart    (wdog_restart),
       .seq_wstore_restart_busy (restart_busy),
@@ -105,6 +107,7 @@ module tb_seq;
   bit          m_slice_owed;
   bit          m_owe_again;
   bit          m_drain_wait;
+  bit          m_sweep_wait;
   int          m_bcol;
   int          m_refresh;
   bit          m_owed         [  MAX_BLOCKS];
@@ -114,6 +117,7 @@ module tb_seq;
   int          m_history_bcol [HAZARD_SLOTS];
   bit          m_busy         [    NUM_TAGS];
   bit          m_started      [    NUM_TAGS];
+  bit          m_ended        [    NUM_TAGS];
   frame_desc_t m_desc         [    NUM_TAGS];
   rec_t        m_rec;
 
@@ -131,6 +135,7 @@ module tb_seq;
     m_slice_owed  = 1'b0;
     m_owe_again   = 1'b0;
     m_drain_wait  = 1'b0;
+    m_sweep_wait  = 1'b0;
     m_bcol        = 0;
     m_refresh     = 0;
     m_rec         = '0;
@@ -142,6 +147,7 @@ module tb_seq;
     for (int t = 0; t < NUM_TAGS; t++) begin
       m_busy[t]    = 1'b0;
       m_started[t] = 1'b0;
+      m_ended[t]   = 1'b0;
       m_desc[t]    = '0;
     end
   endtask
@@ -200,6 +206,10 @@ module tb_seq;
   int         cover_drain_waits;
   int         cover_drain_starts;
   int         cover_undrained_starts;
+  int         cover_sweeps;
+  int         cover_swept_tags;
+  int         cover_sweep_waits;
+  int         cover_lost_dones;
   longint     upset_cycle;
 
   task automatic fail(input string message);
@@ -292,6 +302,7 @@ module tb_seq;
     bit         from_event;
     bit         hazard;
     bit         start_wait;
+    bit         sweep;
     bit         issue;
     bit         slot_edge;
     bit         restart_active;
@@ -370,9 +381,13 @@ module tb_seq;
       end
     end
     hazard = hazard && candidate.kind == REC_BLOCK;
-    // a frame after one of fewer than DRAIN_ROWS block rows starts drained
-    start_wait = candidate.kind == REC_FRAME_START && m_drain_wait && !drained;
+    // a frame after one of fewer than DRAIN_ROWS block rows starts drained,
+    // and the first after a restart once the coder is idle
+    start_wait = candidate.kind == REC_FRAME_START && ((m_drain_wait && !drained) || m_sweep_wait);
+    sweep  = m_sweep_wait && idle;
     issue  = slot_edge && candidate_valid && credit && !hazard && !start_wait;
+    if (slot_edge && candidate_valid && credit && candidate.kind == REC_FRAME_START && m_sweep_wait)
+      cover_sweep_waits++;
     if (slot_edge && candidate_valid && credit && start_wait) cover_drain_waits++;
     if (issue && candidate.kind == REC_FRAME_START) begin
       if (m_drain_wait) cover_drain_starts++;
@@ -484,8 +499,9 @@ module tb_seq;
           m_next_slice = int'(candidate.brow) + 1;
         end
         REC_FRAME_END: begin
-          m_open     = 1'b0;
-          m_in_slice = 1'b0;
+          m_open       = 1'b0;
+          m_in_slice   = 1'b0;
+          m_ended[tag] = 1'b1;
           if (candidate.aborted) cover_aborted_frames++;
         end
         default: ;
@@ -517,6 +533,8 @@ module tb_seq;
       m_history_bcol[0]  = int'(candidate.bcol);
     end
 
+    if (sweep) m_sweep_wait = 1'b0;
+
     // restart sequence
     case (m_fsm)
       M_RUN: begin
@@ -536,7 +554,8 @@ module tb_seq;
         if (slot_edge) m_fsm = M_FLUSH;
       end
       M_FLUSH: begin
-        m_fsm = M_RUN;
+        m_fsm        = M_RUN;
+        m_sweep_wait = 1'b1;
       end
       default: ;
     endcase
@@ -554,9 +573,23 @@ module tb_seq;
       end
     end
     if (frame_done) begin
-      if (!m_busy[frame_done_tag] || !m_started[frame_done_tag]) fail("frame done for idle tag");
+      if (!m_busy[frame_done_tag] || !m_started[frame_done_tag] || !m_ended[frame_done_tag])
+        fail("frame done for idle tag");
       m_busy[frame_done_tag]    = 1'b0;
       m_started[frame_done_tag] = 1'b0;
+      m_ended[frame_done_tag]   = 1'b0;
+    end
+    // the sweep retires every frame started before the restart
+    if (sweep) begin
+      cover_sweeps++;
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (m_started[t]) begin
+          cover_swept_tags++;
+          m_busy[t]    = 1'b0;
+          m_started[t] = 1'b0;
+          m_ended[t]   = 1'b0;
+        end
+      end
     end
     if (desc_valid && !(restart_active && m_fsm == M_RUN)) begin
       if (m_busy[desc_tag]) fail("testbench wrote a busy tag");
@@ -613,10 +646,15 @@ module tb_seq;
       first_after_restart = 1'b1;
     end
 
-    // coder reports frame ends some time after their end record
+    // coder reports frame ends some time after their end record, and now and
+    // then loses one, which leaves the frame to the sweep after a restart
     if (rec.valid && rec.kind == REC_FRAME_END) begin
-      done_tag.push_back(int'(rec.tag));
-      done_due.push_back(cycle + longint'($urandom_range(20, 300)));
+      if ($urandom_range(99) == 0) begin
+        cover_lost_dones++;
+      end else begin
+        done_tag.push_back(int'(rec.tag));
+        done_due.push_back(cycle + longint'($urandom_range(20, 300)));
+      end
     end
     if (done_due.size() != 0 && done_due[0] <= cycle) begin
       frame_done     <= 1'b1;
@@ -625,8 +663,11 @@ module tb_seq;
       void'(done_due.pop_front());
     end
 
-    // the coder drains now and then, more often with credit low
+    // the coder drains now and then, more often with credit low, and is idle
+    // only with no frame end left to report
     drained <= ($urandom_range(99) < (credit_burst ? 60 : 80));
+    idle    <= (done_due.size() == 0) && !(rec.valid && rec.kind == REC_FRAME_END)
+        && ($urandom_range(99) < 30);
 
     // coder credit comes in bursts
     if ($urandom_range(999) < (credit_burst ? 10 : 40)) credit_burst = !credit_burst;
@@ -713,6 +754,7 @@ module tb_seq;
     frame_done_tag    = '0;
     owe               = '0;
     drained           = 1'b0;
+    idle              = 1'b0;
     sw_restart        = 1'b0;
     wdog_restart      = 1'b0;
   endtask
@@ -805,6 +847,10 @@ module tb_seq;
     require("frame starts waiting for the coder to drain", cover_drain_waits, 100);
     require("frame starts after a small frame", cover_drain_starts, 100);
     require("frame starts undrained after a large frame", cover_undrained_starts, 5);
+    require("sweeps after a restart", cover_sweeps, 5);
+    require("frame starts waiting for the sweep", cover_sweep_waits, 3);
+    require("lost frame ends", cover_lost_dones, 3);
+    require("frames retired by a sweep", cover_swept_tags, 3);
 
     if (errors == 0) begin
       $display("PASS %s", Name);
