@@ -393,6 +393,11 @@ upset_unprotected.sims                  := poppy
 # -----------------------------------------------------------------------------
 # Error containment and monitor
 # -----------------------------------------------------------------------------
+# one upset on each carrier of a frame end or a column release, recovered
+# by the watchdog restart
+TOP_TESTS                               += upset_hang_recovery
+upset_hang_recovery.timeout             := 300
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 

@@ -762,6 +762,7 @@ module tb_top
   `include "tb_tests_latent.svh"
 `ifndef PAG_NETLIST
   `include "tb_tests_upset.svh"
+  `include "tb_tests_upset_hang.svh"
   `include "tb_tests_monitor.svh"
   `include "tb_tests_cover.svh"
 `endif
@@ -811,6 +812,7 @@ module tb_top
         run_tests_latent(found);
 `ifndef PAG_NETLIST
         if (!found) run_tests_upset(found);
+        if (!found) run_tests_upset_hang(found);
         if (!found) run_tests_monitor(found);
         if (!found) run_tests_cover(found);
 `endif
