@@ -46,19 +46,36 @@ localparam int HangKindW  = $bits(pag_pkg::slice_evt_kind_e);
     u_dut.u_ingest.u_queue.g_entry[N].u_entry.g_tmr.copy0_q[HangEntryW-1-:HangKindW] = kind; \
   end
 
-task automatic hang_queue_kind(input int entry, input bit [1:0] kind, input bit all_copies);
-  case (entry)
-    `HANG_ENTRY_KIND(0)
-    `HANG_ENTRY_KIND(1)
-    `HANG_ENTRY_KIND(2)
-    `HANG_ENTRY_KIND(3)
-    `HANG_ENTRY_KIND(4)
-    `HANG_ENTRY_KIND(5)
-    `HANG_ENTRY_KIND(6)
-    `HANG_ENTRY_KIND(7)
-    default: fail($sformatf("queue entry %0d out of range", entry));
-  endcase
-endtask
+// Copies of the triplicated registers, in the RAD_HARD build alone. Both
+// branches declare the same block, so that the calls elaborate in either
+// build.
+if (RAD_HARD) begin : g_hang_copies
+  task automatic queue_kind(input int entry, input bit [1:0] kind, input bit all_copies);
+    case (entry)
+      `HANG_ENTRY_KIND(0)
+      `HANG_ENTRY_KIND(1)
+      `HANG_ENTRY_KIND(2)
+      `HANG_ENTRY_KIND(3)
+      `HANG_ENTRY_KIND(4)
+      `HANG_ENTRY_KIND(5)
+      `HANG_ENTRY_KIND(6)
+      `HANG_ENTRY_KIND(7)
+      default: fail($sformatf("queue entry %0d out of range", entry));
+    endcase
+  endtask
+
+  task automatic done_copy();
+    u_dut.u_bcode.u_pack.u_done_reg.g_tmr.copy0_q[pag_pkg::TAG_W] = 1'b0;
+  endtask
+end else begin : g_hang_copies
+  task automatic queue_kind(input int entry, input bit [1:0] kind, input bit all_copies);
+    fail("no copies to strike in this build");
+  endtask
+
+  task automatic done_copy();
+    fail("no copies to strike in this build");
+  endtask
+end
 
 `undef HANG_ENTRY_KIND
 
@@ -90,13 +107,13 @@ task automatic hang_strike();
         end
       end
       $assertoff(0);
-      hang_queue_kind(entry, (hang_point == HANG_QUEUE_ILLEGAL) ? 2'b11 : 2'b00,
-                      hang_point != HANG_QUEUE_COPY);
+      g_hang_copies.queue_kind(entry, (hang_point == HANG_QUEUE_ILLEGAL) ? 2'b11 : 2'b00,
+                               hang_point != HANG_QUEUE_COPY);
     end
     HANG_DONE_COPY: begin
       do next_cycle(); while (u_dut.u_bcode.u_pack.done_q !== 1'b1);
       $assertoff(0);
-      u_dut.u_bcode.u_pack.u_done_reg.g_tmr.copy0_q[pag_pkg::TAG_W] = 1'b0;
+      g_hang_copies.done_copy();
     end
     HANG_SLOT_HALF: begin
       do next_cycle();
