@@ -167,6 +167,19 @@ empties. Before, a count left one too high withdrew one of the eight credits
 until ``rst_n``. The bound checker asserts that no header is pushed while
 the timer is 0 and that the count equals the occupancy from the second quiet
 cycle on.
+
+The reload trusts the timer alone. A transient in the timer's output voter,
+or in its next-state logic, at a value of 32, 16, 8, 4, 2 or 1 loads 0 into
+all three copies while up to five records are between admission and push.
+The reload then drops them from the count, and credit exceeds the FIFO by as
+many. With back-to-back slices the timer does not reach 0 again, so the
+count stays low, and when the output buffer next fills, more than eight
+records are pushed. Queued records are overwritten, and the stream and the
+on-chip reference differ until the rows are refreshed. This repeats at every
+fill until the pipeline next empties, and an overwritten frame end stalls
+the input until a watchdog restart. Only a second indication of an empty
+pipeline with voters of its own, or a next-state logic for each copy, would
+cover this.
 Credit, the report and the drained flag are the only paths from the coder
 back to the sequencer.
 
@@ -204,10 +217,17 @@ chain is not reached.
 6. Hardening
 ============
 
-In RAD_HARD builds every control state that outlives a slice is held in
-``pag_tmr_reg``. This covers configuration, weights, descriptors, the poison
-map, owed and fresh row bits, the state machines of the parser, sequencer,
-coder and packetizer, credit counts and FIFO and buffer pointers.
+In RAD_HARD builds every state whose loss or corruption the next frame does
+not repair is held in ``pag_tmr_reg``. This covers configuration, weights,
+descriptors, the poison map, owed and fresh row bits, the state machines of
+the parser, sequencer, coder and packetizer, credit counts, FIFO and buffer
+pointers, the slice events queued for the sequencer, the tag flags and the
+packer's frame-end pulse, on which alone a frame retires. Pipeline registers
+that a frame end or a line-buffer release passes through (the record
+register of ``pag_seq``, the context stages of ``pag_mode``, the coder stages
+after the walker and the read slot of ``pag_blockscan``) stay single copies,
+because every stage would need its own voters. Losing the event there stalls
+the input, and the watchdog restart recovers it (section 6.1).
 
 The register holds three copies, each reset by its own synchronizer. Every
 copy is rewritten in every cycle, with the written value when the enable is
@@ -245,6 +265,23 @@ Only a next-state logic of its own for each copy would cover this case.
 
 ``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
 each chain recovers alone and needs no feedback voter.
+
+6.1 Retirement after a restart
+------------------------------
+
+``pag_seq_desc`` keeps a busy, a started and an ended bit per tag, all
+triplicated. The ended bit is set when the sequencer issues the frame's end
+record. A done pulse retires its tag only while the tag's ended bit is set.
+The restart's flush cycle sets the sequencer's sweep bit, and while it is set
+no frame start is issued. ``pag_bcode`` reports idle when the admission
+timer is 0, the FIFO is empty, no beat has been issued by the walker for
+seven advancing cycles (a beat reaches the packer in six), no end-of-frame
+word is pending and no done pulse is on its way. All of these come from
+triplicated state. In the first cycle with the sweep bit set and the coder
+idle, every started tag is retired and the bit is cleared. No record issued
+before the restart is then left in the coder, so no done pulse for a swept
+frame can follow, and a later frame on the same tag retires only on its own
+pulse.
 
 SRAM words carry SECDED, and corrected reference words are rewritten by the
 block's own write-back in the same slot. In RAD_HARD=0 builds the same

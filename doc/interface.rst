@@ -643,12 +643,21 @@ until the restart completes. The sequencer then does the following.
 4. The next frame accepted is coded all INTRA with frame cause bit 9.
 
 A frame start held for the coder to drain (section 8.3) is discarded with the
-frame in step 2, and the next frame start waits at most until the coder has
-popped the aborted frame's end, so the restart needs no step of its own for
-it. The restart completes when the aborted frame's end has been issued, or at once
-when there is none. RESTARTS counts it, the log records it and IRQ_STATUS bit 5
-is set. The watchdog starts the same restart when CTRL.WDOG_RESTART_EN is set.
-A restart written while one is in progress has no further effect.
+frame in step 2. The restart completes when the aborted frame's end has been
+issued, or at once when there is none. RESTARTS counts it, the log records it
+and IRQ_STATUS bit 5 is set. The watchdog starts the same restart when
+CTRL.WDOG_RESTART_EN is set. A restart written while one is in progress has
+no further effect.
+
+After the restart completes, the first frame start waits until the coder
+holds nothing issued before the restart: every record has been coded, every
+end-of-frame word has been written to the output buffer and every frame end
+has retired its frame. Every frame started before the restart that has not
+retired by then has lost its end record or its retirement to an upset
+(section 11). It is retired at that point, which frees its tag and its
+weight bank's count. A frame therefore never retires twice. While the link
+holds the output, the wait lasts as long as the hold, and the watchdog does
+not count it because ``m_axis_tready`` is low.
 
 11. Errors and Upsets
 =====================
@@ -764,6 +773,27 @@ after an earlier weight parity error, which was already reported, so it
 needs two upsets. Software that finds STATUS bit 4 or 5 set without a
 logged register parity error clears it with the same repair. In RAD_HARD=1
 builds the weights are triplicated and STATUS bits 4 and 5 read 0.
+
+The slice events that the parser queues for the sequencer are triplicated
+registers (parity in RAD_HARD=0 builds), so an upset in a queued event is
+voted out. An event of no known kind, which a parity flip in a RAD_HARD=0
+build can leave, is dropped.
+
+A frame retires on a single frame-end pulse from the coder, and its tag and
+weight bank's count stay held until then. The pulse is triplicated from the
+packer's end-of-frame state on, but the frame-end record passes single-copy
+pipeline registers of the sequencer, ``pag_mode`` and the coder before it.
+An upset there can remove the frame end. The stream then lacks that frame's
+end word, and after three more headers the parser waits for the frame's tag,
+so ``s_axis_tready`` stays low. An upset in the line-buffer read slot of
+``pag_blockscan`` can likewise leave a column unreleased, with the same
+stall. Both are recovered by the watchdog restart (section 10.3): the
+watchdog expires after WDOG_LIMIT cycles of the stall, the restart clears
+the line buffer and the parser and retires the lost frame, and the next
+frame accepted is coded all INTRA. Every frame from that one on decodes
+exactly. With CTRL.WDOG_RESTART_EN clear, which is its reset value, the
+stall lasts until software writes COMMAND.RESTART, so software that relies
+on the bound of the requirements sets the bit.
 
 The watchdog counts cycles in which ``s_axis_tvalid`` is high,
 ``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.

@@ -54,7 +54,9 @@ refstore               yes         read schedule, correction and rewrite, double
                                    errors, poison map, ECC ignore, bank schedule
 seq                    yes         records, credit and hazard bubbles, owed and
                                    fresh rows, refresh row, restart, bank counts,
-                                   frame starts held for the coder to drain
+                                   frame starts held for the coder to drain,
+                                   frame ends lost and retired by the sweep
+                                   after a restart
 mode                   yes         decision and ties, bounds at every level and E,
                                    forcing causes, reconstruction, rate level
 mode_latent            yes         step 5 against a model of the decoder result:
@@ -71,8 +73,9 @@ bcode                  yes         every mode, runs, headers, padding, link spac
                                    throughput, upsets, stream read back by an
                                    independent reader, extreme latents, coder
                                    FIFO errors with clamped values, upsets in
-                                   queued record headers, drained flag, credit
-                                   count deposited one too high
+                                   queued record headers, drained flag, idle
+                                   flag only with every frame end reported,
+                                   credit count deposited one too high
 mon                    yes         counters, meeting rules, log, alarm, watchdog
 link                   yes         packets, idle fill, flush, held backpressure,
                                    output-buffer double error
@@ -175,6 +178,11 @@ watchdog_hold                  the same stall with restart on expiry disabled:
                                one expiry, the alarm held, no restart until
                                software writes one
 watchdog_link_held             input stalled behind a held link: no expiry
+upset_hang_recovery            one upset on each carrier of a frame end or a
+                               column release, watchdog restart enabled:
+                               input resumes, RESTARTS, frames exact from the
+                               restart on (section 8.6, design-review
+                               findings 34 to 37)
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
 poison_flip_rh0                poison map bit flipped between frames: parity
@@ -522,11 +530,12 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 outside CI. The layouts, their equivalence and triplication checks, the
 equivalence check of the synthesized full build and the netlist test were
 made from the RTL before the coder-drain and weight-bank containment changes
-(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
+and the hang recovery (section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
 LVS, simulation of a routed netlist and a netlist upset run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
-``upset_unprotected``, on Verilator for the whole design, and those of
+``upset_unprotected``, on Verilator for the whole design, every assertion
+from each strike of ``upset_hang_recovery`` to the next reset, and those of
 ``pag_link`` during the campaign's control run, whose double upset breaks the
 sequence step on purpose. The voter checker ``pag_tmr_assert`` triples the run
 time of a top-level test (``smoke`` 17 s against 5 s on the team's
@@ -538,12 +547,12 @@ Unit test ``common_tmr`` binds it on both simulators.
 7. Known Issues
 ===============
 
-Each known issue is listed with its reason in the following table. None of
-them is a known data corruption or hang of the product build (LATENT=1,
-RAD_HARD=1): where an item concerns upsets, the row says why its effect stays
-within the requirement that an upset corrupts decoded output for at most the
-refresh period plus one frame and nothing hangs, or which build it is
-confined to.
+Each known issue is listed with its reason in the following table. Only one
+of them is a known data corruption of the product build (LATENT=1,
+RAD_HARD=1): a transient in the coder's admission timer. Where another item
+concerns upsets, the row says why its effect stays within the requirement
+that an upset corrupts decoded output for at most the refresh period plus
+one frame and nothing hangs, or which build it is confined to.
 
 .. list-table::
    :header-rows: 1
@@ -565,11 +574,14 @@ confined to.
        corners with at least 1.03 ns of setup slack at the slow corner
        (``pag_wstore``), and the reference read path of ``pag_refstore``
        keeps 3.33 ns. The top level is not laid out as one block.
-   * - Layout of four units predates the last RTL changes
+   * - Layout of five units predates the last RTL changes
      - ``pag_seq``, ``pag_bcode``, ``pag_mode`` and ``pag_wstore`` were laid
        out, proved equal to their RTL and checked for triplication before
-       the coder-drain and weight-bank containment changes. They have not
-       been laid out again, so their layout figures are of the earlier RTL.
+       the coder-drain and weight-bank containment changes. ``pag_ingest``,
+       ``pag_seq`` and ``pag_bcode`` changed again for the hang recovery
+       (triplicated slice queue entries and frame-done pulse, the coder's
+       idle flag and the retirement sweep). They have not been laid out
+       again, so their layout figures are of the earlier RTL.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reported one finding of kind x (an index that
        can leave its range) in the reference of ``pag_wstore``, and the check
@@ -601,10 +613,11 @@ confined to.
        written in every cycle, so a transient in that voter can reach all
        copies (design review finding 20). ``make synth`` lists them. The
        campaign injects upsets into flip-flops and RAM words, where a single
-       upset never reaches this case. A transient that does corrupts at most
-       the frames in flight: the coder credit is reloaded from the FIFO
-       pointers whenever the pipeline empties, and a stalled sequencer is
-       restarted by the watchdog when CTRL.WDOG_RESTART_EN is set.
+       upset never reaches this case. A transient in the coder credit count
+       is repaired by the reload from the FIFO pointers when the pipeline
+       next empties, and a stalled sequencer is restarted by the watchdog
+       when CTRL.WDOG_RESTART_EN is set. A transient in the coder's admission
+       timer is not contained and is listed on its own.
    * - RAD_HARD=0 parity cannot repair computed state
      - A parity flip in a count, pointer or state register of the RAD_HARD=0
        build is reported once, but the register keeps computing from its
@@ -618,7 +631,29 @@ confined to.
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
        ``upset_unprotected`` saw at most three frames decoded wrong, within
-       the refresh period plus one frame, and no hang.
+       the refresh period plus one frame. Its draw seldom meets a frame end
+       in the coder stages. An upset that removes one stalls the input until
+       the watchdog restart, which retires the frame (``upset_hang_recovery``,
+       section 8.6).
+   * - Hang recovery needs CTRL.WDOG_RESTART_EN
+     - A frame end or a column release lost to an upset in a single-copy
+       pipeline register stalls the input until a restart. The watchdog
+       starts it only when CTRL.WDOG_RESTART_EN is set, and the bit is 0
+       after reset (interface specification, section 11). With the bit
+       clear, software must write COMMAND.RESTART.
+   * - Coder admission timer read as 0 early
+     - A transient in the output voter or next-state logic of the coder's
+       admission timer, at a value with one bit set, loads 0 into all
+       copies with up to five records between admission and push. The
+       credit reload then drops them, credit exceeds the coder FIFO by as
+       many until the pipeline empties, and when the output buffer fills
+       the FIFO overflows. The stream and the on-chip reference differ until
+       the rows are refreshed, and an overwritten frame end stalls the input
+       until a watchdog restart (design-review finding 37, microarchitecture
+       section 3.3). A deposit of 0 into the three timer copies at a
+       128 x 128 ROI with the link held gave 10 records in the eight-record
+       FIFO and 9 model mismatches. This is a data corruption of the product
+       build by one transient, not by one flip-flop upset. No test covers it.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
@@ -814,6 +849,72 @@ uses a generator of its own and the sites in path order. It ran both builds
 before the coder FIFO record headers were triplicated, and gave the same
 results as the team's simulator there, in 31 to 39 s a share and 17 to 20 s
 for ``upset_unprotected``.
+
+8.6 Hang Points
+---------------
+
+The test ``upset_hang_recovery`` strikes the single carriers of a frame's
+retirement and of a line-buffer release, where the campaign and
+``upset_unprotected`` never draw. It is one test on the full build that runs
+the seven points below one after the other, each after ``rst_n``, and
+``+hang_point=N`` runs point N alone. Each run sets WDOG_LIMIT to 2,000 and
+CTRL.WDOG_RESTART_EN, sends 16 beamline frames of 32 x 32 pixels with the
+link ready, and strikes once two headers have been accepted, at the moment
+the event passes the struck register. The run fails when the input is still
+stalled after 60,000 cycles. The points are listed in the following table.
+
+===== ======================================= ================= ===========
+Point Strike                                  Moment            Restart
+===== ======================================= ================= ===========
+0     kind of a queued frame end set to frame first queued end  expected
+      start, in all three copies
+1     the same kind set to 3, in all copies   first queued end  expected
+2     the same as point 0 in one copy         first queued end  none
+3     frame-done pulse cleared in one copy    pulse high        none
+4     line-buffer half of the read slot       last block of a   expected
+      inverted                                slice, line 3
+5     kind bit 0 of the sequencer's record    end record        expected
+      register, turning the end into a
+      missing slice
+6     frame-end flag of the coder's last      end segment at    expected
+      stage cleared, link held for 3,000      the packer
+      cycles from the second header
+===== ======================================= ================= ===========
+
+Points 0 and 1 model the loss of a queued frame end that a voter cannot
+mask, as a parity flip of the RAD_HARD=0 build leaves it. A point passes
+when RESTARTS equals the expected count and the watchdog expiries, and every
+frame from the first header after the restart on is decoded and right. A
+point without a restart must leave every frame right. Frame numbers come
+from the model's error text and from the header on ``s_axis``.
+
+The results at seed 1 on the team's simulator
+(``make run-upset_hang_recovery.poppy``) are listed in the following table,
+for the RTL before and after the retirement sweep and the triplicated queue
+entries and done pulse. Before, the test was run with the queue and done
+strikes aimed at the single flops of that RTL, so points 0 and 2 are the same
+strike there.
+
+===== ================================= =======================================
+Point Before                            After
+===== ================================= =======================================
+0     input stalled, 4 of 16 headers    1 restart, frames 0 to 3 wrong or lost,
+      accepted, 1 restart               4 to 15 right
+1     1 restart, frame 1 lost           1 restart, frames 0 to 3 wrong or lost
+2     input stalled, 4 headers, 1       no restart, every frame right
+      restart
+3     input stalled, 4 headers, 1       no restart, every frame right
+      restart
+4     1 restart, frame 0 wrong          1 restart, frame 0 wrong
+5     input stalled, 4 headers, 1       1 restart, frames 0 to 3 wrong or lost
+      restart
+6     input stalled, 4 headers, 1       1 restart, every frame right
+      restart
+===== ================================= =======================================
+
+The test took 35 s on the team's simulator, compilation included, and the
+run before took 316,100 cycles against 41,653 after. The span of wrong or
+lost frames is at most four, within the refresh period plus one frame.
 
 9. Code Coverage
 ================
