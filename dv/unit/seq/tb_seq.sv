@@ -178,6 +178,7 @@ module tb_seq;
   bit         credit_burst;
   int         restart_cooldown;
   longint     repeat_restart_at;
+  longint     lost_restart_at;
 
   // coverage
   int         cover_frames;
@@ -649,8 +650,10 @@ module tb_seq;
     // coder reports frame ends some time after their end record, and now and
     // then loses one, which leaves the frame to the sweep after a restart
     if (rec.valid && rec.kind == REC_FRAME_END) begin
-      if ($urandom_range(99) == 0) begin
+      if ($urandom_range(99) < 2) begin
         cover_lost_dones++;
+        // the watchdog restarts once the lost frame holds the input
+        if (lost_restart_at < cycle) lost_restart_at = cycle + longint'($urandom_range(100, 600));
       end else begin
         done_tag.push_back(int'(rec.tag));
         done_due.push_back(cycle + longint'($urandom_range(20, 300)));
@@ -678,7 +681,7 @@ module tb_seq;
     // a second request soon after the first meets a restart in progress
     if (!in_reset && !reset_pending && ((restart_cooldown == 0 && $urandom_range(
             2999
-        ) == 0) || cycle == repeat_restart_at)) begin
+        ) == 0) || cycle == repeat_restart_at || cycle == lost_restart_at)) begin
       restart_cooldown = 400;
       if (cycle != repeat_restart_at && $urandom_range(1) == 1) begin
         repeat_restart_at = cycle + longint'($urandom_range(2, 6));
@@ -774,6 +777,7 @@ module tb_seq;
     restart_cooldown    = 0;
     upset_cycle         = -10;
     repeat_restart_at   = -1;
+    lost_restart_at     = -1;
     in_reset            = 1'b1;
     reset_pending       = 1'b0;
     reset_countdown     = ResetCycles + 2;
