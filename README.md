@@ -102,6 +102,7 @@ from the full build unless the row says otherwise.
 | LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
+| Hang points (lost frame end, lost column release) left stalled or wrong after the watchdog restart | 0 of 7 | 0 | `make test` (test `upset_hang_recovery`) |
 | Synthesized full build: jobs proved equal to the RTL, top wiring faults | 7 of 10 jobs, 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/`, 92 Verilator runs of four builds | 100.0 % of lines, 99.5 % of branches | at least 90 % each | `make coverage` |
