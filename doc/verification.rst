@@ -452,6 +452,14 @@ Proof              Light load   Heavy load
 ``bcode_progress`` 23 s         26 s
 ================== ============ ============
 
+These times predate the triplicated slice queue entries. After them,
+``make formal-ingest_queue`` passed in 257 s, with the copies of the
+entries merged in task rh1 (``formal/ingest_queue.sby`` gives the reason),
+``make formal-bcode_progress`` in 34 s, and ``make formal-bcode_pack``
+in 676 s with FORMAL_TIMEOUT raised to 1,800, all under a load of about
+30. At that load ``bcode_pack`` does not finish within the default limit
+of 400 s.
+
 Every bound checker holds its concurrent properties off by a flop that
 reset sets and the first edge after release clears, since a property
 disabled straight from ``rst_n`` would sample the last cycle of reset at the
