@@ -921,7 +921,9 @@ Point Before                            After
 ===== ================================= =======================================
 
 The test took 35 s on the team's simulator, compilation included, and the
-run before took 316,100 cycles against 41,653 after. The span of wrong or
+run before took 316,100 cycles against 41,653 after. On Verilator
+(``make run-upset_hang_recovery.verilator``) the run gave the same results
+for every point in 17 s, once its testbench image was built. The span of wrong or
 lost frames is at most four, within the refresh period plus one frame.
 
 9. Code Coverage
