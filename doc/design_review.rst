@@ -377,14 +377,12 @@ The findings are listed in the following table.
        halts the sequencer at once, and the input stays stalled unless the
        watchdog restart is enabled.
      - high
-     - Open. Triplicate the entries (parity in RAD_HARD=0), and close the
-       retirement hole of finding 35.
-     - Deposit run at 32 x 32, eight frames: 4 headers accepted, input
-       stalled for 59,381 cycles, tag 0 busy and started. With the watchdog
-       restart enabled the state was the same after one restart. Kind
-       2'b11: input stalled, recovered by one watchdog restart. The covering
-       test (a deposit on a queued frame end, with every later frame
-       decoded and no stall past WDOG_LIMIT) is not written.
+     - Fixed. Each entry is a triplicated register with feedback voters
+       (parity in RAD_HARD=0), and the sequencer drops a queue event of no
+       known kind; the frame it ends is then retired by the watchdog
+       restart (finding 35).
+     - ``upset_hang_recovery`` (deposits on a queued frame end, kinds 0 and
+       3, with the watchdog restart enabled); ``ingest_queue`` proof.
    * - 35
      - A frame's tag and bank count are freed only by the coder's one-cycle
        done pulse. The frame end reaches it through single-copy flops
@@ -396,15 +394,18 @@ The findings are listed in the following table.
        for the coder FIFO headers only, and the known issue on the packer
        says "no hang".
      - high
-     - Open. Retire from protected state, for example the falling edge of
-       the triplicated ``end_pending_q`` with ``end_tag_q``. Let a restart
-       or the drained flag retire any started tag whose end record was
-       issued and has left the pipeline.
-     - Deposit run at 32 x 32: ``done_q`` cleared in its one high cycle, 4 of
-       8 frames decoded, input stalled for 59,499 cycles, the same with the
-       watchdog restart enabled. The covering test (a deposit on each
-       carrier as a frame end passes, the coder stages under held
-       backpressure) is not written.
+     - Fixed. The done pulse stages are triplicated, each tag has a
+       triplicated ended bit and a done pulse retires only a tag whose end
+       was issued. After a restart the next frame start waits until the
+       coder is idle (no record in its FIFO or pipeline, no end pending,
+       from voted state), and then every frame still started is retired, so
+       a lost frame end is recovered by the watchdog restart and a late
+       done pulse cannot retire a reused tag. The recovery needs
+       CTRL.WDOG_RESTART_EN, whose reset value is 0 (interface section
+       10.3).
+     - ``upset_hang_recovery`` (deposits on ``done_q``, the end record in the
+       sequencer's record register and the coder stages, with the watchdog
+       restart enabled).
    * - 36
      - The read slot of ``pag_blockscan`` (``slot_q``) is a plain flop that
        decides which line-buffer column, or with ``last`` which whole half,
@@ -415,13 +416,14 @@ The findings are listed in the following table.
        releases columns still to be read, and the parser overwrites rows
        that are then coded as the picture with no flag.
      - high
-     - Open. Take the release from triplicated state, either the slot fields
-       in ``pag_tmr_reg`` or the record's fields carried to cycle A+8.
-     - Deposit run at 32 x 32: ``slot_q.half`` inverted on a last block, 1
-       of 8 frames decoded, input stalled for 59,992 cycles, recovered
-       after one watchdog restart when it was enabled. The covering test (a
-       deposit on each slot field in a last and in a middle block, watchdog
-       restart off) is not written.
+     - Recovered by the watchdog restart, which clears the line buffer; no
+       RTL change. The slot's fields come from the sequencer's single-copy
+       record register, so triplicating the slot alone would not close the
+       case. An early release corrupts at most the blocks of that slice,
+       coded and rebuilt alike, until the next frame.
+     - ``upset_hang_recovery`` (deposit on ``slot_q.half`` in a last block,
+       with the watchdog restart enabled). A middle-block deposit is not
+       run.
    * - 37
      - The credit count is reloaded from the FIFO pointers while the
        admission timer reads 0. The timer's enable is tied to 1, so a
@@ -432,15 +434,15 @@ The findings are listed in the following table.
        issue on a voter that reaches all copies says such a transient is
        contained by this reload.
      - medium
-     - Open. Confirm the empty pipeline from independent state with its own
-       feedback voters before reloading, or give the timer a next-state
-       logic per copy, and correct the known issue and microarchitecture
-       section 3.3.
+     - Not fixed. A transient in combinational logic shared by the three
+       copies is outside the hardening model, which covers upsets of
+       flip-flops and RAM words; the known issue and microarchitecture
+       section 3.3 now state its effect.
      - Deposit run at 128 x 128 with the link held: the three timer copies
        set to 0 one cycle after an admission, the coder FIFO then held 10
        records, 9 model mismatches and the on-chip reference differed from
        the decoder's. The same run without the deposit held at most 8 and
-       was clean. The covering test is not written.
+       was clean. No test in the suite.
    * - 38
      - The hardening rule protects control state that outlives a slice, but
        findings 34 to 36 come from state that carries a single per-frame
@@ -450,10 +452,10 @@ The findings are listed in the following table.
        ``pag_refstore``, the packer's end flops or ``pag_link_pack``. The
        "no hang" statements of the known issues rest on no run.
      - low
-     - Open. Restate the rule as state whose loss the next frame does not
-       repair. Extend the unprotected target list to those units, and add
-       timed deposits on each single-event carrier.
-     - None yet.
+     - Partly fixed. Microarchitecture section 6 restates the rule, and the
+       single-event carriers of findings 34 to 36 get timed deposits. The
+       target list of ``upset_unprotected`` is not extended.
+     - ``upset_hang_recovery``.
    * - 39
      - Microarchitecture section 6 lists the registers with an enable tied
        to 1 as 196 bits. The RTL also ties the weight-store read words, the
