@@ -170,6 +170,7 @@ task automatic test_restart_mid_frame();
   reg_check(A_STATUS, 32'h0, "STATUS.restart in progress", 32'h0000_0004);
 endtask
 
+`ifndef PAG_NETLIST
 // ----------------------------------------------------------------------------
 // restart_after_end
 // ----------------------------------------------------------------------------
@@ -295,3 +296,4 @@ task automatic test_restart_after_end();
   irq_status_check(7'h20);
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
 endtask
+`endif

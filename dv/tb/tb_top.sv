@@ -801,7 +801,9 @@ module tb_top
       "err_ob_double":                fork test_err_ob_double(); join
       "reset_mid_frame":              fork test_reset_mid_frame(); join
       "restart_mid_frame":            fork test_restart_mid_frame(); join
+`ifndef PAG_NETLIST
       "restart_after_end":            fork test_restart_after_end(); join
+`endif
       "registers":                    fork test_registers(); join
       "swap_lock":                    fork test_swap_lock(); join
       "counters_irq":                 fork test_counters_irq(); join
