@@ -75,7 +75,38 @@ eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(space),,$(foreach p,$(call 
 EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode link wstore+mon enc dec
 eq_name   = $(subst +,_,$1)
 eq_job    = $(call eq_name,$1)=$(subst $(space),+,$(addprefix pag_,$(subst +, ,$1)))
-EQ_NAMES := $(foreach j,$(EQ_JOBS),$(call eq_name,$j))
+
+# Units proved in two steps through the netlist of the unit synthesized alone,
+# as for layout. Job <unit>_unit proves that netlist equal to the RTL with the
+# stages of its own run, and job <unit> proves the unit of the full netlist
+# equal to it. Each step shows that every power-up of its candidate acts as
+# one of its reference, so the two together cover the RTL. Guided by the
+# stages of the full build, which name no stages of their own for one unit,
+# the direct jobs of pag_enc and pag_dec gave no answer in 3,600 s.
+EQ_SPLIT     ?= enc dec
+eq_unit_dir   = $(EQ_DIR)/units/pag_$1
+eq_unit_synth = $(call eq_unit_dir,$1)/synth/pag_$1.v
+EQ_NAMES     := $(foreach j,$(EQ_JOBS),$(call eq_name,$j)) $(addsuffix _unit,$(EQ_SPLIT))
+
+# Input bits that a unit of the netlist no longer reads, because synthesis
+# took them for constants or for copies of another bit of their producer. The
+# reader's job drives them so in its reference, and the producer's job proves
+# that its RTL drives them so. Free, they made pag_wstore with pag_mon differ
+# on the log read data. The log codes and detail fields are those of the
+# specification (error log codes), and a bank count reaches at most the four
+# frame tags, so its bit 3 stays 0. RAD_HARD=1 builds keep no weight-bank
+# error state.
+EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
+             blockscan_mon_log[23:18]=0 blockscan_mon_log[31:27]=0 \
+             blockscan_mon_log[25]=blockscan_mon_log[24] blockscan_mon_log[26]=blockscan_mon_log[24] \
+             refstore_mon_log[26:10]=0 refstore_mon_log[31:28]=0 \
+             link_mon_log[23:11]=0 link_mon_log[24]=link_mon_log[27] link_mon_log[26:25]=0 \
+             link_mon_log[31:28]=0 link_mon_log[32]=link_mon_evt[4] \
+             seq_mon_log[23:1]=0 seq_mon_log[25:24]=1 seq_mon_log[26]=0 seq_mon_log[27]=1 \
+             seq_mon_log[31:28]=0 seq_mon_log[32]=seq_mon_evt[1] \
+             bcode_mon_log[23:18]=0 bcode_mon_log[25]=0 bcode_mon_log[27]=bcode_mon_log[24] \
+             bcode_mon_log[31:28]=0 \
+             seq_wstore_bank_count[3]=0 seq_wstore_bank_count[7]=0
 
 # Jobs in which a reset may not end at a clock edge (race: hold). The units'
 # resets come from the synchronizer, one clock after an edge, and layout times
@@ -98,14 +129,22 @@ eqcheck-prepare:
 	  fi; \
 	done
 	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/plain
+	@$(foreach u,$(EQ_SPLIT),$(MAKE) --no-print-directory pnr-synth-pag_$u PNR_DIR=$(EQ_DIR)/units \
+	  PNR_CORES=$(EQ_THREADS) > $(EQ_DIR)/synth_$u.log 2>&1 \
+	  || { echo "eqcheck: synthesis of pag_$u alone failed, see $(EQ_DIR)/synth_$u.log"; exit 1; }; \
+	  mkdir -p $(EQ_DIR)/$(u)_unit && cp -al $(call eq_unit_dir,$u)/eq/in $(EQ_DIR)/$(u)_unit/in \
+	  && cp $(call eq_unit_synth,$u) $(EQ_DIR)/$(u)_unit/in/net.v \
+	  && $(EQUNITS) job --job $(EQ_DIR)/$(u)_unit/job.yaml --top pag_$u $(addprefix --lib ,$(SYNTH_LIBS)) \
+	    --wall $(EQ_WALL) --threads $(EQ_THREADS) --rss $(EQ_RSS_GB);)
 	@$(foreach u,$(EQ_UNITS),$(EQ_REF) --top pag_$u $(addprefix -G ,$(call eq_params,$u)) \
 	  -o $(EQ_DIR)/plain/pag_$u.v -f $(call build_files,$(NETLIST_BUILD)) \
 	  > $(EQ_DIR)/plain/pag_$u.log 2>&1 || { echo "eqcheck: reference of pag_$u failed"; exit 1; };)
 	@$(EQUNITS) prepare --netlist $(NETLIST_SYNTH)/$(TOP).hier.v --top $(TOP) --dir $(EQ_DIR) \
 	  --rtl rtl/$(TOP).sv $(foreach u,$(EQ_UNITS),--unit $(call eq_unit_arg,$u)) \
-	  $(foreach j,$(EQ_JOBS),--job $(call eq_job,$j))
-	@$(foreach n,$(EQ_NAMES),$(EQ_REF) --top eq_$n -o $(EQ_DIR)/$n/in/ref.v \
-	  --findings $(EQ_DIR)/$n/in/findings.txt -f $(call build_files,$(NETLIST_BUILD)) \
+	  $(foreach j,$(EQ_JOBS),--job $(call eq_job,$j)) $(addprefix --assume ,$(EQ_ASSUME))
+	@$(foreach n,$(filter-out %_unit,$(EQ_NAMES)),$(EQ_REF) --top eq_$n -o $(EQ_DIR)/$n/in/ref.v \
+	  --findings $(EQ_DIR)/$n/in/findings.txt \
+	  $(if $(filter $n,$(EQ_SPLIT)),$(call eq_unit_synth,$n),-f $(call build_files,$(NETLIST_BUILD))) \
 	  $(EQ_DIR)/$n/wrapper.sv > $(EQ_DIR)/$n/ref.log 2>&1 \
 	  || { echo "eqcheck: reference of eq_$n failed"; exit 1; }; \
 	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$n/in/stages; \
