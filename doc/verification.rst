@@ -469,16 +469,23 @@ with ``pag_mon`` in one job each), and
 checks that the top of the netlist, which holds only buffers, inverters and
 ties, connects every unit port bit to the signal that the RTL top connects.
 Where synthesis took a tie or an equal signal of the producing unit instead,
-that unit's proof compares the two. ``make netlist-sim`` runs
+that unit's proof compares the two. Where synthesis dropped an input bit of a
+unit as a constant or as a copy of another bit of its producer (log codes and
+detail fields, a log valid bit that equals an event bit, the weight-bank error
+flags of a RAD_HARD=1 build), the reading unit's proof drives the bit so, and
+the producer's proof shows that its RTL does. ``pag_enc`` and ``pag_dec`` are
+proved in two steps, the RTL against the unit synthesized alone and that
+netlist against the unit of the full netlist. ``make netlist-sim`` runs
 ``smoke_backpressure`` on the netlist with the kit's cell models and the SRAM
 macros' models, from unknown state, and compares the stream with the
 reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
 the upset injectors and the probes of design internals, among them the
-on-chip reference snapshot, so the netlist run checks the stream, the
-registers and the ports only. ``tools/README.rst`` describes both.
-In the last run the netlist test passed (1,846 cycles, no unknown control
-output), the wiring check passed, and 7 of the 10 jobs proved their units
-equal. The other three are listed in section 7.
+on-chip reference snapshot, and the test ``restart_after_end``, which watches
+internal signals, so the netlist run checks the stream, the registers and the
+ports only. ``tools/README.rst`` describes both. On the current RTL the
+netlist test passed (1,906 cycles, no unknown control output), the wiring
+check passed, and 11 of the 12 jobs proved their units equal. The job of
+``pag_wstore`` with ``pag_mon`` differed, as listed in section 7.
 
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
@@ -519,10 +526,12 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 ==============
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
-outside CI. The layouts, their equivalence and triplication checks, the
-equivalence check of the synthesized full build and the netlist test were
-made from the RTL before the coder-drain and weight-bank containment changes
-(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
+outside CI. The layouts of ``pag_seq``, ``pag_bcode``, ``pag_mode`` and
+``pag_wstore`` and their equivalence and triplication checks were made from
+the RTL before the coder-drain and weight-bank containment changes (section
+7). The equivalence check of the synthesized full build and the netlist test
+were run on the current RTL. The netlist test is one test at a 32 x 32 ROI.
+KLayout DRC and
 LVS, simulation of a routed netlist and a netlist upset run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
@@ -554,9 +563,9 @@ confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build, but not
        with 1 ns to spare on every path. In the full build the estimate after
-       repair leaves 0.38 ns on the reference read paths against their budget
+       repair leaves 0.07 ns on the reference read paths against their budget
        of the period less 1 ns, and with ideal clocks before repair the
-       reference SRAM to SECDED flag path misses by 0.74 ns. In the
+       reference SRAM to SECDED flag path misses by 0.78 ns. In the
        RAD_HARD=0 lite build the estimate after repair leaves 0.01 ns on the
        path from the packer's write limit into the coder's word stage, where
        ideal clocks give 1.62 ns. The figures move by a few tenths of a
@@ -595,8 +604,8 @@ confined to.
        frame is not reachable and not tested.
    * - One voter reaches all copies in a loaded cycle
      - A triplicated register loads all three copies from logic fed by its
-       single output voter whenever its enable is high. In the full build 17
-       registers (342 bits, among them the sequencer state and phase, the
+       single output voter whenever its enable is high. In the full build 20
+       registers (353 bits, among them the sequencer state and phase, the
        watchdog count, the coder credit and the link's quiet count) are
        written in every cycle, so a transient in that voter can reach all
        copies (design review finding 20). ``make synth`` lists them. The
@@ -629,26 +638,24 @@ confined to.
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
    * - Synthesized netlist not proved equal in whole
-     - ``make eqcheck`` proved ``pag_rst_sync``, ``pag_ingest`` with
-       ``pag_blockscan``, ``pag_seq``, ``pag_refstore``, ``pag_mode``,
-       ``pag_bcode`` and ``pag_link`` equal to the RTL. ``pag_wstore`` with
-       ``pag_mon`` differed on ``pslverr`` where a unit reset ended at a clock
-       edge, which the synchronized reset rules out. With that case excluded
-       it differed on the monitor's read data after 20 clocks, with the
-       inputs from the other units free. Whether those units rule the input
-       sequence out is not known. ``pag_enc`` and ``pag_dec`` gave no
-       answer within 3,600 s each.
+     - ``make eqcheck`` proved every kept unit of the full build's netlist
+       equal to the RTL but ``pag_wstore`` and ``pag_mon``, with ``pag_enc``
+       and ``pag_dec`` proved through their netlists synthesized alone. Input
+       bits that synthesis dropped as constants or copies are driven so in
+       the reading unit's proof and proved of the producer's RTL. The job of
+       ``pag_wstore`` with ``pag_mon`` runs with resets that end off a clock
+       edge, as the synchronizer makes them. With the log bits of the other
+       units free it differed on the monitor's read data, in a trace whose
+       log requests carried codes that no unit sends. With those bits driven
+       as their producers drive them, it still differed on the monitor's read
+       data, 11 clocks into a trace from an arbitrary power-up, whose cause
+       was not traced. The netlist test of the full build passed.
    * - Four-state start of the decoder checker
      - Started from X with no random start state, the RTL run of
        ``smoke_backpressure`` fails the checker property ``a_result_latents``
        of ``pag_dec`` 16 times with both sides unknown, while the stream stays
        correct. The CI runs start from a random two-state state and do not see
        it. Its cause was not traced.
-   * - Registers written every cycle
-     - The last synthesis of the full build for ``make eqcheck`` listed 19
-       registers (346 bits) written in every cycle, where the README and
-       ``make synth`` record 17 (342). The two more are the packer's write
-       limit and the link's port-open flag.
 
 8. Upset Campaign
 =================

@@ -102,8 +102,8 @@ from the full build unless the row says otherwise.
 | LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
-| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 7 of 10 jobs, 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
-| Synthesized full build from unknown state, test `smoke_backpressure` | pass, no unknown control output | pass | `make netlist-sim` |
+| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 11 of 12 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,924 bits | all jobs, 0 faults | `make eqcheck` |
+| Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/`, 92 Verilator runs of four builds | 100.0 % of lines, 99.5 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
 | `.ci/run` on eight cores, clean clone, empty HOME | 25 minutes (1,507 s) | within 30 minutes aimed | `bash .ci/run` |
@@ -119,7 +119,7 @@ against that budget.
 
 | Build     | Cells   | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|---------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 801,700 | 79,580     | 27          | 14.57      | +0.38 (reference read budget)     | -0.74                                  |
+| `full_rh` | 802,847 | 79,602     | 27          | 14.58      | +0.07 (reference read budget)     | -0.78                                  |
 | `full_nr` | 373,776 | 44,055     | 29          | 9.82       | +1.99                             | +1.68                                  |
 | `lite_rh` | 635,923 | 71,440     | 27          | 12.68      | +0.42 (reference read budget)     | +0.34                                  |
 | `lite_nr` | 218,804 | 35,897     | 29          | 8.00       | +0.01                             | +1.62                                  |
@@ -163,9 +163,9 @@ touched `pag_seq`, `pag_bcode`, `pag_mode` and `pag_wstore`, and those four
 units have not been laid out again. KLayout DRC and LVS were not run.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
-and each copy is fed by a feedback voter of its own except in the 17 registers
-that are written in every cycle, which the check lists (`make synth`,
-triplication check).
+and each copy is fed by a feedback voter of its own except in the 20 registers
+(353 bits) of the full build that are written in every cycle, which the check
+lists (`make synth`, triplication check).
 Equivalence checking and simulation of a routed netlist, the whole
 synthesized netlist proved equal as one job, and KLayout DRC and LVS are not
 run. Open items are
