@@ -266,7 +266,10 @@ def prepare_job(modules, top, analysis, name, members, folder):
                 source = signal_bit(signal, bit)
                 return invert(source) if inverted != port_inverted else source
         if expected is not None and expected[0] not in inside:
-            return signal_bit(*expected)
+            value = assumed.get(expected)
+            if value is None:
+                return signal_bit(*expected)
+            return tie(value[-1]) if isinstance(value, str) else signal_bit(*value)
         if root in ("0", "1"):
             return tie(root)
         if root not in carries:
@@ -509,9 +512,9 @@ def prepare(args):
             for net, bit in top_bits(name, msb, lsb):
                 expect(f"output {name}[{bit}]", net, name, bit)
 
-    # Bits that a unit of the netlist no longer reads, because synthesis took
-    # them for constants or for copies of another bit of their producer. The
-    # reader's reference is driven so, and the producer's proof covers it.
+    # Bits that synthesis took for constants or for copies of another bit of
+    # their producer. The reader's job drives them so, in the reference and
+    # at the pins that the netlist kept, and the producer's proof covers it.
     assumed, present = {}, set(carries.values())
     for entry in args.assume:
         match = re.match(r"^(\w+)\[(\d+)(?::(\d+))?\]=(?:([01])|(\w+)\[(\d+)\])$", entry)
@@ -578,6 +581,8 @@ def write_job(args):
         "log_file: eqcheck.log",
         "trace_vcd: difference.vcd",
     ] + (["race: hold"] if args.race_hold else [])
+    if args.reset:
+        lines += [f"reset: {{{args.reset}: 0}}", "reset_cycles: 2"]
     Path(args.job).write_text("\n".join(lines) + "\n")
 
 
@@ -648,6 +653,7 @@ def main():
         step.add_argument(option, required=True)
     step.add_argument("--lib", action="append", required=True)
     step.add_argument("--race-hold", action="store_true")
+    step.add_argument("--reset")
     step.set_defaults(function=write_job)
 
     step = steps.add_parser("run")

@@ -95,7 +95,8 @@ EQ_NAMES     := $(foreach j,$(EQ_JOBS),$(call eq_name,$j)) $(addsuffix _unit,$(E
 # on the log read data. The log codes and detail fields are those of the
 # specification (error log codes), and a bank count reaches at most the four
 # frame tags, so its bit 3 stays 0. RAD_HARD=1 builds keep no weight-bank
-# error state.
+# error state. The triplicated resets are copies of the synchronized reset,
+# and are driven so on both sides.
 EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
              blockscan_mon_log[23:18]=0 blockscan_mon_log[31:27]=0 \
              blockscan_mon_log[25]=blockscan_mon_log[24] blockscan_mon_log[26]=blockscan_mon_log[24] \
@@ -106,7 +107,12 @@ EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
              seq_mon_log[31:28]=0 seq_mon_log[32]=seq_mon_evt[1] \
              bcode_mon_log[23:18]=0 bcode_mon_log[25]=0 bcode_mon_log[27]=bcode_mon_log[24] \
              bcode_mon_log[31:28]=0 \
-             seq_wstore_bank_count[3]=0 seq_wstore_bank_count[7]=0
+             seq_wstore_bank_count[3]=0 seq_wstore_bank_count[7]=0 \
+             rst_tmr_n[2:0]=rst_sync_n[0]
+
+# Jobs proved from a reset of the block. The synchronizer's copies agree only
+# once rst_n has been low, and the units' jobs take them for one signal.
+EQ_FROM_RESET ?= rst_sync
 
 # Jobs in which a reset may not end at a clock edge (race: hold). The units'
 # resets come from the synchronizer, one clock after an edge, and layout times
@@ -150,7 +156,7 @@ eqcheck-prepare:
 	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$n/in/stages; \
 	  $(EQUNITS) job --job $(EQ_DIR)/$n/job.yaml --top eq_$n $(addprefix --lib ,$(SYNTH_LIBS)) \
 	    --wall $(EQ_WALL) --threads $(EQ_THREADS) --rss $(EQ_RSS_GB) \
-	    $(if $(filter $n,$(EQ_RACE_HOLD)),--race-hold);)
+	    $(if $(filter $n,$(EQ_RACE_HOLD)),--race-hold) $(if $(filter $n,$(EQ_FROM_RESET)),--reset rst_n);)
 
 # The checker refuses paths through symbolic links, so it runs in the real
 # folder of each job.
