@@ -473,7 +473,9 @@ that unit's proof compares the two. Where synthesis dropped an input bit of a
 unit as a constant or as a copy of another bit of its producer (log codes and
 detail fields, a log valid bit that equals an event bit, the weight-bank error
 flags of a RAD_HARD=1 build), the reading unit's proof drives the bit so, and
-the producer's proof shows that its RTL does. ``pag_enc`` and ``pag_dec`` are
+the producer's proof shows that its RTL does, and the triplicated resets are
+taken from the synchronized reset, whose copies the synchronizer's proof shows
+equal from a reset of the block. ``pag_enc`` and ``pag_dec`` are
 proved in two steps, the RTL against the unit synthesized alone and that
 netlist against the unit of the full netlist. ``make netlist-sim`` runs
 ``smoke_backpressure`` on the netlist with the kit's cell models and the SRAM
@@ -647,9 +649,12 @@ confined to.
        edge, as the synchronizer makes them. With the log bits of the other
        units free it differed on the monitor's read data, in a trace whose
        log requests carried codes that no unit sends. With those bits driven
-       as their producers drive them, it still differed on the monitor's read
-       data, 11 clocks into a trace from an arbitrary power-up, whose cause
-       was not traced. The netlist test of the full build passed.
+       as their producers drive them and the triplicated resets tied to the
+       synchronized reset, it still differed on the monitor's read data, at a
+       read of a log entry 37 clocks into a trace in which the netlist's log
+       count read 16 and the RTL's 0. Its cause was not traced, so it is not
+       known whether the netlist or the job is at fault. The netlist test of
+       the full build passed.
    * - Four-state start of the decoder checker
      - Started from X with no random start state, the RTL run of
        ``smoke_backpressure`` fails the checker property ``a_result_latents``
