@@ -463,6 +463,35 @@ latent_swap_upset_voters.sims           := poppy
 latent_swap_upset_voters.timeout        := 600
 
 # -----------------------------------------------------------------------------
+# Stream, framing and link probes
+# -----------------------------------------------------------------------------
+TOP_TESTS                               += probe_framing
+probe_framing.seed                      := 3
+probe_framing.timeout                   := 180
+
+TOP_TESTS                               += probe_rate_levels
+probe_rate_levels.timeout               := 180
+
+TOP_TESTS                               += probe_roi_walk
+probe_roi_walk.seed                     := 5
+probe_roi_walk.timeout                  := 240
+
+TOP_TESTS                               += probe_link_patterns
+probe_link_patterns.timeout             := 300
+
+TOP_TESTS                               += probe_flush
+probe_flush.timeout                     := 120
+
+TOP_TESTS                               += probe_tiny_frames
+probe_tiny_frames.timeout               := 180
+
+TOP_TESTS                               += probe_frame_numbers
+probe_frame_numbers.timeout             := 120
+
+TOP_TESTS                               += probe_idle_edge
+probe_idle_edge.timeout                 := 120
+
+# -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
