@@ -491,6 +491,18 @@ probe_frame_numbers.timeout             := 120
 TOP_TESTS                               += probe_idle_edge
 probe_idle_edge.timeout                 := 120
 
+TOP_TESTS                               += probe_rate_held
+probe_rate_held.timeout                 := 240
+
+TOP_TESTS                               += probe_flush_race
+probe_flush_race.timeout                := 180
+
+TOP_TESTS                               += probe_roi_stall
+probe_roi_stall.timeout                 := 240
+
+TOP_TESTS                               += probe_partial_slices
+probe_partial_slices.timeout            := 180
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

@@ -23,6 +23,7 @@ typedef struct {
 
 typedef struct {
   int frame;
+  int word;
   int index;
   int level;
   bit degraded;
@@ -176,6 +177,7 @@ function automatic void probe_walk();
         return;
       end
       s.frame    = probe_frames.size();
+      s.word     = word;
       s.index    = int'(h[23:19]);
       s.level    = int'(h[18:16]);
       s.degraded = h[15];
@@ -760,6 +762,247 @@ task automatic test_probe_rate_levels();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_rate_held
+// ----------------------------------------------------------------------------
+// The link is held from an empty output buffer until the buffer has filled,
+// so the occupancy when a slice is admitted is at most the number of stream
+// words ahead of its header since the buffer was empty. Thresholds above
+// the 2,048 words of the buffer, whose low 11 bits alone would be reached,
+// must never count. Monotone thresholds must give no level above the
+// thresholds that the words ahead of the slice reach.
+task automatic probe_set_thresholds(input bit [11:0] t[7]);
+  reg_write(A_SH_RC_T12, {4'h0, t[1], 4'h0, t[0]});
+  reg_write(A_SH_RC_T34, {4'h0, t[3], 4'h0, t[2]});
+  reg_write(A_SH_RC_T56, {4'h0, t[5], 4'h0, t[4]});
+  reg_write(A_SH_RC_T7, {20'h0, t[6]});
+endtask
+
+task automatic probe_hold_until_full(input int frames_first, input int frames, input int index);
+  bit [31:0] status;
+  int        waited;
+  u_sink.mode = READY_HOLD;
+  fork
+    for (int i = 0; i < frames; i++)
+      u_source.send_frame(workload_frame((i % 2) ? PM_WL_BEAMLINE : PM_WL_NOISE, index + i, 128, 128));
+  join_none
+  waited = 0;
+  do begin
+    wait_cycles(500);
+    waited += 500;
+    reg_read(A_STATUS, status);
+  end while (status[27:16] < 12'd2000 && waited < 60000);
+  $display("output buffer holds %0d words after %0d cycles with the link held", status[27:16], waited);
+  check(status[27:16] >= 12'd2000, "the output buffer did not fill behind the held link");
+  wait_cycles(3000);
+  u_sink.mode = READY_ALWAYS;
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(frames_first + frames);
+endtask
+
+task automatic test_probe_rate_held();
+  bit [11:0] high[7] = '{12'd2049, 12'd2560, 12'd3072, 12'd3584, 12'd4000, 12'd4095, 12'd4095};
+  bit [11:0] steps[7] = '{12'd256, 12'd512, 12'd768, 12'd1024, 12'd1280, 12'd1536, 12'd1792};
+  int        frames_a;
+  int        frames_b;
+  int        first_b;
+  int        start_b;
+  int        top_level;
+  int        checked;
+  max_cycles = 400_000;
+  setup();
+  probe_record_start();
+  probe_valid_watch = 1'b1;
+
+  // thresholds above the buffer size
+  reg_write(A_SH_ROI, (32'd128 << 16) | 32'd128);
+  probe_set_thresholds(high);
+  reg_write(A_COMMAND, 32'h2);
+  frames_a = 3;
+  probe_hold_until_full(0, frames_a, 0);
+
+  // monotone thresholds
+  probe_set_thresholds(steps);
+  reg_write(A_COMMAND, 32'h2);
+  first_b  = next_number;
+  frames_b = 3;
+  probe_hold_until_full(frames_a, frames_b, 10);
+  probe_valid_watch = 1'b0;
+  report_stats();
+  check_clean_run(frames_a + frames_b);
+  error_counters_zero();
+
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), frames_a + frames_b);
+  start_b   = -1;
+  top_level = 0;
+  checked   = 0;
+  foreach (probe_frames[i]) begin
+    if (probe_frames[i].number == first_b) start_b = probe_slices[probe_frames[i].first_slice].word - 4;
+  end
+  if (start_b < 0) fail($sformatf("frame %0d not found in the stream", first_b));
+  foreach (probe_slices[i]) begin
+    probe_slice_t s;
+    int           number;
+    int           ahead;
+    int           bound;
+    s      = probe_slices[i];
+    number = probe_frames[s.frame].number;
+    if (number < first_b) begin
+      if (s.level != 0)
+        fail($sformatf("frame %0d slice %0d: level %0d with every threshold above 2,048", number, s.index,
+                       s.level));
+      continue;
+    end
+    ahead = s.word - start_b;
+    if (ahead > 1900 || start_b < 0) continue;
+    bound = 0;
+    foreach (steps[k]) bound += (ahead >= int'(steps[k]));
+    if (s.level > bound)
+      fail($sformatf("frame %0d slice %0d: level %0d with %0d stream words ahead since the buffer was empty, at most %0d",
+                     number, s.index, s.level, ahead, bound));
+    if (s.level > top_level) top_level = s.level;
+    checked++;
+  end
+  $display("slices checked against the occupancy bound %0d, highest level %0d", checked, top_level);
+  check(checked > 0, "no slice was admitted with the link held");
+  check(top_level >= 3, "no slice above level 2 with the link held");
+  probe_valid_check();
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_flush_race
+// ----------------------------------------------------------------------------
+// Flush timeouts of one to a few cycles start partial packets while the
+// coder is still writing, under light link backpressure and input gaps.
+// Every packet's length, offset, padding and CRC is checked by the model.
+task automatic test_probe_flush_race();
+  int timeouts[4] = '{1, 2, 5, 13};
+  int frames;
+  max_cycles = 300_000;
+  setup(64, 64, 1);
+  probe_record_start();
+  probe_valid_watch = 1'b1;
+  u_sink.mode          = READY_RANDOM;
+  frames = 0;
+  foreach (timeouts[n]) begin
+    reg_write(A_FLUSH_TIMEOUT, 32'(timeouts[n]));
+    u_sink.ready_percent = 100 - 10 * (n % 2);
+    for (int i = 0; i < 3; i++) begin
+      frame_c f;
+      f = workload_frame(PM_WL_BEAMLINE, frames, 64, 64);
+      f.gap_percent = 30 * i;
+      u_source.send_frame(f);
+      frames++;
+    end
+  end
+  drain(frames);
+  probe_valid_watch = 1'b0;
+  report_stats();
+  $display("partial packets %0d of %0d", model_stat(PM_STAT_PARTIAL_PACKETS), model_stat(PM_STAT_PACKETS));
+
+  check(model_stat(PM_STAT_PARTIAL_PACKETS) > 10, "ten or fewer partial packets");
+  check_clean_run(frames);
+  error_counters_zero();
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), frames);
+  probe_valid_check();
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_roi_stall
+// ----------------------------------------------------------------------------
+// A new ROI for every frame, wide after narrow and short after tall, with
+// the link held for long stretches, so that the rows of a frame wait in the
+// line buffer behind a stalled frame of another shape.
+task automatic test_probe_roi_stall();
+  int widths[8]  = '{256, 8, 128, 24, 248, 64, 8, 200};
+  int heights[8] = '{16, 64, 8, 96, 40, 8, 8, 24};
+  int frames;
+  max_cycles = 400_000;
+  setup(widths[0], heights[0]);
+  probe_record_start();
+  probe_valid_watch = 1'b1;
+  probe_ready_run   = 1'b1;
+  probe_ready_pattern = PR_LONG;
+  fork
+    probe_ready_driver();
+  join_none
+  frames = 0;
+  for (int round = 0; round < 2; round++) begin
+    for (int n = 0; n < 8; n++) begin
+      frame_c f;
+      if (frames > 0) set_roi(widths[n], heights[n]);
+      f = workload_frame((n % 4 == 1) ? PM_WL_NOISE : PM_WL_BEAMLINE, frames, widths[n], heights[n]);
+      f.gap_percent = (n % 2) ? 0 : 10;
+      u_source.send_frame(f);
+      frames++;
+    end
+    probe_ready_pattern = PR_MIXED;
+  end
+  probe_ready_run = 1'b0;
+  wait_cycles(2);
+  drain(frames);
+  probe_valid_watch = 1'b0;
+  report_stats();
+  check_clean_run(frames);
+  error_counters_zero();
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), frames);
+  probe_valid_check();
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_partial_slices
+// ----------------------------------------------------------------------------
+// Full-ROI frames alternate with frames closed early by the next header,
+// back to back with the link always ready. Each partly received slice may
+// stall the input by at most ROI-width cycles (section 3.5 of the
+// specification), and nothing else may stall it, so a frame that ends on
+// a slice boundary stalls nothing.
+task automatic test_probe_partial_slices();
+  int     rows[4]    = '{96, 100, 251, 4};
+  int     beats[4]   = '{0, 0, 17, 9};
+  int     frames;
+  int     partial_slices;
+  longint stall_base;
+  longint stalls[$];
+  max_cycles = 300_000;
+  setup(256, 256, 64);
+  frames         = 0;
+  partial_slices = 0;
+  measure_start();
+  for (int n = 0; n < 9; n++) begin
+    frame_c f;
+    f = workload_frame(PM_WL_BEAMLINE, n, 256, 256);
+    if (n % 2 == 1) begin
+      f.rows          = rows[n/2];
+      f.partial_beats = beats[n/2];
+      f.trailer       = 1'b0;
+      if (f.rows % 8 != 0 || f.partial_beats != 0) partial_slices++;
+    end
+    stall_base = in_stall_total;
+    u_source.send_frame(f);
+    stalls.push_back(in_stall_total - stall_base);
+    frames++;
+  end
+  drain(frames);
+  measuring = 1'b0;
+  report_stats();
+  for (int n = 1; n < 9; n += 2) begin
+    $display("frame %0d closed after %0d rows and %0d beats: %0d stall cycles up to the next header accepted",
+             n, rows[n/2], beats[n/2], stalls[n+1]);
+  end
+  $display("input stall cycles %0d, bound %0d for %0d partly received slices", measure_in_stall,
+           256 * partial_slices, partial_slices);
+  check_value("input stall cycles up to the header after a frame closed on a slice boundary", stalls[2], 0);
+  check(measure_in_stall <= 256 * partial_slices,
+        $sformatf("input stalled %0d cycles, above %0d for %0d partly received slices", measure_in_stall,
+                  256 * partial_slices, partial_slices));
+  check_clean_run(frames);
+  counter_check(C_TRUNCATED_FRAMES, 4);
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_roi_walk
 // ----------------------------------------------------------------------------
 // Random ROIs from one block to the full picture, odd block counts, 248 and
@@ -1134,6 +1377,10 @@ task automatic run_tests_probe_stream(output bit found);
     "probe_tiny_frames":   fork test_probe_tiny_frames(); join
     "probe_frame_numbers": fork test_probe_frame_numbers(); join
     "probe_idle_edge":     fork test_probe_idle_edge(); join
+    "probe_rate_held":     fork test_probe_rate_held(); join
+    "probe_flush_race":    fork test_probe_flush_race(); join
+    "probe_roi_stall":     fork test_probe_roi_stall(); join
+    "probe_partial_slices": fork test_probe_partial_slices(); join
     default: found = 1'b0;
   endcase
 endtask
