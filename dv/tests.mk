@@ -503,6 +503,12 @@ probe_roi_stall.timeout                 := 240
 TOP_TESTS                               += probe_partial_slices
 probe_partial_slices.timeout            := 180
 
+TOP_TESTS                               += probe_swap_header_cycle
+probe_swap_header_cycle.timeout         := 120
+
+TOP_TESTS                               += probe_extreme_blocks
+probe_extreme_blocks.timeout            := 180
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

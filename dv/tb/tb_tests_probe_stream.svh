@@ -1003,6 +1003,161 @@ task automatic test_probe_partial_slices();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_swap_header_cycle
+// ----------------------------------------------------------------------------
+// A swap request that completes in the cycle of a header leaves that frame
+// on the old ROI and E, and the next header takes it. A request one cycle
+// before a header is taken by that header (sections 12.5 and 12.6).
+task automatic probe_header_against_swap(input frame_c f, input int offset, output longint write_edge,
+                                         output longint beat_edge);
+  bit err;
+  fork
+    begin
+      u_apb.write(A_COMMAND, 32'h2, err);
+      write_edge = u_apb.done_cycle;
+    end
+    begin
+      wait_cycles(1 + offset);
+      u_source.send_header(f);
+      beat_edge = u_source.last_accept_cycle;
+    end
+  join
+  check(!err, "COMMAND.SWAP write returned pslverr");
+endtask
+
+task automatic test_probe_swap_header_cycle();
+  frame_c    f;
+  longint    write_edge;
+  longint    beat_edge;
+  int        expected_w[5] = '{8, 8, 4, 5, 5};
+  int        expected_h[5] = '{8, 8, 6, 2, 2};
+  int        expected_e[5];
+  int        expected_roi[5] = '{-1, 0, 1, 1, 0};
+  expected_e = '{1, 1, 3, 0, 0};
+  if (!LATENT) expected_e = '{0, 0, 0, 0, 0};
+  setup(64, 64);
+  probe_record_start();
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+
+  // request in the header's cycle
+  reg_write(A_SH_ROI, (32'd48 << 16) | 32'd32);
+  reg_write(A_SH_CODING, 32'd3);
+  f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
+  probe_header_against_swap(f, 0, write_edge, beat_edge);
+  check_value("cycle of frame 1's header against the swap request", beat_edge, write_edge);
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP after a header in the request's cycle");
+  u_source.send_rows(f, 0, 63);
+  u_source.send_trailer(f);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 32, 48));
+  reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after the next header");
+
+  // request one cycle ahead of the header
+  reg_write(A_SH_ROI, (32'd16 << 16) | 32'd40);
+  reg_write(A_SH_CODING, 32'd0);
+  f = workload_frame(PM_WL_BEAMLINE, 3, 40, 16);
+  probe_header_against_swap(f, 1, write_edge, beat_edge);
+  check_value("cycle of frame 3's header after the swap request", beat_edge, write_edge + 1);
+  reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after a header one cycle after the request");
+  u_source.send_rows(f, 0, 15);
+  u_source.send_trailer(f);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 4, 40, 16));
+  drain(5);
+  report_stats();
+  check_clean_run(5);
+  error_counters_zero();
+
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), 5);
+  foreach (probe_frames[i]) begin
+    probe_frame_t g;
+    g = probe_frames[i];
+    if (i >= 5) break;
+    if (g.width_blocks != expected_w[i] || g.height_blocks != expected_h[i])
+      fail($sformatf("frame %0d: header ROI %0d x %0d blocks, expected %0d x %0d", g.number, g.width_blocks,
+                     g.height_blocks, expected_w[i], expected_h[i]));
+    check_value($sformatf("E of frame %0d", g.number), g.e, expected_e[i]);
+    if (expected_roi[i] >= 0) check_value($sformatf("ROI-change cause of frame %0d", g.number), g.causes[2], expected_roi[i]);
+  end
+  reg_check(A_ACT_ROI, (32'd16 << 16) | 32'd40, "ACT_ROI");
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_extreme_blocks
+// ----------------------------------------------------------------------------
+// Checkerboards, stripes and their inverses of 0 and 4,095, ramps, full-range
+// random containers, and flat 0 and 4,095, at every rate-control level set
+// by thresholds of 0 and 4,095 and a random E. These give the longest
+// INTRA and RAW codes (escapes of +767 and -767), clamped reconstructions
+// and saturated containers, each checked by the model.
+function automatic int probe_pattern(input int pattern, input int y, input int x);
+  case (pattern)
+    0:       return ((x + y) % 2) ? 4095 : 0;
+    1:       return ((x + y) % 2) ? 0 : 4095;
+    2:       return (x % 2) ? 4095 : 0;
+    3:       return (y % 2) ? 4095 : 0;
+    4:       return (x * 64 + y * 7) % 4096;
+    5:       return $urandom_range(65535);
+    6:       return 4095;
+    default: return 0;
+  endcase
+endfunction
+
+task automatic test_probe_extreme_blocks();
+  localparam int WIDTH    = 64;
+  localparam int HEIGHT   = 16;
+  localparam int PATTERNS = 8;
+  int     frames;
+  longint saturated;
+  int     expected_level[int];
+  max_cycles = 400_000;
+  setup();
+  probe_record_start();
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = 85;
+  reg_write(A_SH_ROI, (32'(HEIGHT) << 16) | 32'(WIDTH));
+  frames    = 0;
+  saturated = 0;
+  for (int level = 0; level < 8; level++) begin
+    bit [11:0] t[7];
+    for (int k = 0; k < 7; k++) t[k] = (k < level) ? 12'd0 : 12'd4095;
+    reg_write(A_SH_CODING, LATENT ? 32'($urandom_range(3)) : 32'd0);
+    probe_set_thresholds(t);
+    reg_write(A_COMMAND, 32'h2);
+    for (int p = 0; p < PATTERNS; p++) begin
+      frame_c f;
+      f = workload_frame(PM_WL_BEAMLINE, frames, WIDTH, HEIGHT);
+      for (int y = 0; y < HEIGHT; y++) begin
+        for (int x = 0; x < WIDTH; x++) begin
+          int value;
+          value = probe_pattern(p, y, x);
+          if (value > 4095) saturated++;
+          f.pixel_override[y*256+x] = value;
+        end
+      end
+      expected_level[f.number] = level;
+      u_source.send_frame(f);
+      frames++;
+    end
+  end
+  drain(frames);
+  report_stats();
+  $display("LATENT blocks %0d, escapes and clamps checked by the model, saturated containers %0d",
+           model_stat(PM_STAT_BLK_LATENT), saturated);
+  check_clean_run(frames);
+  counter_check(C_SATURATED_PIXELS, saturated);
+  error_counters_zero(32'(1) << C_SATURATED_PIXELS);
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), frames);
+  foreach (probe_slices[i]) begin
+    int number;
+    number = probe_frames[probe_slices[i].frame].number;
+    if (expected_level.exists(number) && probe_slices[i].level != expected_level[number])
+      fail($sformatf("frame %0d slice %0d: level %0d, expected %0d", number, probe_slices[i].index,
+                     probe_slices[i].level, expected_level[number]));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_roi_walk
 // ----------------------------------------------------------------------------
 // Random ROIs from one block to the full picture, odd block counts, 248 and
@@ -1381,6 +1536,8 @@ task automatic run_tests_probe_stream(output bit found);
     "probe_flush_race":    fork test_probe_flush_race(); join
     "probe_roi_stall":     fork test_probe_roi_stall(); join
     "probe_partial_slices": fork test_probe_partial_slices(); join
+    "probe_swap_header_cycle": fork test_probe_swap_header_cycle(); join
+    "probe_extreme_blocks": fork test_probe_extreme_blocks(); join
     default: found = 1'b0;
   endcase
 endtask
