@@ -203,7 +203,70 @@ restart_after_end              restart 0 to 12 cycles after the end record of
 weight_parity_bound_rh0        one flipped active weight in mid-run: receiver
                                and on-chip reference agree again within the
                                refresh period plus one frame, no hang
+probe_framing                  40 random frames at a random small ROI: short,
+                               long, zero-beat, bad-CRC and wrong-index rows,
+                               frames ended by trailer, header or idle
+                               timeout, rows past the ROI, stray beats,
+                               frame numbers across the 32-bit wrap, gaps,
+                               trailer mismatches in any bit, saturated
+                               containers, random ``s_axis_tlast``, input
+                               gaps and link backpressure: every input
+                               counter against the generator's count, log
+                               fill and alarm bits
+probe_rate_levels              nine sets of thresholds at 0 and 4,095, some
+                               not ascending, E changed with each: every
+                               slice at the level given by the count of
+                               thresholds at 0
+probe_rate_held                link held from an empty output buffer until
+                               it fills: thresholds above 2,048 never count,
+                               and no slice is above the level that the
+                               stream words ahead of its header allow
+probe_roi_walk                 ten ROIs from 8 x 8 to 256 x 256, odd block
+                               counts, 248 wide and tall, swaps that keep the
+                               ROI: ROI, E and ROI-change cause of every
+                               frame header
+probe_roi_stall                a new ROI in every frame behind link holds of
+                               thousands of cycles
+probe_tiny_frames              48 frames of 1 to 21 blocks back to back under
+                               link bursts
+probe_swap_header_cycle        swap request in a header's cycle and one cycle
+                               ahead of it: ROI and E of each frame
+probe_link_patterns            full-ROI frames under single low ready cycles,
+                               holds on word 255 and on the word after it,
+                               holds of thousands of cycles, a ready toggling
+                               every cycle and a mix: stall and idle
+                               counters
+probe_flush                    flush timeout 0 keeps the last words in the
+                               output buffer, enabling it sends a packet of
+                               the length that STATUS gave, a partial packet
+                               does not start before the timeout
+probe_flush_race               flush timeouts of 1 to 13 cycles while the
+                               coder writes, about 40 partial packets
+probe_frame_numbers            frame numbers across the 32-bit wrap, a gap and
+                               a trailer mismatch only in bits 31:24:
+                               counters and log details
+probe_idle_edge                idle runs of IDLE_TIMEOUT - 1 and IDLE_TIMEOUT
+                               cycles, a timeout of 1 cycle and none, beats
+                               after the close dropped
+probe_partial_slices           full-ROI frames between frames closed early by
+                               the next header: input stall of at most
+                               ROI-width cycles for each partly received
+                               slice, none after a frame that ends on a slice
+                               boundary
+probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
+                               flat extreme containers at every level:
+                               escapes of 767, clamped reconstructions,
+                               saturation count
 ============================== =================================================
+
+Every ``probe_`` test is checked by the model word for word. Those that name
+levels, ROIs, E or causes read them from the recorded packets with a stream
+walker of the testbench, which parses packets, frame and slice headers and
+block codes without the model. Except for ``probe_swap_header_cycle``,
+``probe_frame_numbers``, ``probe_idle_edge``, ``probe_partial_slices`` and
+``probe_extreme_blocks``, they also fail when ``m_axis_tvalid`` is low in a
+cycle after the ports open, because the link then sends idle words
+(section 9.2 of the specification).
 
 4. Cover Points
 ===============
@@ -644,6 +707,13 @@ confined to.
        of ``pag_dec`` 16 times with both sides unknown, while the stream stays
        correct. The CI runs start from a random two-state state and do not see
        it. Its cause was not traced.
+   * - Input stall after a frame closed early by a header
+     - ``probe_partial_slices`` fails. After a full-ROI frame closed by the
+       next header, that header waits 369 to 583 cycles while the missing
+       slices of the closed frame pass the 8-entry slice queue, also when no
+       slice was partly received. The specification bounds the stall by
+       ROI-width cycles for each partly received slice (section 3.5). The
+       stream is correct. The stall comes only after an input fault.
    * - Registers written every cycle
      - The last synthesis of the full build for ``make eqcheck`` listed 19
        registers (346 bits) written in every cycle, where the README and

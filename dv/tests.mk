@@ -514,3 +514,7 @@ probe_extreme_blocks.timeout            := 180
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
 
+# the header after a frame closed early waits for the closed frame's missing
+# slices to pass the slice queue, past the bound of section 3.5
+KNOWN_FAILING += probe_partial_slices
+

@@ -217,6 +217,32 @@ function automatic int probe_ended_frames();
   return n;
 endfunction
 
+// Counters that follow from the walked stream alone: every block of a slice
+// with the owed or bad-row flag is forced INTRA.
+task automatic probe_stream_counters();
+  longint forced;
+  longint missing;
+  longint degraded;
+  forced   = 0;
+  missing  = 0;
+  degraded = 0;
+  foreach (probe_slices[i]) begin
+    probe_slice_t s;
+    s = probe_slices[i];
+    missing  += s.missing;
+    degraded += s.level > 0;
+    if (s.missing || !(s.owed || s.bad)) continue;
+    forced += probe_frames[s.frame].width_blocks;
+    if (s.modes[0] != probe_frames[s.frame].width_blocks)
+      fail($sformatf("frame %0d slice %0d: forced slice with %0d INTRA mode words for %0d blocks",
+                     probe_frames[s.frame].number, s.index, s.modes[0], probe_frames[s.frame].width_blocks));
+  end
+  counter_check(C_FORCED_INTRA_BLOCKS, forced);
+  counter_check(C_MISSING_SLICES, missing);
+  counter_check(C_DEGRADED_SLICES, degraded);
+  counter_check(C_FRAMES_OUT, probe_ended_frames());
+endtask
+
 task automatic probe_record_start();
   u_sink.recorded.delete();
   u_sink.record = 1'b1;
@@ -595,6 +621,7 @@ task automatic test_probe_framing();
   $display("probe_framing: ROI %0d x %0d, %0d frames", width, height, frames);
   setup(width, height, 64, PROBE_IDLE_TIMEOUT);
   probe_counts_clear();
+  probe_record_start();
   probe_valid_watch = 1'b1;
   probe_tlast_noise = 1'b1;
   u_sink.mode          = READY_RANDOM;
@@ -641,6 +668,9 @@ task automatic test_probe_framing();
                       (32'(1) << C_TRAILER_MISMATCHES) | (32'(1) << C_DROPPED_BEATS) |
                       (32'(1) << C_SATURATED_PIXELS) | (32'(1) << C_MISSING_SLICES));
   probe_valid_check();
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), probe_expect.headers);
+  probe_stream_counters();
 
   // log fill and alarm bits
   logged_low            = probe_expect.logged - probe_expect.log_collisions;
@@ -731,6 +761,7 @@ task automatic test_probe_rate_levels();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   degraded = 0;
   checked  = 0;
   foreach (probe_slices[i]) begin
@@ -833,6 +864,7 @@ task automatic test_probe_rate_held();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames_a + frames_b);
+  probe_stream_counters();
   start_b   = -1;
   top_level = 0;
   checked   = 0;
@@ -905,6 +937,7 @@ task automatic test_probe_flush_race();
   error_counters_zero();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   probe_valid_check();
 endtask
 
@@ -948,6 +981,7 @@ task automatic test_probe_roi_stall();
   error_counters_zero();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   probe_valid_check();
 endtask
 
@@ -1068,6 +1102,7 @@ task automatic test_probe_swap_header_cycle();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), 5);
+  probe_stream_counters();
   foreach (probe_frames[i]) begin
     probe_frame_t g;
     g = probe_frames[i];
@@ -1148,6 +1183,7 @@ task automatic test_probe_extreme_blocks();
   error_counters_zero(32'(1) << C_SATURATED_PIXELS);
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   foreach (probe_slices[i]) begin
     int number;
     number = probe_frames[probe_slices[i].frame].number;
@@ -1232,6 +1268,7 @@ task automatic test_probe_roi_walk();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   foreach (probe_frames[i]) begin
     probe_frame_t f;
     f = probe_frames[i];
@@ -1302,6 +1339,7 @@ task automatic test_probe_link_patterns();
   check_value("DEGRADED_SLICES against the stream", degraded, model_stat(PM_STAT_DEGRADED));
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   probe_valid_check();
 endtask
 
@@ -1409,6 +1447,7 @@ task automatic test_probe_tiny_frames();
   error_counters_zero();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
   probe_valid_check();
 endtask
 
