@@ -988,14 +988,14 @@ endtask
 // ----------------------------------------------------------------------------
 // probe_partial_slices
 // ----------------------------------------------------------------------------
-// Full-ROI frames alternate with frames closed early by the next header,
-// back to back with the link always ready. Each partly received slice may
-// stall the input by at most ROI-width cycles (section 3.5 of the
-// specification), and nothing else may stall it, so a frame that ends on
-// a slice boundary stalls nothing.
+// Full-ROI frames alternate with frames closed early, by the next header
+// and in the last case by their trailer, back to back with the link always
+// ready. Each partly received slice may stall the input by at most
+// ROI-width cycles (section 3.5 of the specification), and nothing else may
+// stall it, so a frame that ends on a slice boundary stalls nothing.
 task automatic test_probe_partial_slices();
-  int     rows[4]    = '{96, 100, 251, 4};
-  int     beats[4]   = '{0, 0, 17, 9};
+  int     rows[5]    = '{96, 100, 251, 4, 96};
+  int     beats[5]   = '{0, 0, 17, 9, 0};
   int     frames;
   int     partial_slices;
   longint stall_base;
@@ -1005,13 +1005,13 @@ task automatic test_probe_partial_slices();
   frames         = 0;
   partial_slices = 0;
   measure_start();
-  for (int n = 0; n < 9; n++) begin
+  for (int n = 0; n < 11; n++) begin
     frame_c f;
     f = workload_frame(PM_WL_BEAMLINE, n, 256, 256);
     if (n % 2 == 1) begin
       f.rows          = rows[n/2];
       f.partial_beats = beats[n/2];
-      f.trailer       = 1'b0;
+      f.trailer       = (n == 9);
       if (f.rows % 8 != 0 || f.partial_beats != 0) partial_slices++;
     end
     stall_base = in_stall_total;
@@ -1022,18 +1022,19 @@ task automatic test_probe_partial_slices();
   drain(frames);
   measuring = 1'b0;
   report_stats();
-  for (int n = 1; n < 9; n += 2) begin
-    $display("frame %0d closed after %0d rows and %0d beats: %0d stall cycles up to the next header accepted",
-             n, rows[n/2], beats[n/2], stalls[n+1]);
+  for (int n = 1; n < 11; n += 2) begin
+    $display("frame %0d closed by its %s after %0d rows and %0d beats: %0d stall cycles in it, %0d up to the next header accepted",
+             n, (n == 9) ? "trailer" : "next header", rows[n/2], beats[n/2], stalls[n], stalls[n+1]);
   end
   $display("input stall cycles %0d, bound %0d for %0d partly received slices", measure_in_stall,
            256 * partial_slices, partial_slices);
   check_value("input stall cycles up to the header after a frame closed on a slice boundary", stalls[2], 0);
+  check_value("input stall cycles of a frame closed by its trailer on a slice boundary", stalls[9] + stalls[10], 0);
   check(measure_in_stall <= 256 * partial_slices,
         $sformatf("input stalled %0d cycles, above %0d for %0d partly received slices", measure_in_stall,
                   256 * partial_slices, partial_slices));
   check_clean_run(frames);
-  counter_check(C_TRUNCATED_FRAMES, 4);
+  counter_check(C_TRUNCATED_FRAMES, 5);
 endtask
 
 // ----------------------------------------------------------------------------
