@@ -509,6 +509,9 @@ probe_swap_header_cycle.timeout         := 120
 TOP_TESTS                               += probe_extreme_blocks
 probe_extreme_blocks.timeout            := 180
 
+TOP_TESTS                               += probe_idle_random
+probe_idle_random.timeout               := 120
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

@@ -692,6 +692,53 @@ task automatic test_probe_framing();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_idle_random
+// ----------------------------------------------------------------------------
+// An idle timeout of a few cycles against random input gaps closes frames
+// at random places: after the header, inside rows, between rows and before
+// the trailer. The testbench closes its copy of the frame at the same edge,
+// so the model checks every closure to the cycle.
+task automatic test_probe_idle_random();
+  int     timeout;
+  int     frames;
+  int     gap_base[4] = '{7, 16, 26, 34};  // about half the frames closed early
+  longint dropped;
+  longint truncated;
+  timeout = 2 + $urandom_range(3);
+  frames  = 30;
+  max_cycles = 200_000;
+  setup(32, 32, 64, timeout);
+  probe_record_start();
+  probe_valid_watch    = 1'b1;
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = 80;
+  for (int i = 0; i < frames; i++) begin
+    frame_c f;
+    f = workload_frame(PM_WL_BEAMLINE, i, 32, 32);
+    f.gap_percent = gap_base[timeout-2] - 3 + $urandom_range(6);
+    u_source.send_frame(f);
+  end
+  u_source.idle(timeout + 10);
+  drain(frames);
+  probe_valid_watch = 1'b0;
+  report_stats();
+  $display("idle timeout %0d cycles: %0d closures, %0d truncated frames, %0d dropped beats", timeout, timeouts_seen,
+           model_stat(PM_STAT_TRUNCATED), model_stat(PM_STAT_DROPPED_BEATS));
+  check(timeouts_seen >= 5, "fewer than five frames closed by the idle timeout");
+  check_frames_decoded(frames);
+  check_sequence(0);
+  counter_check(C_FRAMES_IN, frames);
+  read_counter(C_TRUNCATED_FRAMES, truncated);
+  check_value("TRUNCATED_FRAMES against the end words", truncated, model_stat(PM_STAT_TRUNCATED));
+  read_counter(C_DROPPED_BEATS, dropped);
+  check_value("DROPPED_BEATS against the model's parser", dropped, model_stat(PM_STAT_DROPPED_BEATS));
+  probe_walk();
+  check_value("frames walked", probe_ended_frames(), frames);
+  probe_stream_counters();
+  probe_valid_check();
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_rate_levels
 // ----------------------------------------------------------------------------
 // Thresholds of 0 and 4,095 make the level independent of the occupancy,
@@ -1578,6 +1625,7 @@ task automatic run_tests_probe_stream(output bit found);
     "probe_partial_slices": fork test_probe_partial_slices(); join
     "probe_swap_header_cycle": fork test_probe_swap_header_cycle(); join
     "probe_extreme_blocks": fork test_probe_extreme_blocks(); join
+    "probe_idle_random":   fork test_probe_idle_random(); join
     default: found = 1'b0;
   endcase
 endtask
