@@ -248,6 +248,10 @@ probe_frame_numbers            frame numbers across the 32-bit wrap, a gap and
 probe_idle_edge                idle runs of IDLE_TIMEOUT - 1 and IDLE_TIMEOUT
                                cycles, a timeout of 1 cycle and none, beats
                                after the close dropped
+probe_idle_random              an idle timeout of 2 to 5 cycles against
+                               random input gaps closes about half the frames
+                               at random places, the testbench's copy at the
+                               same edge: truncated frames and dropped beats
 probe_partial_slices           full-ROI frames between frames closed early by
                                the next header: input stall of at most
                                ROI-width cycles for each partly received
