@@ -480,6 +480,20 @@ In the last run the netlist test passed (1,846 cycles, no unknown control
 output), the wiring check passed, and 7 of the 10 jobs proved their units
 equal. The other three are listed in section 7.
 
+The RTL was also run from unknown state without the two-state start, in the
+team's simulator, on 20 top-level tests (the command of ``make
+run-NAME.poppy`` without its two-state option), among them
+``smoke_backpressure``, ``reset_mid_frame``, ``restart_mid_frame``,
+``roi_change``, ``smoke_rh0`` and ``smoke_lite``. Every test passed with
+every checker holding, and after reset no control output and no data word
+of a transfer was unknown. The reference
+words of a fresh row may never have been written, so the encoder's latents of
+its blocks are unknown, and such blocks are forced INTRA. The decoder's
+checker therefore compares the latents that it passes on with ``===``,
+unknown bits included. The one other report is the sequencer's unique case,
+at time 0 before the testbench first asserts reset. These runs are not part
+of ``make test``.
+
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
 deliberate bug, planted only to test the tests. A mutant that no test can
@@ -638,12 +652,6 @@ confined to.
        inputs from the other units free. Whether those units rule the input
        sequence out is not known. ``pag_enc`` and ``pag_dec`` gave no
        answer within 3,600 s each.
-   * - Four-state start of the decoder checker
-     - Started from X with no random start state, the RTL run of
-       ``smoke_backpressure`` fails the checker property ``a_result_latents``
-       of ``pag_dec`` 16 times with both sides unknown, while the stream stays
-       correct. The CI runs start from a random two-state state and do not see
-       it. Its cause was not traced.
    * - Registers written every cycle
      - The last synthesis of the full build for ``make eqcheck`` listed 19
        registers (346 bits) written in every cycle, where the README and

@@ -114,9 +114,12 @@ module pag_dec_assert
   a_result_source :
   assert property (dec_mode_result.valid |-> first_hist_q[ResultDelay-1]);
 
+  // Compared with === because a fresh row's latents come from reference
+  // words that may never have been written, and they must still pass
+  // through unchanged, unknown bits included.
   a_result_latents :
   assert property (dec_mode_result.valid
-                   |-> (dec_mode_result.latent == latent_hist_q[LatentDelay-1]));
+                   |-> (dec_mode_result.latent === latent_hist_q[LatentDelay-1]));
 
   a_rec_time :
   assert property (mode_dec_line.valid |-> ##RecDelay dec_mode_rec.valid);
