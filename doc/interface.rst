@@ -170,10 +170,28 @@ reset or restart is not checked.
 
 * The line-buffer half that the beat's row belongs to still holds the block
   column of an earlier slice that the core has not yet read.
-* The slice queue between parser and sequencer is full (8 entries), or four
-  frames are already open or waiting in the block, and the beat is a header or
-  completes a slice.
+* The beat needs an entry of the slice queue between parser and sequencer and
+  all 8 entries are taken.
+* The beat is a header and four frames are already open or waiting in the
+  block.
+* A frame is closing (see below).
 * A restart is in progress, or the block is in reset (section 10).
+
+The slice queue holds the records of frames in order. A frame takes one entry
+for its start, one for each slice, present or missing, and one for its end,
+so a frame of one block row takes three. A header, a row-end beat that
+completes a slice and a trailer that follows the frame's last row each need
+one entry. An entry is freed when the sequencer issues its record, which for
+a present slice is the issue of its first block.
+
+A frame closed by a trailer before its last row, by a header or by the input
+idle timeout is closing until its partly received slice, its missing slices
+and its end have entered the queue, one entry a cycle as entries are free
+(for the partly received slice, also once its line-buffer half is free).
+No beat is accepted while a frame is closing, and STATUS bit 1 stays set, so
+it can read 1 after the trailer that closed the frame was accepted. While the
+core does not issue records, the queue can therefore hold the input with
+fewer than four frames in the block.
 
 A present slice costs the core ROI-width cycles whatever number of its rows
 arrived. The input needs at least as long to fill the other line-buffer half,
