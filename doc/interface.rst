@@ -198,6 +198,16 @@ arrived. The input needs at least as long to fill the other line-buffer half,
 so a partly received slice stalls the input by at most ROI-width cycles, and
 only when several consecutive slices are each partly received.
 
+A frame closed early also holds the next header until the core has taken
+enough of the closing records. The core takes records in order, one per
+8-cycle slot: a missing slice or a frame end costs 8 cycles, and a present
+slice ROI-width cycles. At most three present slices stand ahead of the
+header (the slice being coded, one complete slice and the partly received
+one), so while the output buffer does not fill, the header that follows a
+frame closed early waits at most 3 x ROI-width + 8 x M cycles, where M is the
+number of the frame's missing slices. A slot in which the coder withholds
+credit because the output buffer is full adds 8 cycles.
+
 4. Compander
 ============
 
