@@ -656,7 +656,8 @@ reference reads raise no ECC event (section 8.3). The sequence number starts at
 
 Writing 1 to COMMAND.RESTART starts a restart, which flushes the datapath and
 keeps configuration, weights, counters, the error log, the output buffer and
-the packet sequence. From the cycle after the write, ``s_axis_tready`` is low
+the packet sequence. A pending swap request is kept as well, and the first
+header accepted after the restart takes it. From the cycle after the write, ``s_axis_tready`` is low
 until the restart completes. The sequencer then does the following.
 
 1. A frame whose first record has been issued and whose end has not is
@@ -890,8 +891,11 @@ Address  Name               Type Reset         Fields
 ======== ================== ==== ============= ===================================
 
 A write of SH_ROI with a width or height of 0, above 256 or not a multiple of 8
-returns pslverr and has no effect. In LATENT=0 builds SH_CODING and ACT_CODING
-read as 0 and writes to SH_CODING are accepted and ignored. The VERSION reset
+returns pslverr and has no effect. The check applies to the value that the
+register would take, after the byte strobes have merged ``pwdata`` into it.
+In LATENT=0 builds SH_CODING and ACT_CODING read as 0 and writes to SH_CODING
+are accepted and ignored, except while a swap request is pending, when they
+return pslverr like every other shadow write (section 12.1). The VERSION reset
 value is 0x0001_0003 in the default build.
 
 12.3 Counters
@@ -943,7 +947,9 @@ n   Name                     Counts
 ------------------------
 
 The bits of IRQ_STATUS are listed in the following table. ``irq`` is the OR
-of the IRQ_STATUS bits enabled by IRQ_MASK, registered. A cause set in the cycle of a W1C write
+of the IRQ_STATUS bits enabled by IRQ_MASK, registered from the values that
+both registers take at the same edge, so it changes at the edge at which
+IRQ_STATUS or IRQ_MASK changes. A cause set in the cycle of a W1C write
 to its bit stays set.
 
 ==== ======================= =================================================
