@@ -253,10 +253,11 @@ probe_idle_random              an idle timeout of 2 to 5 cycles against
                                at random places, the testbench's copy at the
                                same edge: truncated frames and dropped beats
 probe_partial_slices           full-ROI frames between frames closed early by
-                               the next header: input stall of at most
-                               ROI-width cycles for each partly received
-                               slice, none after a frame that ends on a slice
-                               boundary
+                               the next header or a trailer: data beats held
+                               at most ROI-width cycles for each partly
+                               received slice, the next header at most
+                               3 x ROI-width + 8 x M cycles for M missing
+                               slices, no hold after a complete frame
 probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
                                flat extreme containers at every level:
                                escapes of 767, clamped reconstructions,

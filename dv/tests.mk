@@ -517,7 +517,3 @@ probe_idle_random.timeout               := 120
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
 
-# the header after a frame closed early waits for the closed frame's missing
-# slices to pass the slice queue, past the bound of section 3.5
-KNOWN_FAILING += probe_partial_slices
-

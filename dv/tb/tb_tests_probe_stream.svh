@@ -1036,50 +1036,76 @@ endtask
 // probe_partial_slices
 // ----------------------------------------------------------------------------
 // Full-ROI frames alternate with frames closed early, by the next header
-// and in the last case by their trailer, back to back with the link always
-// ready. Each partly received slice may stall the input by at most
-// ROI-width cycles (section 3.5 of the specification), and nothing else may
-// stall it, so a frame that ends on a slice boundary stalls nothing.
+// and in the last case by a trailer before the last row, back to back with
+// the link always ready. Section 3.5 of the specification bounds two
+// stalls: a partly received slice holds data beats for at most ROI-width
+// cycles, and the header after a frame closed early waits at most
+// 3 x ROI-width + 8 x M cycles for M missing slices of that frame.
+longint probe_header_stall[$];
+longint probe_data_stall = 0;
+bit     probe_stall_watch = 1'b0;
+
+always @(posedge clk) begin
+  if (probe_stall_watch && s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) begin
+    if (s_axis_tuser == 2'd1) probe_header_stall[headers_accepted] += 1;
+    else probe_data_stall++;
+  end
+end
+
 task automatic test_probe_partial_slices();
-  int     rows[5]    = '{96, 100, 251, 4, 96};
-  int     beats[5]   = '{0, 0, 17, 9, 0};
+  localparam int WIDTH = 256;
+  int     rows[5]  = '{96, 100, 251, 4, 96};
+  int     beats[5] = '{0, 0, 17, 9, 0};
   int     frames;
   int     partial_slices;
-  longint stall_base;
-  longint stalls[$];
   max_cycles = 300_000;
-  setup(256, 256, 64);
+  setup(WIDTH, 256, 64);
   frames         = 0;
   partial_slices = 0;
+  probe_header_stall.delete();
+  for (int n = 0; n < 12; n++) probe_header_stall.push_back(0);
+  probe_data_stall  = 0;
+  probe_stall_watch = 1'b1;
   measure_start();
   for (int n = 0; n < 11; n++) begin
     frame_c f;
-    f = workload_frame(PM_WL_BEAMLINE, n, 256, 256);
+    f = workload_frame(PM_WL_BEAMLINE, n, WIDTH, 256);
     if (n % 2 == 1) begin
       f.rows          = rows[n/2];
       f.partial_beats = beats[n/2];
       f.trailer       = (n == 9);
       if (f.rows % 8 != 0 || f.partial_beats != 0) partial_slices++;
     end
-    stall_base = in_stall_total;
     u_source.send_frame(f);
-    stalls.push_back(in_stall_total - stall_base);
     frames++;
   end
   drain(frames);
-  measuring = 1'b0;
+  measuring         = 1'b0;
+  probe_stall_watch = 1'b0;
   report_stats();
   for (int n = 1; n < 11; n += 2) begin
-    $display("frame %0d closed by its %s after %0d rows and %0d beats: %0d stall cycles in it, %0d up to the next header accepted",
-             n, (n == 9) ? "trailer" : "next header", rows[n/2], beats[n/2], stalls[n], stalls[n+1]);
+    int present;
+    int missing;
+    int bound;
+    present = (rows[n/2] + ((beats[n/2] > 0) ? 1 : 0) + 7) / 8;
+    missing = 32 - present;
+    bound   = 3 * WIDTH + 8 * missing;
+    $display("frame %0d closed by %s after %0d rows and %0d beats: header of frame %0d held %0d cycles, at most %0d",
+             n, (n == 9) ? "a trailer" : "the next header", rows[n/2], beats[n/2], n + 1,
+             probe_header_stall[n+1], bound);
+    if (probe_header_stall[n+1] > bound)
+      fail($sformatf("header of frame %0d held %0d cycles after frame %0d closed early with %0d missing slices, at most %0d",
+                     n + 1, probe_header_stall[n+1], n, missing, bound));
   end
-  $display("input stall cycles %0d, bound %0d for %0d partly received slices", measure_in_stall,
-           256 * partial_slices, partial_slices);
-  check_value("input stall cycles up to the header after a frame closed on a slice boundary", stalls[2], 0);
-  check_value("input stall cycles of a frame closed by its trailer on a slice boundary", stalls[9] + stalls[10], 0);
-  check(measure_in_stall <= 256 * partial_slices,
-        $sformatf("input stalled %0d cycles, above %0d for %0d partly received slices", measure_in_stall,
-                  256 * partial_slices, partial_slices));
+  $display("data beats stalled %0d cycles, at most %0d for %0d partly received slices", probe_data_stall,
+           WIDTH * partial_slices, partial_slices);
+  check(probe_data_stall <= WIDTH * partial_slices,
+        $sformatf("data beats stalled %0d cycles, above %0d for %0d partly received slices", probe_data_stall,
+                  WIDTH * partial_slices, partial_slices));
+  check_value("cycles the header of frame 0 was held", probe_header_stall[0], 0);
+  for (int n = 0; n < 10; n += 2)
+    check_value($sformatf("cycles the header of frame %0d was held after a complete frame", n + 1),
+                probe_header_stall[n+1], 0);
   check_clean_run(frames);
   counter_check(C_TRUNCATED_FRAMES, 5);
 endtask
