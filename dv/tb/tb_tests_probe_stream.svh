@@ -48,13 +48,15 @@ function automatic void probe_walk_error(input string text);
 endfunction
 
 function automatic int probe_bit();
-  longint word;
+  longint    word;
+  bit [31:0] value;
   word = probe_pos / 32;
   if (word >= longint'(probe_payload.size())) begin
     probe_over = 1'b1;
     return 0;
   end
-  probe_bit = int'(probe_payload[int'(word)][31-int'(probe_pos%32)]);
+  value = probe_payload[int'(word)];
+  probe_bit = int'(value[31-int'(probe_pos%32)]);
   probe_pos++;
 endfunction
 
@@ -200,10 +202,11 @@ function automatic void probe_walk();
       probe_frames.push_back(f);
       return;
     end
-    f.end_word = int'(probe_payload[word]);
-    if (probe_payload[word][31:24] != 8'hE0)
+    w0         = probe_payload[word];
+    f.end_word = int'(w0);
+    if (w0[31:24] != 8'hE0)
       probe_walk_error($sformatf("frame %0d: payload word %0d is %08h where the end word was expected",
-                                 f.number, word, probe_payload[word]));
+                                 f.number, word, w0));
     f.ended = 1'b1;
     word++;
     probe_frames.push_back(f);
@@ -246,6 +249,39 @@ endtask
 task automatic probe_record_start();
   u_sink.recorded.delete();
   u_sink.record = 1'b1;
+endtask
+
+// ----------------------------------------------------------------------------
+// Frames with counted containers
+// ----------------------------------------------------------------------------
+// The beamline workload can hold a container above 4,095, which counts in
+// SATURATED_PIXELS, so the containers of every frame sent are counted first.
+// The workload generator is shared with the source, so a frame is counted
+// only while the source is between frames.
+longint probe_saturated_sent = 0;
+
+function automatic longint probe_count_saturated(input frame_c f);
+  longint n;
+  n = 0;
+  if (f.content == CONTENT_WORKLOAD) pm_wl_frame(f.kind, f.seed, f.index, f.width, f.height);
+  for (int y = 0; y <= f.rows && y < f.height; y++) begin
+    int columns;
+    columns = (y < f.rows) ? f.width : 8 * f.partial_beats;
+    for (int x = 0; x < columns && x < f.width; x++) n += (u_source.container(f, y, x) > 4095);
+  end
+  return n;
+endfunction
+
+task automatic probe_send(input frame_c f);
+  probe_saturated_sent += probe_count_saturated(f);
+  u_source.send_frame(f);
+endtask
+
+// Every error counter is 0 but for those in the mask and SATURATED_PIXELS,
+// which must equal the count of the frames sent.
+task automatic probe_errors_zero(input bit [31:0] except = 32'h0);
+  counter_check(C_SATURATED_PIXELS, probe_saturated_sent);
+  error_counters_zero(except | (32'(1) << C_SATURATED_PIXELS));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -391,8 +427,10 @@ function automatic bit [127:0] probe_data_beat(input int y, input int j, input i
     int x;
     int value;
     x = 8 * j + i;
+    // only the lanes drawn below carry containers above 4,095
     if (x < width && y < 256) value = pm_wl_container(y, x);
     else value = $urandom_range(4095);
+    if (value > 4095) value = 4095;
     if (i == saturate_lane) value = 4096 + $urandom_range(61439);
     beat[16*i+:16] = 16'(value);
   end
@@ -861,7 +899,7 @@ task automatic probe_hold_until_full(input int frames_first, input int frames, i
   u_sink.mode = READY_HOLD;
   fork
     for (int i = 0; i < frames; i++)
-      u_source.send_frame(workload_frame((i % 2) ? PM_WL_BEAMLINE : PM_WL_NOISE, index + i, 128, 128));
+      probe_send(workload_frame((i % 2) ? PM_WL_BEAMLINE : PM_WL_NOISE, index + i, 128, 128));
   join_none
   waited = 0;
   do begin
@@ -907,7 +945,7 @@ task automatic test_probe_rate_held();
   probe_valid_watch = 1'b0;
   report_stats();
   check_clean_run(frames_a + frames_b);
-  error_counters_zero();
+  probe_errors_zero();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames_a + frames_b);
@@ -970,7 +1008,7 @@ task automatic test_probe_flush_race();
       frame_c f;
       f = workload_frame(PM_WL_BEAMLINE, frames, 64, 64);
       f.gap_percent = 30 * i;
-      u_source.send_frame(f);
+      probe_send(f);
       frames++;
     end
   end
@@ -981,7 +1019,7 @@ task automatic test_probe_flush_race();
 
   check(model_stat(PM_STAT_PARTIAL_PACKETS) > 10, "ten or fewer partial packets");
   check_clean_run(frames);
-  error_counters_zero();
+  probe_errors_zero();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
   probe_stream_counters();
@@ -1014,7 +1052,7 @@ task automatic test_probe_roi_stall();
       if (frames > 0) set_roi(widths[n], heights[n]);
       f = workload_frame((n % 4 == 1) ? PM_WL_NOISE : PM_WL_BEAMLINE, frames, widths[n], heights[n]);
       f.gap_percent = (n % 2) ? 0 : 10;
-      u_source.send_frame(f);
+      probe_send(f);
       frames++;
     end
     probe_ready_pattern = PR_MIXED;
@@ -1025,7 +1063,7 @@ task automatic test_probe_roi_stall();
   probe_valid_watch = 1'b0;
   report_stats();
   check_clean_run(frames);
-  error_counters_zero();
+  probe_errors_zero();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
   probe_stream_counters();
@@ -1047,7 +1085,8 @@ bit     probe_stall_watch = 1'b0;
 
 always @(posedge clk) begin
   if (probe_stall_watch && s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) begin
-    if (s_axis_tuser == 2'd1) probe_header_stall[headers_accepted] += 1;
+    if (s_axis_tuser == 2'd1)
+      probe_header_stall[int'(headers_accepted)] = probe_header_stall[int'(headers_accepted)] + 1;
     else probe_data_stall++;
   end
 end
@@ -1145,34 +1184,36 @@ task automatic test_probe_swap_header_cycle();
   if (!LATENT) expected_e = '{0, 0, 0, 0, 0};
   setup(64, 64);
   probe_record_start();
-  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  probe_send(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
 
   // request in the header's cycle
   reg_write(A_SH_ROI, (32'd48 << 16) | 32'd32);
   reg_write(A_SH_CODING, 32'd3);
   f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
+  probe_saturated_sent += probe_count_saturated(f);
   probe_header_against_swap(f, 0, write_edge, beat_edge);
   check_value("cycle of frame 1's header against the swap request", beat_edge, write_edge);
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP after a header in the request's cycle");
   u_source.send_rows(f, 0, 63);
   u_source.send_trailer(f);
-  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 32, 48));
+  probe_send(workload_frame(PM_WL_BEAMLINE, 2, 32, 48));
   reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after the next header");
 
   // request one cycle ahead of the header
   reg_write(A_SH_ROI, (32'd16 << 16) | 32'd40);
   reg_write(A_SH_CODING, 32'd0);
   f = workload_frame(PM_WL_BEAMLINE, 3, 40, 16);
+  probe_saturated_sent += probe_count_saturated(f);
   probe_header_against_swap(f, 1, write_edge, beat_edge);
   check_value("cycle of frame 3's header after the swap request", beat_edge, write_edge + 1);
   reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after a header one cycle after the request");
   u_source.send_rows(f, 0, 15);
   u_source.send_trailer(f);
-  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 4, 40, 16));
+  probe_send(workload_frame(PM_WL_BEAMLINE, 4, 40, 16));
   drain(5);
   report_stats();
   check_clean_run(5);
-  error_counters_zero();
+  probe_errors_zero();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), 5);
@@ -1330,7 +1371,7 @@ task automatic test_probe_roi_walk();
       expected_roi_cause[f.number] = (frames == 0) ? -1 : int'(widths[n] != last_w || heights[n] != last_h);
       last_w = widths[n];
       last_h = heights[n];
-      u_source.send_frame(f);
+      probe_send(f);
       frames++;
     end
   end
@@ -1338,7 +1379,7 @@ task automatic test_probe_roi_walk();
   probe_valid_watch = 1'b0;
   report_stats();
   check_clean_run(frames);
-  error_counters_zero();
+  probe_errors_zero();
 
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
@@ -1391,7 +1432,7 @@ task automatic test_probe_link_patterns();
     probe_ready_pattern = patterns[n];
     f = workload_frame((n % 3 == 0) ? PM_WL_NOISE : PM_WL_BEAMLINE, n, 256, 256);
     f.gap_percent = (n % 3 == 2) ? 15 : 0;
-    u_source.send_frame(f);
+    probe_send(f);
     frames++;
   end
   wait_cycles(20000);
@@ -1405,7 +1446,7 @@ task automatic test_probe_link_patterns();
   check_clean_run(frames);
   check(probe_boundary_holds >= 20, "fewer than 20 holds at packet boundaries");
   check(in_stall_total > 0, "the input never stalled behind the link");
-  error_counters_zero();
+  probe_errors_zero();
   live_counter_check(C_OUT_STALL_CYCLES);
   live_counter_check(C_IN_STALL_CYCLES);
   live_counter_check(C_IDLE_WORDS);
@@ -1510,7 +1551,7 @@ task automatic test_probe_tiny_frames();
       frame_c f;
       if (i % 4 == 3) f = flat_frame(60 + i, widths[n], heights[n]);
       else f = workload_frame((i % 4 == 2) ? PM_WL_NOISE : PM_WL_BEAMLINE, frames, widths[n], heights[n]);
-      u_source.send_frame(f);
+      probe_send(f);
       frames++;
     end
   end
@@ -1518,7 +1559,7 @@ task automatic test_probe_tiny_frames();
   probe_valid_watch = 1'b0;
   report_stats();
   check_clean_run(frames);
-  error_counters_zero();
+  probe_errors_zero();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
   probe_stream_counters();
@@ -1544,7 +1585,7 @@ task automatic test_probe_frame_numbers();
     f.seed           = seed;
     f.index          = i;
     f.trailer_number = trailers[i];
-    u_source.send_frame(f);
+    probe_send(f);
   end
   drain(9);
   report_stats();
@@ -1554,7 +1595,7 @@ task automatic test_probe_frame_numbers();
   counter_check(C_FRAMES_OUT, 9);
   counter_check(C_FRAME_GAPS, 2);
   counter_check(C_TRAILER_MISMATCHES, 2);
-  error_counters_zero((32'(1) << C_FRAME_GAPS) | (32'(1) << C_TRAILER_MISMATCHES));
+  probe_errors_zero((32'(1) << C_FRAME_GAPS) | (32'(1) << C_TRAILER_MISMATCHES));
   log_count_check(4);
   log_check(0, LOG_FRAME_GAP, 24'h00_0001, 32'h8000_0001);
   log_check(1, LOG_FRAME_GAP, 24'h00_0002, 32'h8100_0002);
@@ -1569,13 +1610,28 @@ endtask
 // Input idle runs of exactly IDLE_TIMEOUT - 1 and IDLE_TIMEOUT cycles inside
 // a frame, the smallest timeout of one cycle and a disabled timeout. Beats
 // after a frame closed by the timeout are out of frame and dropped.
+// The containers of the rows that a frame takes in are counted, and those of
+// the dropped row apart, because the specification does not say whether a
+// dropped container above 4,095 counts.
+function automatic longint probe_count_rows(input frame_c f, input int rows);
+  int     kept;
+  longint n;
+  kept   = f.rows;
+  f.rows = rows;
+  n      = probe_count_saturated(f);
+  f.rows = kept;
+  return n;
+endfunction
+
 task automatic test_probe_idle_edge();
   localparam int TIMEOUT = 50;
   frame_c f;
+  longint dropped_saturated;
   setup(32, 16, 64, TIMEOUT);
 
   // one cycle short of the timeout: the frame goes on
   f = workload_frame(PM_WL_BEAMLINE, 0, 32, 16);
+  probe_saturated_sent += probe_count_rows(f, 16);
   u_source.send_header(f);
   u_source.send_rows(f, 0, 5);
   u_source.idle(TIMEOUT - 1);
@@ -1584,6 +1640,8 @@ task automatic test_probe_idle_edge();
 
   // exactly the timeout: closed after row 3, the rest is dropped
   f = workload_frame(PM_WL_BEAMLINE, 1, 32, 16);
+  probe_saturated_sent += probe_count_rows(f, 4);
+  dropped_saturated = probe_count_rows(f, 5) - probe_count_rows(f, 4);
   u_source.send_header(f);
   u_source.send_rows(f, 0, 3);
   u_source.idle(TIMEOUT);
@@ -1591,21 +1649,23 @@ task automatic test_probe_idle_edge();
   u_source.send_row_end(f, 4);
   u_source.send_trailer(f);
 
-  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 32, 16));
+  probe_send(workload_frame(PM_WL_BEAMLINE, 2, 32, 16));
   u_source.idle(20);
 
   // a timeout of one cycle
   reg_write(A_IDLE_TIMEOUT, 32'd1);
   f = workload_frame(PM_WL_BEAMLINE, 3, 32, 16);
+  probe_saturated_sent += probe_count_rows(f, 8);
   u_source.send_header(f);
   u_source.send_rows(f, 0, 7);
   u_source.idle(1);
-  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 4, 32, 16));
+  probe_send(workload_frame(PM_WL_BEAMLINE, 4, 32, 16));
   u_source.idle(20);
 
   // disabled
   reg_write(A_IDLE_TIMEOUT, 32'd0);
   f = workload_frame(PM_WL_BEAMLINE, 5, 32, 16);
+  probe_saturated_sent += probe_count_rows(f, 16);
   u_source.send_header(f);
   u_source.send_rows(f, 0, 3);
   u_source.idle(3000);
@@ -1623,8 +1683,13 @@ task automatic test_probe_idle_edge();
   counter_check(C_MISSING_ROWS, 4);
   counter_check(C_MISSING_SLICES, 2);
   counter_check(C_DROPPED_BEATS, 4 + 1 + 1);
-  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS) |
+  if (dropped_saturated == 0)
+    probe_errors_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS) |
                       (32'(1) << C_MISSING_SLICES) | (32'(1) << C_DROPPED_BEATS));
+  else
+    error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS) |
+                        (32'(1) << C_MISSING_SLICES) | (32'(1) << C_DROPPED_BEATS) |
+                        (32'(1) << C_SATURATED_PIXELS));
   log_count_check(2);
   log_check(0, LOG_TRUNCATED, 4 | (TRUNC_IDLE << 9), 1);
   log_check(1, LOG_TRUNCATED, 8 | (TRUNC_IDLE << 9), 3);
