@@ -228,7 +228,8 @@ probe_roi_walk                 ten ROIs from 8 x 8 to 256 x 256, odd block
 probe_roi_stall                a new ROI in every frame behind link holds of
                                thousands of cycles
 probe_tiny_frames              48 frames of 1 to 21 blocks back to back under
-                               link bursts
+                               link bursts, then flat 256 x 16 frames whose
+                               row without refresh is one SKIP run of 32
 probe_swap_header_cycle        swap request in a header's cycle and one cycle
                                ahead of it: ROI and E of each frame
 probe_link_patterns            full-ROI frames under single low ready cycles,
@@ -241,7 +242,8 @@ probe_flush                    flush timeout 0 keeps the last words in the
                                the length that STATUS gave, a partial packet
                                does not start before the timeout
 probe_flush_race               flush timeouts of 1 to 13 cycles while the
-                               coder writes, about 40 partial packets
+                               coder writes, about 40 partial packets, some
+                               held on word 255 or by single low cycles
 probe_frame_numbers            frame numbers across the 32-bit wrap, a gap and
                                a trailer mismatch only in bits 31:24:
                                counters and log details

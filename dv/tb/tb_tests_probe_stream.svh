@@ -1004,6 +1004,14 @@ task automatic test_probe_flush_race();
   foreach (timeouts[n]) begin
     reg_write(A_FLUSH_TIMEOUT, 32'(timeouts[n]));
     u_sink.ready_percent = 100 - 10 * (n % 2);
+    if (n == 2) begin
+      probe_ready_pattern = PR_AT_LAST;
+      probe_ready_run     = 1'b1;
+      fork
+        probe_ready_driver();
+      join_none
+    end
+    if (n == 3) probe_ready_pattern = PR_PULSES;
     for (int i = 0; i < 3; i++) begin
       frame_c f;
       f = workload_frame(PM_WL_BEAMLINE, frames, 64, 64);
@@ -1012,10 +1020,13 @@ task automatic test_probe_flush_race();
       frames++;
     end
   end
+  probe_ready_run = 1'b0;
+  wait_cycles(2);
   drain(frames);
   probe_valid_watch = 1'b0;
   report_stats();
-  $display("partial packets %0d of %0d", model_stat(PM_STAT_PARTIAL_PACKETS), model_stat(PM_STAT_PACKETS));
+  $display("partial packets %0d of %0d, holds on word 255 %0d", model_stat(PM_STAT_PARTIAL_PACKETS),
+           model_stat(PM_STAT_PACKETS), probe_boundary_holds);
 
   check(model_stat(PM_STAT_PARTIAL_PACKETS) > 10, "ten or fewer partial packets");
   check_clean_run(frames);
@@ -1534,9 +1545,10 @@ endtask
 // trailer and header, under link bursts. The frame queue fills, so header
 // admission and the drain wait of small ROIs are exercised.
 task automatic test_probe_tiny_frames();
-  int widths[4]  = '{8, 16, 8, 24};
-  int heights[4] = '{8, 8, 16, 56};
+  int widths[5]  = '{8, 16, 8, 24, 256};
+  int heights[5] = '{8, 8, 16, 56, 16};
   int frames;
+  int skip_runs;
   max_cycles = 300_000;
   setup(widths[0], heights[0]);
   probe_record_start();
@@ -1545,11 +1557,12 @@ task automatic test_probe_tiny_frames();
   u_sink.burst_low  = 300;
   u_sink.burst_high = 100;
   frames = 0;
-  for (int n = 0; n < 4; n++) begin
+  for (int n = 0; n < 5; n++) begin
     if (n > 0) set_roi(widths[n], heights[n]);
     for (int i = 0; i < 12; i++) begin
       frame_c f;
-      if (i % 4 == 3) f = flat_frame(60 + i, widths[n], heights[n]);
+      if (n == 4) f = flat_frame(90 + (i / 3), widths[n], heights[n]);
+      else if (i % 4 == 3) f = flat_frame(60 + i, widths[n], heights[n]);
       else f = workload_frame((i % 4 == 2) ? PM_WL_NOISE : PM_WL_BEAMLINE, frames, widths[n], heights[n]);
       probe_send(f);
       frames++;
@@ -1564,6 +1577,18 @@ task automatic test_probe_tiny_frames();
   check_value("frames walked", probe_ended_frames(), frames);
   probe_stream_counters();
   probe_valid_check();
+
+  // flat 256 x 16 frames: the row that is not refreshed is one SKIP run of 32
+  skip_runs = 0;
+  foreach (probe_slices[i]) begin
+    probe_frame_t g;
+    g = probe_frames[probe_slices[i].frame];
+    if (g.width_blocks == 32 && !probe_slices[i].owed && probe_slices[i].modes[2] == 1 &&
+        probe_slices[i].modes[0] + probe_slices[i].modes[1] + probe_slices[i].modes[3] == 0)
+      skip_runs++;
+  end
+  $display("slices of 32 blocks coded as one SKIP run: %0d", skip_runs);
+  check(skip_runs >= 4, "fewer than four slices of 32 blocks coded as one SKIP run");
 endtask
 
 // ----------------------------------------------------------------------------
