@@ -243,7 +243,8 @@ probe_flush                    flush timeout 0 keeps the last words in the
                                does not start before the timeout
 probe_flush_race               flush timeouts of 1 to 13 cycles while the
                                coder writes, about 40 partial packets, some
-                               held on word 255 or by single low cycles
+                               held on word 255, some starting behind an
+                               idle word held by the link
 probe_frame_numbers            frame numbers across the 32-bit wrap, a gap and
                                a trailer mismatch only in bits 31:24:
                                counters and log details

@@ -326,18 +326,24 @@ localparam int PR_AFTER_LAST = 3;  // held on the word after word 255
 localparam int PR_LONG       = 4;  // holds of thousands of cycles
 localparam int PR_TOGGLE     = 5;
 localparam int PR_MIXED      = 6;
+localparam int PR_IDLE_HOLD  = 7;  // idle words held, so packets become ready behind them
 
 int probe_ready_pattern = PR_ALWAYS;
 bit probe_ready_run     = 1'b0;
 int probe_boundary_holds = 0;
+int probe_idle_then_sync = 0;  // sync words taken right after an idle word that was held
 
 // The sink takes its mode at the next edge, so the hold decision is made
 // one cycle ahead from the word that will be offered then.
 task automatic probe_ready_driver();
   int hold;
   int toggle;
-  hold   = 0;
-  toggle = 0;
+  bit idle_held;
+  bit after_held_idle;
+  hold            = 0;
+  toggle          = 0;
+  idle_held       = 1'b0;
+  after_held_idle = 1'b0;
   while (probe_ready_run) begin
     int  offered;
     int  next_offered;
@@ -349,13 +355,20 @@ task automatic probe_ready_driver();
     if (u_sink.in_packet) offered = u_sink.packet_index;
     else if (m_axis_tvalid === 1'b1 && m_axis_tdata[31:16] == 16'h1ACF) offered = 0;
     else offered = -1;
+    if (taken) begin
+      if (offered == 0 && after_held_idle) probe_idle_then_sync++;
+      after_held_idle = (offered == -1) && idle_held;
+      idle_held       = 1'b0;
+    end else if (m_axis_tvalid === 1'b1 && offered == -1) begin
+      idle_held = 1'b1;
+    end
     if (!taken) next_offered = offered;
     else if (offered == 255) next_offered = 256;
     else if (offered >= 0) next_offered = offered + 1;
     else next_offered = -1;
 
     pattern = probe_ready_pattern;
-    if (pattern == PR_MIXED) pattern = 1 + ($urandom_range(99) % 5);
+    if (pattern == PR_MIXED) pattern = ($urandom_range(5) == 5) ? PR_IDLE_HOLD : 1 + $urandom_range(4);
     if (hold > 0) begin
       hold--;
     end else begin
@@ -376,6 +389,8 @@ task automatic probe_ready_driver();
           toggle = 1 - toggle;
           hold   = toggle;
         end
+        PR_IDLE_HOLD:
+          if (next_offered == -1 && $urandom_range(99) < 30) hold = 1 + $urandom_range(6);
         default: hold = 0;
       endcase
     end
@@ -1011,7 +1026,7 @@ task automatic test_probe_flush_race();
         probe_ready_driver();
       join_none
     end
-    if (n == 3) probe_ready_pattern = PR_PULSES;
+    if (n == 3) probe_ready_pattern = PR_IDLE_HOLD;
     for (int i = 0; i < 3; i++) begin
       frame_c f;
       f = workload_frame(PM_WL_BEAMLINE, frames, 64, 64);
@@ -1025,8 +1040,10 @@ task automatic test_probe_flush_race();
   drain(frames);
   probe_valid_watch = 1'b0;
   report_stats();
-  $display("partial packets %0d of %0d, holds on word 255 %0d", model_stat(PM_STAT_PARTIAL_PACKETS),
-           model_stat(PM_STAT_PACKETS), probe_boundary_holds);
+  $display("partial packets %0d of %0d, holds on word 255 %0d, sync words taken after a held idle word %0d",
+           model_stat(PM_STAT_PARTIAL_PACKETS), model_stat(PM_STAT_PACKETS), probe_boundary_holds,
+           probe_idle_then_sync);
+  check(probe_idle_then_sync > 0, "no packet started behind a held idle word");
 
   check(model_stat(PM_STAT_PARTIAL_PACKETS) > 10, "ten or fewer partial packets");
   check_clean_run(frames);
