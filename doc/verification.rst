@@ -214,9 +214,9 @@ probe_framing                  40 random frames at a random small ROI: short,
                                counter against the generator's count, log
                                fill and alarm bits
 probe_rate_levels              nine sets of thresholds at 0 and 4,095, some
-                               not ascending, E changed with each: every
-                               slice at the level given by the count of
-                               thresholds at 0
+                               not ascending, E changed with each, LATENT
+                               blocks among them: every slice at the level
+                               given by the count of thresholds at 0
 probe_rate_held                link held from an empty output buffer until
                                it fills: thresholds above 2,048 never count,
                                and no slice is above the level that the

@@ -811,7 +811,7 @@ task automatic test_probe_rate_levels();
   int       checked;
   bit [31:0] status;
 
-  width  = 64;
+  width  = 128;
   height = 32;
   max_cycles = 200_000;
   setup();
@@ -839,12 +839,9 @@ task automatic test_probe_rate_levels();
     reg_write(A_COMMAND, 32'h2);
     for (int i = 0; i < 3; i++) begin
       frame_c f;
-      case ((n + i) % 6)
-        2:       f = workload_frame(PM_WL_NOISE, 3 * n + i, width, height);
-        4:       f = flat_frame(4095, width, height);
-        5:       f = workload_frame(PM_WL_BEAMLINE, 150, width, height);
-        default: f = workload_frame(PM_WL_BEAMLINE, 3 * n + i, width, height);
-      endcase
+      if (i < 2 || n % 3 == 0) f = workload_frame(PM_WL_BEAMLINE, 3 * n + i, width, height);
+      else if (n % 3 == 1) f = flat_frame(4095, width, height);
+      else f = workload_frame(PM_WL_NOISE, 3 * n + i, width, height);
       expected_level[f.number] = level;
       expected_e[f.number]     = e;
       u_source.send_frame(f);
