@@ -48,16 +48,18 @@ function automatic void probe_walk_error(input string text);
 endfunction
 
 function automatic int probe_bit();
-  longint    word;
+  int        word;
+  int        place;
   bit [31:0] value;
-  word = probe_pos / 32;
-  if (word >= longint'(probe_payload.size())) begin
+  word  = int'(probe_pos / 32);
+  place = 31 - int'(probe_pos % 32);
+  if (word >= probe_payload.size()) begin
     probe_over = 1'b1;
     return 0;
   end
-  value = probe_payload[int'(word)];
-  probe_bit = int'(value[31-int'(probe_pos%32)]);
+  value = probe_payload[word];
   probe_pos++;
+  return int'(value[place]);
 endfunction
 
 // B-Code word: pairs of continuation and information bit
