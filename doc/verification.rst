@@ -620,6 +620,13 @@ simulator), so it is bound only into the tests whose names end in ``_voters``
 which define ``PAG_VOTER_CHECKERS`` and run on the team's simulator alone.
 Unit test ``common_tmr`` binds it on both simulators.
 
+The ``probe_`` tests are registered for both simulators but were run on the
+team's simulator only, each on its registered seed, ``probe_framing`` on 30
+seeds and ``probe_idle_random`` on 12 (all passed). No Verilator top-level
+image was built with them. Their file was linted and built by Verilator in a
+testbench whose ``pag_top`` is a stand-in with the same ports, and
+``probe_framing`` ran there to its end, so Verilator takes the code.
+
 7. Known Issues
 ===============
 
