@@ -170,15 +170,43 @@ reset or restart is not checked.
 
 * The line-buffer half that the beat's row belongs to still holds the block
   column of an earlier slice that the core has not yet read.
-* The slice queue between parser and sequencer is full (8 entries), or four
-  frames are already open or waiting in the block, and the beat is a header or
-  completes a slice.
+* The beat needs an entry of the slice queue between parser and sequencer and
+  all 8 entries are taken.
+* The beat is a header and four frames are already open or waiting in the
+  block.
+* A frame is closing (see below).
 * A restart is in progress, or the block is in reset (section 10).
+
+The slice queue holds the records of frames in order. A frame takes one entry
+for its start, one for each slice, present or missing, and one for its end,
+so a frame of one block row takes three. A header, a row-end beat that
+completes a slice and a trailer that follows the frame's last row each need
+one entry. An entry is freed when the sequencer issues its record, which for
+a present slice is the issue of its first block.
+
+A frame closed by a trailer before its last row, by a header or by the input
+idle timeout is closing until its partly received slice, its missing slices
+and its end have entered the queue, one entry a cycle as entries are free
+(for the partly received slice, also once its line-buffer half is free).
+No beat is accepted while a frame is closing, and STATUS bit 1 stays set, so
+it can read 1 after the trailer that closed the frame was accepted. While the
+core does not issue records, the queue can therefore hold the input with
+fewer than four frames in the block.
 
 A present slice costs the core ROI-width cycles whatever number of its rows
 arrived. The input needs at least as long to fill the other line-buffer half,
 so a partly received slice stalls the input by at most ROI-width cycles, and
 only when several consecutive slices are each partly received.
+
+A frame closed early also holds the next header until the core has taken
+enough of the closing records. The core takes records in order, one per
+8-cycle slot: a missing slice or a frame end costs 8 cycles, and a present
+slice ROI-width cycles. At most three present slices stand ahead of the
+header (the slice being coded, one complete slice and the partly received
+one), so while the output buffer does not fill, the header that follows a
+frame closed early waits at most 3 x ROI-width + 8 x M cycles, where M is the
+number of the frame's missing slices. A slot in which the coder withholds
+credit because the output buffer is full adds 8 cycles.
 
 4. Compander
 ============
@@ -628,7 +656,8 @@ reference reads raise no ECC event (section 8.3). The sequence number starts at
 
 Writing 1 to COMMAND.RESTART starts a restart, which flushes the datapath and
 keeps configuration, weights, counters, the error log, the output buffer and
-the packet sequence. From the cycle after the write, ``s_axis_tready`` is low
+the packet sequence. A pending swap request is kept as well, and the first
+header accepted after the restart takes it. From the cycle after the write, ``s_axis_tready`` is low
 until the restart completes. The sequencer then does the following.
 
 1. A frame whose first record has been issued and whose end has not is
@@ -892,8 +921,11 @@ Address  Name               Type Reset         Fields
 ======== ================== ==== ============= ===================================
 
 A write of SH_ROI with a width or height of 0, above 256 or not a multiple of 8
-returns pslverr and has no effect. In LATENT=0 builds SH_CODING and ACT_CODING
-read as 0 and writes to SH_CODING are accepted and ignored. The VERSION reset
+returns pslverr and has no effect. The check applies to the value that the
+register would take, after the byte strobes have merged ``pwdata`` into it.
+In LATENT=0 builds SH_CODING and ACT_CODING read as 0 and writes to SH_CODING
+are accepted and ignored, except while a swap request is pending, when they
+return pslverr like every other shadow write (section 12.1). The VERSION reset
 value is 0x0001_0003 in the default build.
 
 12.3 Counters
@@ -945,7 +977,9 @@ n   Name                     Counts
 ------------------------
 
 The bits of IRQ_STATUS are listed in the following table. ``irq`` is the OR
-of the IRQ_STATUS bits enabled by IRQ_MASK, registered. A cause set in the cycle of a W1C write
+of the IRQ_STATUS bits enabled by IRQ_MASK, registered from the values that
+both registers take at the same edge, so it changes at the edge at which
+IRQ_STATUS or IRQ_MASK changes. A cause set in the cycle of a W1C write
 to its bit stays set.
 
 ==== ======================= =================================================

@@ -211,7 +211,78 @@ restart_after_end              restart 0 to 12 cycles after the end record of
 weight_parity_bound_rh0        one flipped active weight in mid-run: receiver
                                and on-chip reference agree again within the
                                refresh period plus one frame, no hang
+probe_framing                  40 random frames at a random small ROI: short,
+                               long, zero-beat, bad-CRC and wrong-index rows,
+                               frames ended by trailer, header or idle
+                               timeout, rows past the ROI, stray beats,
+                               frame numbers across the 32-bit wrap, gaps,
+                               trailer mismatches in any bit, saturated
+                               containers, random ``s_axis_tlast``, input
+                               gaps and link backpressure: every input
+                               counter against the generator's count, log
+                               fill and alarm bits
+probe_rate_levels              nine sets of thresholds at 0 and 4,095, some
+                               not ascending, E changed with each, LATENT
+                               blocks among them: every slice at the level
+                               given by the count of thresholds at 0
+probe_rate_held                link held from an empty output buffer until
+                               it fills: thresholds above 2,048 never count,
+                               and no slice is above the level that the
+                               stream words ahead of its header allow
+probe_roi_walk                 ten ROIs from 8 x 8 to 256 x 256, odd block
+                               counts, 248 wide and tall, swaps that keep the
+                               ROI: ROI, E and ROI-change cause of every
+                               frame header
+probe_roi_stall                a new ROI in every frame behind link holds of
+                               thousands of cycles
+probe_tiny_frames              48 frames of 1 to 21 blocks back to back under
+                               link bursts, then flat 256 x 16 frames whose
+                               row without refresh is one SKIP run of 32
+probe_swap_header_cycle        swap request in a header's cycle and one cycle
+                               ahead of it: ROI and E of each frame
+probe_link_patterns            full-ROI frames under single low ready cycles,
+                               holds on word 255 and on the word after it,
+                               holds of thousands of cycles, a ready toggling
+                               every cycle and a mix: stall and idle
+                               counters
+probe_flush                    flush timeout 0 keeps the last words in the
+                               output buffer, enabling it sends a packet of
+                               the length that STATUS gave, a partial packet
+                               does not start before the timeout
+probe_flush_race               flush timeouts of 1 to 13 cycles while the
+                               coder writes, about 40 partial packets, some
+                               held on word 255, some starting behind an
+                               idle word held by the link
+probe_frame_numbers            frame numbers across the 32-bit wrap, a gap and
+                               a trailer mismatch only in bits 31:24:
+                               counters and log details
+probe_idle_edge                idle runs of IDLE_TIMEOUT - 1 and IDLE_TIMEOUT
+                               cycles, a timeout of 1 cycle and none, beats
+                               after the close dropped
+probe_idle_random              an idle timeout of 2 to 5 cycles against
+                               random input gaps closes about half the frames
+                               at random places, the testbench's copy at the
+                               same edge: truncated frames and dropped beats
+probe_partial_slices           full-ROI frames between frames closed early by
+                               the next header or a trailer: data beats held
+                               at most ROI-width cycles for each partly
+                               received slice, the next header at most
+                               3 x ROI-width + 8 x M cycles for M missing
+                               slices, no hold after a complete frame
+probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
+                               flat extreme containers at every level:
+                               escapes of 767, clamped reconstructions,
+                               saturation count
 ============================== =================================================
+
+Every ``probe_`` test is checked by the model word for word. Those that name
+levels, ROIs, E or causes read them from the recorded packets with a stream
+walker of the testbench, which parses packets, frame and slice headers and
+block codes without the model. Except for ``probe_swap_header_cycle``,
+``probe_frame_numbers``, ``probe_idle_edge``, ``probe_partial_slices`` and
+``probe_extreme_blocks``, they also fail when ``m_axis_tvalid`` is low in a
+cycle after the ports open, because the link then sends idle words
+(section 9.2 of the specification).
 
 4. Cover Points
 ===============
@@ -533,6 +604,20 @@ netlist test passed (1,906 cycles, no unknown control output), the wiring
 check passed, and 11 of the 12 jobs proved their units equal. The job of
 ``pag_wstore`` with ``pag_mon`` differed, as listed in section 7.
 
+The RTL was also run from unknown state without the two-state start, in the
+team's simulator, on 20 top-level tests (the command of ``make
+run-NAME.poppy`` without its two-state option), among them
+``smoke_backpressure``, ``reset_mid_frame``, ``restart_mid_frame``,
+``roi_change``, ``smoke_rh0`` and ``smoke_lite``. Every test passed with
+every checker holding, and after reset no control output and no data word
+of a transfer was unknown. The reference
+words of a fresh row may never have been written, so the encoder's latents of
+its blocks are unknown, and such blocks are forced INTRA. The decoder's
+checker therefore compares the latents that it passes on with ``===``,
+unknown bits included. The one other report is the sequencer's unique case,
+at time 0 before the testbench first asserts reset. These runs are not part
+of ``make test``.
+
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
 deliberate bug, planted only to test the tests. A mutant that no test can
@@ -590,6 +675,13 @@ simulator), so it is bound only into the tests whose names end in ``_voters``
 (``smoke``, ``smoke_rh0``, ``reset_mid_frame`` and ``latent_swap_upset``),
 which define ``PAG_VOTER_CHECKERS`` and run on the team's simulator alone.
 Unit test ``common_tmr`` binds it on both simulators.
+
+The ``probe_`` tests are registered for both simulators but were run on the
+team's simulator only, each on its registered seed, ``probe_framing`` on 30
+seeds and ``probe_idle_random`` on 12 (all passed). No Verilator top-level
+image was built with them. Their file was linted and built by Verilator in a
+testbench whose ``pag_top`` is a stand-in with the same ports, and
+``probe_framing`` ran there to its end, so Verilator takes the code.
 
 7. Known Issues
 ===============
@@ -726,12 +818,6 @@ one frame and nothing hangs, or which build it is confined to.
        count read 16 and the RTL's 0. Its cause was not traced, so it is not
        known whether the netlist or the job is at fault. The netlist test of
        the full build passed.
-   * - Four-state start of the decoder checker
-     - Started from X with no random start state, the RTL run of
-       ``smoke_backpressure`` fails the checker property ``a_result_latents``
-       of ``pag_dec`` 16 times with both sides unknown, while the stream stays
-       correct. The CI runs start from a random two-state state and do not see
-       it. Its cause was not traced.
 
 8. Upset Campaign
 =================
