@@ -48,13 +48,14 @@ utilization.pag_ingest    = 40
 
 # The weight banks pass between wstore and the coder arrays as some 16,000
 # port bits. wstore takes a pin on every track. The coder arrays get a core
-# large enough for the pins rather than for the cells and place their pins on
-# two layers each way. With a pin on every track of one layer their edges
-# were nearly full, and routing left thousands of spacing faults there.
+# large enough for the pins rather than for the cells. All three place their
+# pins on two layers each way. With a pin on every track of one layer their
+# edges were nearly full, and routing left thousands of spacing faults there.
+# wstore still leaves about 1,300 at its left and right edges this way.
 utilization.pag_enc = 20
 utilization.pag_dec = 20
 
-wide_ports = pag_enc pag_dec
+wide_ports = pag_enc pag_dec pag_wstore
 
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),50)
 export PLACE_PINS_ARGS  = $(if $(filter $(PNR_UNIT),pag_wstore),-min_distance 1 -min_distance_in_tracks)
