@@ -50,7 +50,8 @@ PNR_TARGETS     := $(addprefix pnr-,$(PNR_UNITS))
 # Each unit is synthesized alone with the layout's constraints. The stages and
 # the reference are written for the equivalence check of the routed netlist.
 $(PNR_SYNTH_RUNS): pnr-synth-%:
-	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
+	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq $(PNR_DIR)/$*/tmr.txt \
+	  && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
 	@$(SYNTHCHECK) run --log $(PNR_DIR)/$*/synth/synth.log \
 	  --time-file $(PNR_DIR)/$*/synth/runtime.txt --timeout $(SYNTH_TIMEOUT) -- \
 	  $(GATESYN) tools/synth.tcl -top $* -files $(call build_files,$(PNR_BUILD)) \
@@ -68,8 +69,10 @@ $(PNR_SYNTH_RUNS): pnr-synth-%:
 # -----------------------------------------------------------------------------
 # The stock flow runs the router in place of openroad on the unit's netlist.
 # Its steps must run in order, so it takes no jobs from a parallel make.
+# The verdicts of the last netlist checks go with the old layout.
 $(PNR_LAYOUT_RUNS): pnr-layout-%:
-	@rm -rf $(call pnr_flow,$*) && mkdir -p $(call pnr_flow,$*)
+	@rm -rf $(call pnr_flow,$*) $(PNR_DIR)/$*/eq/status $(PNR_DIR)/$*/tmr.txt \
+	  && mkdir -p $(call pnr_flow,$*)
 	@start=$$(date +%s); \
 	if timeout $(PNR_TIMEOUT) $(call pnr_make,$*) finish > $(call pnr_flow,$*)/flow.log 2>&1; then \
 	  result=0; else result=1; fi; \
