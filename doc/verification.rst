@@ -519,11 +519,13 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 ==============
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
-outside CI. The layouts, their equivalence and triplication checks, the
-equivalence check of the synthesized full build and the netlist test were
-made from the RTL before the coder-drain and weight-bank containment changes
-(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
-LVS, simulation of a routed netlist and a netlist upset run are not run.
+outside CI. The layouts and their equivalence and triplication checks were
+made from the current RTL, except that the layout of ``pag_wstore`` did not
+close (section 7). The equivalence check of the synthesized full
+build and the netlist test were made from the RTL before the coder-drain and
+weight-bank containment changes. The netlist test is one test at a 32 x 32
+ROI. KLayout DRC and LVS, simulation of a routed netlist and a netlist upset
+run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
 ``upset_unprotected``, on Verilator for the whole design, and those of
@@ -561,15 +563,23 @@ confined to.
        path from the packer's write limit into the coder's word stage, where
        ideal clocks give 1.62 ns. The figures move by a few tenths of a
        nanosecond from run to run. The README gives the figures of each
-       build. Laid out unit by unit (``make pnr``), every unit meets both
-       corners with at least 1.03 ns of setup slack at the slow corner
-       (``pag_wstore``), and the reference read path of ``pag_refstore``
-       keeps 3.33 ns. The top level is not laid out as one block.
-   * - Layout of four units predates the last RTL changes
-     - ``pag_seq``, ``pag_bcode``, ``pag_mode`` and ``pag_wstore`` were laid
-       out, proved equal to their RTL and checked for triplication before
-       the coder-drain and weight-bank containment changes. They have not
-       been laid out again, so their layout figures are of the earlier RTL.
+       build. Laid out unit by unit (``make pnr``), every unit but
+       ``pag_wstore``, whose layout did not close, meets both corners with
+       at least 2.51 ns of setup slack at the slow corner (``pag_enc``), and
+       the reference read path of ``pag_refstore`` keeps 3.33 ns. The top
+       level is not laid out as one block.
+   * - Layout of ``pag_wstore`` not closed
+     - Laid out again after the coder-drain and weight-bank containment
+       changes (``make pnr-layout-pag_wstore``), ``pag_wstore`` did not route
+       without faults. With its pins on one layer each way, as in the earlier
+       layout that had none, the router left 6,166 spacing faults and shorts
+       after four iterations, 5,635 of them at the left edge and most on
+       Metal2, where the weight-bank pins take every track. With the pins on two layers
+       each way, as the coder arrays place theirs, it left 1,356, of which
+       1,349 lie at the left and right edges, and the count stopped falling.
+       The unit therefore has no layout figures, and no routed netlist for
+       the equivalence and triplication checks. Its synthesis passed with a
+       layout estimate of 0.17 ns (``make pnr-synth-pag_wstore``).
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reported one finding of kind x (an index that
        can leave its range) in the reference of ``pag_wstore``, and the check

@@ -147,20 +147,23 @@ all end points; no unit has negative total slack).
 | `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes |
 | `pag_enc`       | 101,747 | 0  | 24.5 % | +2.51 | +0.47 | +7.49 | +0.20 | 0 | 0 | yes |
 | `pag_dec`       | 96,243  | 0  | 24.8 % | +3.54 | +0.47 | +7.92 | +0.18 | 0 | 0 | yes |
-| `pag_mode`      | 42,502  | 0  | 54.1 % | +6.00 | +0.45 | +8.91 | +0.18 | 0 | 0 | yes |
-| `pag_bcode`     | 34,173  | 3  | 36.8 % | +6.05 | +0.34 | +9.32 | +0.14 | 0 | 0 | yes |
+| `pag_mode`      | 41,961  | 0  | 54.1 % | +6.45 | +0.36 | +9.07 | +0.14 | 0 | 0 | yes |
+| `pag_bcode`     | 34,376  | 3  | 36.8 % | +5.51 | +0.36 | +9.09 | +0.18 | 0 | 0 | yes |
 | `pag_link`      | 11,373  | 8  | 30.8 % | +6.13 | +0.36 | +9.03 | +0.14 | 0 | 0 | yes |
-| `pag_wstore`    | 504,209 | 0  | 52.5 % | +1.03 | +0.47 | +4.58 | +0.20 | 0 | 0 | yes |
-| `pag_seq`       | 23,887  | 0  | 54.0 % | +3.38 | +0.48 | +5.04 | +0.20 | 0 | 0 | yes |
+| `pag_wstore`    | –       | 0  | –      | –     | –     | –     | –     | not closed | – | not run |
+| `pag_seq`       | 23,529  | 0  | 54.1 % | +2.90 | +0.48 | +4.84 | +0.20 | 0 | 0 | yes |
 | `pag_mon`       | 13,174  | 0  | 53.6 % | +2.81 | +0.47 | +4.84 | +0.20 | 0 | 0 | yes |
 
-The equivalence checker proved every routed netlist equal to its RTL, and the
-triplication check found three flip-flops and three feedback voters for every
-protected bit of the nine units with triplicated state after layout repair
-(`pag_wstore`: 17,078 bits, 51,234 flip-flops). These layouts were made from
-the RTL before the coder-drain and weight-bank containment changes, which
-touched `pag_seq`, `pag_bcode`, `pag_mode` and `pag_wstore`, and those four
-units have not been laid out again. KLayout DRC and LVS were not run.
+`pag_seq`, `pag_bcode`, `pag_mode` and `pag_wstore` were laid out again after
+the coder-drain and weight-bank containment changes. The other seven units
+changed since their layouts only in their checkers, which synthesis does not
+read, so their figures stand. The router did not close `pag_wstore`, whose
+weight-bank pins crowd its left and right edges (known-issues list of
+`doc/verification.rst`), so that unit has no figures and its routed netlist
+was not checked. The equivalence checker proved the other ten routed netlists
+equal to their RTL, and the triplication check found three flip-flops and
+three feedback voters for every protected bit of the other eight units with
+triplicated state after layout repair. KLayout DRC and LVS were not run.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 17 registers
