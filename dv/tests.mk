@@ -436,6 +436,30 @@ weight_parity_bound_rh0.params          := RAD_HARD=0
 weight_parity_bound_rh0.timeout         := 180
 
 # -----------------------------------------------------------------------------
+# Register, alarm, log and weight-bank probes
+# -----------------------------------------------------------------------------
+TOP_TESTS                               += probe_apb_sweep
+probe_apb_sweep.timeout                 := 180
+
+TOP_TESTS                               += probe_irq_causes
+probe_irq_causes.timeout                := 180
+
+TOP_TESTS                               += probe_swap_meet
+probe_swap_meet.timeout                 := 180
+
+TOP_TESTS                               += probe_bank_count
+probe_bank_count.timeout                := 120
+
+TOP_TESTS                               += probe_restart_reset_state
+probe_restart_reset_state.timeout       := 180
+
+TOP_TESTS                               += probe_flush_occupancy
+probe_flush_occupancy.timeout           := 120
+
+TOP_TESTS                               += probe_log_fields
+probe_log_fields.timeout                := 180
+
+# -----------------------------------------------------------------------------
 # Voter checkers
 # -----------------------------------------------------------------------------
 # The twin of the voter proof is bound into every triplicated register only

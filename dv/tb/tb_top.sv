@@ -764,6 +764,7 @@ module tb_top
   `include "tb_tests_upset.svh"
   `include "tb_tests_monitor.svh"
   `include "tb_tests_cover.svh"
+  `include "tb_tests_probe_regs.svh"
 `endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
@@ -813,6 +814,7 @@ module tb_top
         if (!found) run_tests_upset(found);
         if (!found) run_tests_monitor(found);
         if (!found) run_tests_cover(found);
+        if (!found) run_tests_probe_regs(found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end

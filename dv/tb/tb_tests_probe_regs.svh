@@ -1,0 +1,1018 @@
+// ============================================================================
+// tb_tests_probe_regs.svh : register, alarm, log and weight-bank probes
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Shared pieces
+// ----------------------------------------------------------------------------
+// Word addresses listed in the register map. The weight arrays end at 0xBFC,
+// so 0xC00 to 0xFFC are not listed.
+function automatic bit probe_listed(input bit [11:0] addr);
+  bit [11:0] word;
+  word = {addr[11:2], 2'b00};
+  if (word <= A_WDOG_LIMIT) return 1;
+  if (word >= A_SH_ROI && word <= A_SH_RC_T7) return 1;
+  if (word >= A_ACT_ROI && word <= A_ACT_RC_T7) return 1;
+  if (word >= A_SH_W_SHIFT0 && word <= A_SH_W_CRC) return 1;
+  if (word >= A_ACT_W_SHIFT0 && word <= A_ACT_W_CRC) return 1;
+  if (word inside {A_IRQ_STATUS, A_IRQ_MASK, A_COUNTER_CLEAR, A_LOG_STATUS, A_LOG_CLEAR}) return 1;
+  if (word >= A_COUNTER && word < A_COUNTER + 12'(4 * NUM_COUNTERS)) return 1;
+  if (word >= A_LOG && word < A_LOG + 12'(8 * LOG_ENTRIES)) return 1;
+  if (word >= A_SH_WEIGHT && word < A_ACT_WEIGHT + 12'(4 * WEIGHT_WORDS)) return 1;
+  return 0;
+endfunction
+
+// Every register that holds state, the live counters and STATUS left out
+typedef struct {
+  bit [11:0] addr;
+  bit [31:0] value;
+} probe_word_t;
+
+task automatic probe_snapshot(output probe_word_t words[$]);
+  reg_desc_t table_rows[$];
+  bit [31:0] value;
+  words.delete();
+  register_table(LATENT, RAD_HARD, table_rows);
+  foreach (table_rows[i]) begin
+    if (table_rows[i].addr == A_STATUS) continue;
+    reg_read(table_rows[i].addr, value);
+    words.push_back('{table_rows[i].addr, value});
+  end
+  for (int n = 0; n < NUM_COUNTERS; n++) begin
+    if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) continue;
+    reg_read(A_COUNTER + 12'(4 * n), value);
+    words.push_back('{A_COUNTER + 12'(4 * n), value});
+  end
+  for (int n = 0; n < 2 * LOG_ENTRIES; n++) begin
+    reg_read(A_LOG + 12'(4 * n), value);
+    words.push_back('{A_LOG + 12'(4 * n), value});
+  end
+  for (int j = 0; j < WEIGHT_WORDS; j++) begin
+    reg_read(A_SH_WEIGHT + 12'(4 * j), value);
+    words.push_back('{A_SH_WEIGHT + 12'(4 * j), value});
+    reg_read(A_ACT_WEIGHT + 12'(4 * j), value);
+    words.push_back('{A_ACT_WEIGHT + 12'(4 * j), value});
+  end
+  reg_read(A_SH_W_CRC, value);
+  words.push_back('{A_SH_W_CRC, value});
+  reg_read(A_ACT_W_CRC, value);
+  words.push_back('{A_ACT_W_CRC, value});
+endtask
+
+// Fails once per changed word, at most ten times
+task automatic probe_snapshot_compare(input probe_word_t saved[$], input string when,
+                                      input bit [11:0] skip[$]);
+  probe_word_t now[$];
+  int          shown;
+  bit          skipped;
+  probe_snapshot(now);
+  shown = 0;
+  if (now.size() != saved.size()) begin
+    fail($sformatf("snapshot %s holds %0d words, expected %0d", when, now.size(), saved.size()));
+    return;
+  end
+  foreach (now[i]) begin
+    skipped = 1'b0;
+    foreach (skip[k]) if (skip[k] == now[i].addr) skipped = 1'b1;
+    if (skipped) continue;
+    if (now[i].value != saved[i].value) begin
+      if (shown < 10)
+        fail($sformatf("%03h reads %08h %s, expected %08h", now[i].addr, now[i].value, when, saved[i].value));
+      shown++;
+    end
+  end
+  if (shown > 10) fail($sformatf("%0d words changed %s", shown, when));
+endtask
+
+// irq holds one value for a number of cycles
+task automatic probe_irq_steady(input bit expected, input int cycles, input string when);
+  for (int n = 0; n < cycles; n++) begin
+    if (irq !== expected) begin
+      fail($sformatf("irq is %b %0d cycles into %s, expected %b", irq, n, when, expected));
+      return;
+    end
+    next_cycle();
+  end
+endtask
+
+// A register write whose effect on irq is due by the next edge. The
+// specification gives no cycle count for the registered output, so the edge
+// of the write itself may show either value.
+task automatic probe_irq_write(input bit [11:0] addr, input bit [31:0] data, input bit old_value,
+                               input bit after, input string what, input bit [3:0] strb = 4'hF);
+  reg_write(addr, data, 1'b0, strb);
+  if (irq !== old_value && irq !== after)
+    fail($sformatf("irq is %b at the edge of %s, expected %b or %b", irq, what, old_value, after));
+  next_cycle();
+  if (irq !== after) fail($sformatf("irq is %b one cycle after %s, expected %b", irq, what, after));
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_apb_sweep
+// ----------------------------------------------------------------------------
+// Every word address is read with random low address bits and random pprot:
+// listed addresses answer without pslverr, every other address returns
+// pslverr and 0. Writes of all ones to every unlisted address, and writes
+// with no byte strobe to unlisted and read-only addresses, return pslverr
+// and change nothing. The alarm, counter and log clears honour the strobe of
+// byte 0 and bit 0, reads have no side effect, and SH_ROI is checked on its
+// fields alone.
+task automatic test_probe_apb_sweep();
+  reg_desc_t   table_rows[$];
+  probe_word_t saved[$];
+  bit [11:0]   none[$];
+  bit [11:0]   addr;
+  bit [31:0]   value;
+  bit          err;
+  int          unlisted;
+  int          bad;
+
+  reset_dut();
+  wait_cycles(600);
+  register_table(LATENT, RAD_HARD, table_rows);
+
+  // a restart with nothing in flight: IRQ_STATUS bit 5, one count, one entry
+  reg_write(A_COMMAND, 32'h1);
+  wait_cycles(50);
+  reg_check(A_IRQ_STATUS, 32'h20, "IRQ_STATUS after an idle restart");
+  counter_check(C_RESTARTS, 1);
+  log_count_check(1);
+  log_check(0, LOG_RESTART, 0, 0);
+
+  // read sweep
+  unlisted = 0;
+  bad      = 0;
+  for (int w = 0; w < 1024; w++) begin
+    addr          = 12'(4 * w) | 12'($urandom_range(3));
+    u_apb.pprot   = 3'($urandom_range(7));
+    u_apb.read(addr, value, err);
+    if (u_apb.wait_states != 0) fail($sformatf("read %03h took %0d wait states", addr, u_apb.wait_states));
+    if (probe_listed(addr)) begin
+      if (err) begin
+        if (bad < 10) fail($sformatf("read of listed address %03h returned pslverr", addr));
+        bad++;
+      end
+    end else begin
+      unlisted++;
+      if (!err || value != 32'h0) begin
+        if (bad < 10)
+          fail($sformatf("read of unlisted address %03h: pslverr %0b, data %08h, expected pslverr and 0",
+                         addr, err, value));
+        bad++;
+      end
+    end
+  end
+  u_apb.pprot = 3'b000;
+  $display("read sweep: %0d unlisted word addresses, %0d faults", unlisted, bad);
+  foreach (table_rows[i]) begin
+    if (table_rows[i].addr == A_IRQ_STATUS) reg_check(table_rows[i].addr, 32'h20, table_rows[i].name);
+    else if (table_rows[i].addr == A_LOG_STATUS) reg_check(table_rows[i].addr, 32'h1, table_rows[i].name);
+    else reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after the read sweep"});
+  end
+
+  // reads have no side effect
+  probe_snapshot(saved);
+  for (int n = 0; n < 4; n++) begin
+    reg_check(A_IRQ_STATUS, 32'h20, "IRQ_STATUS read again");
+    reg_check(A_LOG_STATUS, 32'h1, "LOG_STATUS read again");
+    counter_check(C_RESTARTS, 1);
+  end
+
+  // write sweep over the unlisted addresses, then writes without strobes
+  bad = 0;
+  for (int w = 0; w < 1024; w++) begin
+    addr = 12'(4 * w);
+    if (probe_listed(addr)) continue;
+    u_apb.pprot = 3'($urandom_range(7));
+    u_apb.write(addr | 12'($urandom_range(3)), 32'hFFFF_FFFF, err, 4'hF);
+    if (!err) begin
+      if (bad < 10) fail($sformatf("write of unlisted address %03h returned no pslverr", addr));
+      bad++;
+    end
+  end
+  u_apb.pprot = 3'b000;
+  reg_write(12'h024, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(12'hC00, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(12'hFFC, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  foreach (table_rows[i]) begin
+    if (table_rows[i].access == ACC_RO) reg_write(table_rows[i].addr, ~table_rows[i].reset, 1'b1, 4'h0);
+  end
+  reg_write(A_COUNTER + 12'(4 * C_RESTARTS), 32'h0, 1'b1, 4'h0);
+  reg_write(A_LOG, 32'h0, 1'b1, 4'h0);
+  reg_write(A_ACT_WEIGHT + 12'(4 * 200), 32'h0, 1'b1, 4'h0);
+  reg_write(A_SH_W_CRC, 32'h0, 1'b1, 4'h0);
+  probe_snapshot_compare(saved, "after writes to unlisted and read-only addresses", none);
+
+  // the alarm and the clears need the strobe of byte 0 and bit 0
+  reg_write(A_IRQ_STATUS, 32'hFFFF_FFFF, 1'b0, 4'b1110);
+  reg_check(A_IRQ_STATUS, 32'h20, "IRQ_STATUS after W1C without the strobe of byte 0");
+  reg_write(A_IRQ_STATUS, 32'hFFFF_FF5F);
+  reg_check(A_IRQ_STATUS, 32'h20, "IRQ_STATUS after W1C of every bit but bit 5");
+  reg_write(A_COUNTER_CLEAR, 32'hFFFF_FFFF, 1'b0, 4'b1110);
+  reg_write(A_COUNTER_CLEAR, 32'hFFFF_FFFE);
+  counter_check(C_RESTARTS, 1);
+  reg_write(A_LOG_CLEAR, 32'hFFFF_FFFF, 1'b0, 4'b1110);
+  reg_write(A_LOG_CLEAR, 32'hFFFF_FFFE);
+  log_count_check(1);
+  log_check(0, LOG_RESTART, 0, 0);
+  probe_snapshot_compare(saved, "after clears without bit 0 or its strobe", none);
+
+  // byte 0 alone does it
+  reg_write(A_IRQ_STATUS, 32'h0000_0020, 1'b0, 4'b0001);
+  reg_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after W1C of bit 5 with the strobe of byte 0");
+  reg_write(A_COUNTER_CLEAR, 32'h0000_0001, 1'b0, 4'b0001);
+  counter_check(C_RESTARTS, 0);
+  reg_write(A_LOG_CLEAR, 32'h0000_0001, 1'b0, 4'b0001);
+  reg_check(A_LOG_STATUS, 32'h0, "LOG_STATUS after LOG_CLEAR with the strobe of byte 0");
+
+  // paddr[1:0] is ignored on writes as well
+  reg_write(A_SH_RC_T7 | 12'h3, 32'h0000_0123);
+  reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 written at address 057");
+  reg_write(A_IRQ_MASK | 12'h1, 32'h0000_0055);
+  reg_check(A_IRQ_MASK | 12'h2, 32'h0000_0055, "IRQ_MASK written at 185, read at 186");
+  reg_write(A_SH_WEIGHT + 12'(4 * 31) + 12'h2, 32'h0102_0304);
+  reg_check(A_SH_WEIGHT + 12'(4 * 31), 32'h0102_0304, "SH_WEIGHT[31] written at an unaligned address");
+  reg_write(A_SH_WEIGHT + 12'(4 * 31), default_weight_word(31));
+  reg_write(A_IRQ_MASK, 32'h7);
+  reg_write(A_SH_RC_T7, 32'h0000_07D0);
+
+  // SH_ROI: bits outside the fields are ignored, the fields are checked
+  reg_write(A_SH_ROI, 32'hFE10_FE40);
+  reg_check(A_SH_ROI, 32'h0010_0040, "SH_ROI after 0xFE10_FE40 (64 x 16)");
+  reg_write(A_SH_ROI, 32'h0010_0200, 1'b1);
+  reg_check(A_SH_ROI, 32'h0010_0040, "SH_ROI after a width field of 0 with bit 9 set");
+  reg_write(A_SH_ROI, 32'h0200_0040, 1'b1);
+  reg_check(A_SH_ROI, 32'h0010_0040, "SH_ROI after a height field of 0 with bit 25 set");
+  reg_write(A_SH_ROI, 32'h0010_0101, 1'b1);
+  reg_check(A_SH_ROI, 32'h0010_0040, "SH_ROI after a width of 257");
+  reg_write(A_SH_ROI, 32'h0008_00F8);
+  reg_check(A_SH_ROI, 32'h0008_00F8, "SH_ROI 248 x 8");
+  reg_write(A_SH_ROI, 32'h0100_0008);
+  reg_check(A_SH_ROI, 32'h0100_0008, "SH_ROI 8 x 256");
+
+  // strobed SH_ROI writes whose data and result are both legal
+  reg_write(A_SH_ROI, 32'h0010_0040);
+  reg_write(A_SH_ROI, 32'h0010_0018, 1'b0, 4'b0001);
+  reg_check(A_SH_ROI, 32'h0010_0018, "SH_ROI after width 24 in byte 0 alone");
+  reg_write(A_SH_ROI, 32'h0020_0018, 1'b0, 4'b0100);
+  reg_check(A_SH_ROI, 32'h0020_0018, "SH_ROI after height 32 in byte 2 alone");
+  reg_write(A_SH_ROI, 32'h0020_0013, 1'b1, 4'b0001);
+  reg_check(A_SH_ROI, 32'h0020_0018, "SH_ROI after width 19 in byte 0 alone");
+  reg_write(A_SH_ROI, 32'h0100_0100);
+  reg_check(A_SH_ROI, 32'h0100_0100, "SH_ROI restored");
+
+  // still nothing else moved, and the block still codes
+  reg_check(A_STATUS, 32'h0, "STATUS at the end of the sweep");
+  set_roi(32, 32);
+  send_workload(PM_WL_BEAMLINE, 0, 2, 32, 32);
+  drain(2);
+  report_stats();
+  check_clean_run(2);
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h00);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_irq_causes
+// ----------------------------------------------------------------------------
+// Every IRQ_STATUS bit is set by its own cause in one run, with exact
+// counters and log entries. The reset mask 0x7 keeps bits 3 to 6 off irq.
+// Then IRQ_MASK is walked through every bit with all causes set, and the
+// bits are cleared one at a time, irq following each write one cycle
+// later.
+task automatic test_probe_irq_causes();
+  frame_c f;
+  int     base_headers;
+  int     frames;
+  int     degraded;
+  int     masks[11] = '{'h00, 'h01, 'h02, 'h04, 'h08, 'h10, 'h20, 'h40, 'h7F, 'h00, 'h7F};
+  bit     irq_before;
+
+  setup(64, 64, 64, 2000);
+  reg_check(A_IRQ_MASK, 32'h7, "IRQ_MASK reset value");
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+  reg_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after a clean frame");
+
+  // bit 5, masked by default
+  reg_write(A_COMMAND, 32'h1);
+  wait_restart_done();
+  reg_check(A_IRQ_STATUS, 32'h20, "IRQ_STATUS after the restart");
+  probe_irq_steady(1'b0, 50, "RESTART_DONE under the reset mask");
+
+  // the first frame after the restart refreshes every row, so reference
+  // errors are planted after it
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 1, 64, 64));
+  drain(2);
+
+  // bit 6: one corrected reference word
+  ref_flip(2 * 8 + 1, 3, 5);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 64, 64));
+  drain(3);
+  counter_check(C_REF_CORRECTED, 1);
+  reg_check(A_IRQ_STATUS, 32'h60, "IRQ_STATUS after a corrected reference word");
+  probe_irq_steady(1'b0, 20, "SEU_CORRECTED under the reset mask");
+
+  // bit 1: one uncorrectable reference word in block (1, 5)
+  ref_uncorrectable(1 * 8 + 4, 5);
+  pm_note_ref_ded(1, 5);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 3, 64, 64));
+  drain(4);
+  counter_check(C_REF_UNCORRECTABLE, 1);
+  reg_check(A_IRQ_STATUS, 32'h62, "IRQ_STATUS after an uncorrectable reference word");
+  probe_irq_steady(1'b1, 20, "MEM_UNCORRECTABLE under the reset mask");
+
+  // bits 0 and 4: 17 bad rows, 14 of them logged
+  f = workload_frame(PM_WL_BEAMLINE, 4, 64, 64);
+  for (int row = 0; row < 17; row++) f.row_fault[row] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+  drain(5);
+  reg_check(A_IRQ_STATUS, 32'h73, "IRQ_STATUS after 17 bad rows");
+  log_count_check(16, 1'b1);
+
+  // bit 3: every threshold 0, so every slice is at level 7
+  reg_write(A_SH_RC_T12, 32'h0);
+  reg_write(A_SH_RC_T34, 32'h0);
+  reg_write(A_SH_RC_T56, 32'h0);
+  reg_write(A_SH_RC_T7, 32'h0);
+  reg_write(A_COMMAND, 32'h2);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 5, 64, 64));
+  drain(6);
+  reg_check(A_ACT_RC_T12, 32'h0, "ACT_RC_T12 after the swap");
+  reg_check(A_ACT_RC_T7, 32'h0, "ACT_RC_T7 after the swap");
+  check_value("degraded slices of a frame with every threshold 0", model_stat(PM_STAT_DEGRADED), 8);
+  counter_check(C_DEGRADED_SLICES, 8);
+  reg_check(A_IRQ_STATUS, 32'h7B, "IRQ_STATUS after degraded slices");
+
+  // bit 2: a core stall, with irq on the watchdog bit alone
+  reg_write(A_WDOG_LIMIT, 32'(WDOG_TEST_LIMIT));
+  reg_write(A_CTRL, 32'h0);
+  probe_irq_write(A_IRQ_MASK, 32'h04, 1'b1, 1'b0, "IRQ_MASK = 0x04 without a watchdog expiry");
+  base_headers = int'(headers_accepted);
+  fork
+    send_workload(PM_WL_BEAMLINE, 6, 2, 64, 64);
+  join_none
+  wait (headers_accepted >= base_headers + 1 && u_source.frame_row >= 16);
+  next_cycle();
+  stall_core(WDOG_TEST_LIMIT);
+  wait_expiry(WDOG_TEST_LIMIT);
+  release_core();
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(8);
+  frames = 8;
+  report_stats();
+  check_clean_run(frames);
+  reg_check(A_IRQ_STATUS, 32'h7F, "IRQ_STATUS with every cause set");
+
+  // counters and log
+  degraded = int'(model_stat(PM_STAT_DEGRADED));
+  check_value("degraded slices, three frames at level 7", degraded, 24);
+  counter_check(C_DEGRADED_SLICES, degraded);
+  counter_check(C_ROW_CRC_ERRORS, 17);
+  counter_check(C_REF_CORRECTED, 1);
+  counter_check(C_REF_UNCORRECTABLE, 1);
+  counter_check(C_RESTARTS, 1);
+  counter_check(C_WATCHDOG_EXPIRIES, 1);
+  error_counters_zero((32'(1) << C_ROW_CRC_ERRORS) | (32'(1) << C_REF_CORRECTED) |
+                      (32'(1) << C_REF_UNCORRECTABLE) | (32'(1) << C_RESTARTS) |
+                      (32'(1) << C_WATCHDOG_EXPIRIES));
+  log_count_check(16, 1'b1);
+  log_check(0, LOG_RESTART, 0, 0);
+  log_check(1, LOG_REF_UNCORR, 1 | (5 << 5), 3);
+  for (int n = 2; n < 16; n++) log_check(n, LOG_ROW_CRC, n - 2, 4);
+
+  // mask walk with every cause set
+  irq_before = 1'b1;
+  foreach (masks[i]) begin
+    probe_irq_write(A_IRQ_MASK, 32'(masks[i]), irq_before, masks[i] != 0,
+                    $sformatf("IRQ_MASK = %02h with IRQ_STATUS 7F", masks[i]));
+    probe_irq_steady(masks[i] != 0, 8, $sformatf("IRQ_MASK %02h", masks[i]));
+    irq_before = (masks[i] != 0);
+  end
+  reg_check(A_IRQ_MASK, 32'h7F, "IRQ_MASK after the walk");
+
+  // W1C one bit at a time, lowest first, with the strobes of the upper bytes
+  // only first
+  reg_write(A_IRQ_STATUS, 32'hFFFF_FFFF, 1'b0, 4'b1110);
+  reg_check(A_IRQ_STATUS, 32'h7F, "IRQ_STATUS after W1C without the strobe of byte 0");
+  for (int b = 0; b < 7; b++) begin
+    probe_irq_write(A_IRQ_STATUS, 32'(1) << b, 1'b1, b < 6, $sformatf("W1C of IRQ_STATUS bit %0d", b));
+    reg_check(A_IRQ_STATUS, 32'h7F & ~((32'(2) << b) - 1), $sformatf("IRQ_STATUS after W1C of bit %0d", b));
+  end
+  probe_irq_steady(1'b0, 50, "every cause cleared");
+  reg_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS at the end");
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_swap_meet
+// ----------------------------------------------------------------------------
+// A swap request in the cycle of a header is taken by the next header, and
+// a second request in the cycle in which a header takes the pending one has
+// no effect. A swap exchanges the banks, so the shadow registers then read
+// the set that was active, while the shadow configuration is copied and
+// kept.
+task automatic probe_header_meets_write(input frame_c f, input bit [11:0] addr, input bit [31:0] data,
+                                        input string what);
+  bit     err;
+  longint write_edge;
+  longint beat_edge;
+  fork
+    begin
+      u_apb.write(addr, data, err);
+      write_edge = u_apb.done_cycle;
+    end
+    begin
+      next_cycle();
+      u_source.send_header(f);
+      beat_edge = u_source.last_accept_cycle;
+    end
+  join
+  check(!err, $sformatf("%s returned pslverr", what));
+  check_value($sformatf("cycle of the header against %s", what), beat_edge, write_edge);
+endtask
+
+task automatic test_probe_swap_meet();
+  bit [31:0] set_default[260];
+  bit [31:0] set_a[260];
+  bit [31:0] set_b[260];
+  bit [31:0] value;
+  frame_c    f;
+  int        polls;
+  int        sets[5] = '{0, 0, 8'h11, 8'h22, 8'h22};
+  int        es[5]   = '{1, 1, 2, 2, 2};
+
+  if (!LATENT) fail($sformatf("%s needs the LATENT=1 build", test_name));
+  setup();
+  default_set(set_default);
+  scaled_set(8'h11, set_a);
+  renamed_default_set(8'h22, set_b);
+  reg_write(A_SH_ROI, (32'd32 << 16) | 32'd32);
+  reg_write(A_COMMAND, 32'h2);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 32, 32));
+  drain(1);
+  reg_check(A_STATUS, 32'h1, "STATUS after the first swap", 32'hF);
+
+  // shadow bank 0 gets set A, E 2 and T7 0x7CF
+  load_shadow_set(set_a, "set A");
+  reg_write(A_SH_CODING, 32'h2);
+  reg_write(A_SH_RC_T7, 32'h0000_07CF);
+
+  // swap request in the cycle of frame 1's header: frame 1 keeps the old set
+  f = workload_frame(PM_WL_BEAMLINE, 1, 32, 32);
+  probe_header_meets_write(f, A_COMMAND, 32'h2, "COMMAND.SWAP write");
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP after a header in the cycle of the request");
+  reg_check(A_STATUS, 32'h9, "STATUS after a header in the cycle of the request", 32'hD);
+  reg_check(A_ACT_W_SET_ID, 32'h0, "ACT_W_SET_ID after a header in the cycle of the request");
+  reg_check(A_ACT_CODING, 32'h1, "ACT_CODING after a header in the cycle of the request");
+  reg_write(A_SH_RC_T7, 32'h0000_0111, 1'b1);
+  reg_write(A_SH_WEIGHT + 12'(4 * 40), 32'h0, 1'b1);
+  u_source.send_rows(f, 0, 31);
+  u_source.send_trailer(f);
+
+  // frame 2's header takes it
+  f = workload_frame(PM_WL_BEAMLINE, 2, 32, 32);
+  u_source.send_header(f);
+  reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after frame 2's header");
+  reg_check(A_STATUS, 32'h0, "STATUS after frame 2's header", 32'hD);
+  u_source.send_rows(f, 0, 31);
+  u_source.send_trailer(f);
+  drain(3);
+  check_active_set(set_a, "set A");
+  reg_check(A_ACT_CODING, 32'h2, "ACT_CODING after the swap");
+  reg_check(A_ACT_RC_T7, 32'h0000_07CF, "ACT_RC_T7 after the swap");
+  reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd32, "ACT_ROI after the swap");
+  reg_check(A_SH_CODING, 32'h2, "SH_CODING kept by the swap");
+  reg_check(A_SH_RC_T7, 32'h0000_07CF, "SH_RC_T7 kept by the swap");
+  reg_check(A_SH_W_SET_ID, set_default[259], "SH_W_SET_ID, the set that was active");
+  reg_check(A_SH_W_SHIFT0, set_default[256], "SH_W_SHIFT0, the set that was active");
+  reg_check(A_SH_W_SHIFT1, set_default[257], "SH_W_SHIFT1, the set that was active");
+  reg_check(A_SH_W_DEC_SHIFT, set_default[258], "SH_W_DEC_SHIFT, the set that was active");
+  for (int j = 0; j < WEIGHT_WORDS; j += 17) begin
+    reg_check(A_SH_WEIGHT + 12'(4 * j), set_default[j], $sformatf("SH_WEIGHT[%0d], the set that was active", j));
+    reg_check(A_ACT_WEIGHT + 12'(4 * j), set_a[j], $sformatf("ACT_WEIGHT[%0d] of set A", j));
+  end
+  wait_cycles(600);
+  reg_check(A_SH_W_CRC, set_crc(set_default), "SH_W_CRC, the set that was active");
+  reg_check(A_ACT_W_CRC, set_crc(set_a), "ACT_W_CRC of set A");
+
+  // set B in bank 1, swap pending, and a second request in the cycle in
+  // which frame 3's header takes it
+  polls = 0;
+  do begin
+    reg_read(A_BANK_COUNT, value);
+    polls++;
+  end while (value != 0 && polls < 2000);
+  check_value("BANK_COUNT before set B is written", value, 0);
+  load_shadow_set(set_b, "set B");
+  reg_write(A_COMMAND, 32'h2);
+  f = workload_frame(PM_WL_BEAMLINE, 3, 32, 32);
+  probe_header_meets_write(f, A_COMMAND, 32'h2, "second COMMAND.SWAP write");
+  reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after a request in the cycle the header took the swap");
+  reg_check(A_STATUS, 32'h1, "STATUS after frame 3's header", 32'hD);
+  reg_check(A_ACT_W_SET_ID, 32'h22, "ACT_W_SET_ID after frame 3's header");
+  reg_write(A_SH_RC_T7, 32'h0000_07CF);
+  u_source.send_rows(f, 0, 31);
+  u_source.send_trailer(f);
+
+  // frame 4 takes no swap
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 4, 32, 32));
+  drain(5);
+  reg_check(A_STATUS, 32'h1, "STATUS after frame 4", 32'hF);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after frame 4");
+  check_active_set(set_b, "set B");
+  reg_check(A_SH_W_SHIFT0, set_a[256], "SH_W_SHIFT0 holds set A again");
+  report_stats();
+  latent_report();
+  check_clean_run(5);
+  error_counters_zero();
+  log_count_check(0);
+  for (int n = 0; n < 5; n++) begin
+    frame_note_t note;
+    note = frame_note(n);
+    check_value($sformatf("frame number of frame header %0d", n), note.frame_number, n);
+    check_value($sformatf("weight-set ID of frame %0d", n), note.set_id, sets[n]);
+    check_value($sformatf("E of frame %0d", n), note.e, es[n]);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_bank_count
+// ----------------------------------------------------------------------------
+// With the coder's credit held low nothing is coded, as behind a held link,
+// so BANK_COUNT counts every accepted header. Frame 1 has its one slice,
+// frames 2 to 4 none (header and trailer), so the block holds at most four
+// frames and four slices: the four headers are accepted and the fifth waits
+// (interface specification, section 3.5). Frames 1 and 2 use bank 1, then a
+// swap puts frames 3 and 4 on bank 0, so BANK_COUNT reads 0x0202, and the
+// shadow bank refuses every weight write while the shadow configuration
+// takes writes. Once released, bank 1's frames end before bank 0's.
+task automatic test_probe_bank_count();
+  frame_c    f[6];
+  bit [31:0] set_default[260];
+  bit [31:0] value;
+  bit [31:0] last;
+  int        base_headers;
+  int        polls;
+  int        bank0_held;
+
+  setup(8, 8);
+  reg_write(A_WDOG_LIMIT, 32'h0);
+  default_set(set_default);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 8));
+  drain(1);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after frame 0");
+  reg_check(A_STATUS, 32'h1, "STATUS after the ROI swap", 32'hF);
+  for (int n = 1; n < 6; n++) f[n] = workload_frame(PM_WL_BEAMLINE, n, 8, 8);
+
+  stall_core(0);
+  base_headers = int'(headers_accepted);
+  u_source.send_frame(f[1]);
+  u_source.idle(20);
+  u_source.send_header(f[2]);
+  u_source.send_trailer(f[2]);
+  u_source.idle(20);
+  reg_check(A_BANK_COUNT, 32'h0000_0200, "BANK_COUNT with two frames on bank 1");
+  reg_write(A_COMMAND, 32'h2);
+  fork
+    begin
+      u_source.send_header(f[3]);
+      u_source.send_trailer(f[3]);
+      u_source.idle(20);
+      u_source.send_header(f[4]);
+      u_source.send_trailer(f[4]);
+      u_source.send_frame(f[5]);
+    end
+  join_none
+  wait_cycles(600);
+  reg_read(A_BANK_COUNT, value);
+  $display("BANK_COUNT %08h with %0d headers accepted since the stall, source jobs %0d of %0d",
+           value, headers_accepted - base_headers, u_source.jobs_done, u_source.jobs_submitted);
+  check_value("headers accepted with the coder stalled, at most four frames in the block",
+              headers_accepted - base_headers, 4);
+  check(s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0, "the input is not held with the coder stalled");
+  check_value("BANK_COUNT bank 1 with frames 1 and 2 held", value[11:8], 2);
+  check_value("BANK_COUNT bank 0 with frames 3 and 4 held", value[3:0], headers_accepted - base_headers - 2);
+  reg_check(A_STATUS, 32'h0, "STATUS.active bank and swap pending with the frames held", 32'h9);
+  counter_check(C_FRAMES_IN, 1 + headers_accepted - base_headers);
+  counter_check(C_FRAMES_OUT, 1);
+
+  // bank 1 is the shadow bank and holds two frames
+  shadow_writes_refused(set_default, "while the shadow bank holds two frames");
+  reg_write(A_SH_RC_T7, 32'h0000_07D1);
+  reg_check(A_SH_RC_T7, 32'h0000_07D1, "SH_RC_T7 written with the shadow bank held");
+  reg_write(A_SH_ROI, (32'd8 << 16) | 32'd8);
+  reg_write(A_SH_RC_T7, 32'h0000_07D0);
+
+  // release: bank 1's count never rises, and bank 0's frames cannot end
+  // before bank 1's
+  reg_read(A_BANK_COUNT, last);
+  bank0_held = int'(last[3:0]);
+  release_core();
+  polls = 0;
+  do begin
+    reg_read(A_BANK_COUNT, value);
+    polls++;
+    if (value[11:8] > last[11:8] || (value & ~32'h0000_0F0F) != 0)
+      fail($sformatf("BANK_COUNT reads %08h after %08h while the frames drain", value, last));
+    if (value[11:8] != 0 && int'(value[3:0]) < bank0_held)
+      fail($sformatf("BANK_COUNT reads %08h: a bank 0 frame ended before the bank 1 frames", value));
+    last = value;
+  end while (value != 0 && polls < 4000);
+  check_value("BANK_COUNT once the frames have drained", value, 0);
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(6);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
+
+  // bank 1 takes weight writes again
+  reg_write(A_SH_W_SET_ID, 32'h44);
+  reg_check(A_SH_W_SET_ID, 32'h44, "SH_W_SET_ID once bank 1 is free");
+  reg_write(A_SH_W_SET_ID, 32'h0);
+
+  report_stats();
+  check_clean_run(6);
+  counter_check(C_TRUNCATED_FRAMES, 3);
+  counter_check(C_MISSING_SLICES, 3);
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_SLICES));
+  log_count_check(3);
+  for (int n = 0; n < 3; n++) log_check(n, LOG_TRUNCATED, 0 | (TRUNC_TRAILER << 9), n + 2);
+  irq_status_check(7'h01);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_restart_reset_state
+// ----------------------------------------------------------------------------
+// Every writable register and both weight banks hold values of their own,
+// the log and counters hold entries. A restart keeps all of it, and the
+// words held in the output buffer behind a held link. rst_n under traffic
+// then brings back every reset value, with an APB read held through reset
+// completing at edge 4, and the next frames are not checked for a gap.
+task automatic test_probe_restart_reset_state();
+  reg_desc_t   table_rows[$];
+  probe_word_t saved[$];
+  bit [11:0]   skip[$];
+  bit [31:0]   set_a[260];
+  bit [31:0]   set_b[260];
+  bit [31:0]   set_default[260];
+  bit [31:0]   value;
+  bit [31:0]   occupancy;
+  bit [31:0]   read_value;
+  bit          read_err;
+  bit          read_done;
+  longint      read_edge;
+  longint      edge4;
+  frame_c      f;
+  int          polls;
+
+  setup();
+  register_table(LATENT, RAD_HARD, table_rows);
+  default_set(set_default);
+  scaled_set(8'h5C, set_a);
+  renamed_default_set(8'h3D, set_b);
+
+  // own values everywhere
+  reg_write(A_CTRL, 32'h1);
+  reg_write(A_IDLE_TIMEOUT, 32'h0000_3A5C);
+  reg_write(A_FLUSH_TIMEOUT, 32'h0000_0050);
+  flush_cycles = 'h50;
+  reg_write(A_WDOG_LIMIT, 32'h00AB_CDEF);
+  reg_write(A_SH_ROI, (32'd64 << 16) | 32'd64);
+  reg_write(A_SH_CODING, 32'h3);
+  reg_write(A_SH_RC_T12, 32'h0901_0900);
+  reg_write(A_SH_RC_T34, 32'h0903_0902);
+  reg_write(A_SH_RC_T56, 32'h0905_0904);
+  reg_write(A_SH_RC_T7, 32'h0000_0906);
+  reg_write(A_IRQ_MASK, 32'h0000_005A);
+  if (LATENT) load_shadow_set(set_a, "set A");
+  reg_write(A_COMMAND, 32'h2);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+  if (LATENT) load_shadow_set(set_b, "set B");
+
+  // a bad row: entry 0, IRQ bit 0, which the mask leaves off irq
+  f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
+  f.row_fault[9] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+  drain(2);
+  reg_check(A_ACT_CODING, LATENT ? 32'h3 : 32'h0, "ACT_CODING after the swap");
+  reg_check(A_ACT_RC_T34, 32'h0903_0902, "ACT_RC_T34 after the swap");
+  reg_check(A_IRQ_STATUS, 32'h1, "IRQ_STATUS after the bad row");
+  check(irq === 1'b0, "irq high with INPUT_ERROR masked");
+
+  // frame 2 waits in the output buffer behind the held link
+  u_sink.mode = READY_HOLD;
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 64, 64));
+  polls = 0;
+  do begin
+    reg_read(A_COUNTER + 12'(4 * C_FRAMES_OUT), value);
+    polls++;
+  end while (value != 3 && polls < 5000);
+  check_value("FRAMES_OUT with frame 2 coded behind the held link", value, 3);
+  wait_cycles(200);
+  reg_read(A_STATUS, occupancy);
+  $display("output-buffer occupancy %0d with frame 2 held", occupancy[27:16]);
+  check(occupancy[27:16] != 0, "STATUS shows an empty output buffer with frame 2 held");
+  probe_snapshot(saved);
+
+  // restart: nothing of it is lost
+  reg_write(A_COMMAND, 32'h1);
+  wait_restart_done();
+  reg_check(A_STATUS, occupancy, "STATUS after the restart, output buffer kept");
+  skip = '{A_IRQ_STATUS, A_LOG_STATUS, A_LOG + 12'h8, A_LOG + 12'hC, A_COUNTER + 12'(4 * C_RESTARTS)};
+  probe_snapshot_compare(saved, "after a restart", skip);
+  reg_check(A_IRQ_STATUS, 32'h21, "IRQ_STATUS after the restart");
+  counter_check(C_RESTARTS, 1);
+  log_count_check(2);
+  log_check(0, LOG_ROW_CRC, 9, 1);
+  log_check(1, LOG_RESTART, 0, 2);
+  u_sink.mode = READY_ALWAYS;
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 3, 64, 64));
+  drain(4);
+  report_stats();
+  check_clean_run(4);
+
+  // rst_n in frame 4 with traffic, an APB read of IRQ_MASK held through it
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = 70;
+  fork
+    begin
+      f = workload_frame(PM_WL_BEAMLINE, 4, 64, 64);
+      f.gap_percent = 5;
+      u_source.send_frame(f);
+    end
+    begin
+      wait (headers_accepted >= 5 && u_source.frame_row >= 20);
+      assert_reset();
+      u_source.abort = 1'b1;
+    end
+  join
+  u_source.abort = 1'b0;
+  u_sink.mode    = READY_ALWAYS;
+  u_sink.clear_stats();
+  read_done = 1'b0;
+  fork
+    begin
+      u_apb.read(A_IRQ_MASK, read_value, read_err);
+      read_edge = u_apb.done_cycle;
+      read_done = 1'b1;
+    end
+  join_none
+  wait_cycles(6);
+  check(!read_done, "an APB read completed while rst_n was low");
+  release_reset();
+  repeat (4) @(posedge clk);
+  #1;
+  edge4 = cycle - 1;
+  @(negedge clk);
+  check(read_done, "the APB read held through reset did not complete at edge 4");
+  if (read_done) begin
+    check_value("cycle of the APB read after reset", read_edge, edge4);
+    check(!read_err, "the APB read after reset returned pslverr");
+    check_value("IRQ_MASK read at edge 4 after reset", read_value, 32'h7);
+  end
+  wait (read_done);
+  next_cycle();
+
+  // every reset value
+  foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after rst_n"});
+  for (int n = 0; n < NUM_COUNTERS; n++) begin
+    if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) continue;
+    counter_check(n, 0);
+  end
+  for (int n = 0; n < 2 * LOG_ENTRIES; n++) reg_check(A_LOG + 12'(4 * n), 32'h0, $sformatf("LOG word %0d after rst_n", n));
+  for (int j = 0; j < WEIGHT_WORDS; j++) begin
+    reg_check(A_SH_WEIGHT + 12'(4 * j), set_default[j], $sformatf("SH_WEIGHT[%0d] after rst_n", j));
+    reg_check(A_ACT_WEIGHT + 12'(4 * j), set_default[j], $sformatf("ACT_WEIGHT[%0d] after rst_n", j));
+  end
+  wait_cycles(600);
+  reg_check(A_SH_W_CRC, set_crc(set_default), "SH_W_CRC after rst_n");
+  reg_check(A_ACT_W_CRC, set_crc(set_default), "ACT_W_CRC after rst_n");
+  check(irq === 1'b0, "irq high after rst_n");
+
+  // frames 100 and 101: no gap after reset, the stream starts again
+  flush_cycles = 64;
+  reg_write(A_FLUSH_TIMEOUT, 32'd64);
+  set_roi(64, 64);
+  next_number = 100;
+  send_workload(PM_WL_BEAMLINE, 10, 2, 64, 64);
+  drain(2);
+  report_stats();
+  check_clean_run(2);
+  counter_check(C_FORCED_INTRA_BLOCKS, 64 + 8);
+  error_counters_zero();
+  log_count_check(0);
+  irq_status_check(7'h00);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_flush_occupancy
+// ----------------------------------------------------------------------------
+// FLUSH_TIMEOUT 0 holds a partial packet back however long the link idles.
+// STATUS then shows the words held, and once a timeout is written they leave
+// as one packet whose payload length is that count.
+task automatic test_probe_flush_occupancy();
+  bit [31:0] value;
+  bit [31:0] status;
+  longint    packets_before;
+  int        held;
+  int        first_word;
+  int        waited;
+
+  setup(32, 32);
+  reg_write(A_FLUSH_TIMEOUT, 32'h0);
+  u_sink.recorded.delete();
+  u_sink.record = 1'b1;
+  send_workload(PM_WL_BEAMLINE, 0, 2, 32, 32);
+  waited = 0;
+  do begin
+    reg_read(A_COUNTER + 12'(4 * C_FRAMES_OUT), value);
+    waited++;
+  end while (value != 2 && waited < 5000);
+  check_value("FRAMES_OUT with the flush timeout off", value, 2);
+  wait_cycles(1000);
+  packets_before = u_sink.packets;
+  reg_read(A_STATUS, status);
+  held = int'(status[27:16]);
+  $display("%0d packets sent, %0d words held with the flush timeout off", packets_before, held);
+  check(held > 0 && held < 253, $sformatf("STATUS shows %0d words held, expected 1 to 252", held));
+  check(!u_sink.in_packet, "a packet is in progress with the flush timeout off");
+
+  // nothing leaves while the timeout is off
+  wait_cycles(5000);
+  check_value("packets sent in 5000 idle cycles with the flush timeout off", u_sink.packets, packets_before);
+  reg_check(A_STATUS, status, "STATUS after 5000 idle cycles with the flush timeout off");
+
+  // a timeout sends them in one partial packet
+  reg_write(A_FLUSH_TIMEOUT, 32'd100);
+  waited = 0;
+  while (u_sink.packets == packets_before && waited < 1000) begin
+    next_cycle();
+    waited++;
+  end
+  check(u_sink.packets == packets_before + 1,
+        $sformatf("no packet within 1000 cycles of FLUSH_TIMEOUT = 100 (%0d sent)", u_sink.packets));
+  first_word = int'(packets_before) * PACKET_WORDS;
+  if (u_sink.recorded.size() >= first_word + PACKET_WORDS) begin
+    check_value("payload length of the flushed packet", u_sink.recorded[first_word + 1] & 32'hFFFF, held);
+    for (int n = 2 + held; n < PACKET_WORDS - 1; n++) begin
+      if (u_sink.recorded[first_word + n] != 0) begin
+        fail($sformatf("word %0d of the flushed packet is %08h, expected 0", n, u_sink.recorded[first_word + n]));
+        break;
+      end
+    end
+  end else begin
+    fail("the flushed packet was not recorded");
+  end
+  wait_cycles(50);
+  reg_check(A_STATUS, 32'h0, "STATUS once the partial packet has left", 32'h0FFF_0000);
+  flush_cycles = 100;
+  drain(2);
+  u_sink.record = 1'b0;
+  report_stats();
+  check_clean_run(2);
+  check_value("partial packets", model_stat(PM_STAT_PARTIAL_PACKETS), 1);
+  error_counters_zero();
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_log_fields
+// ----------------------------------------------------------------------------
+// Log details at the edges of their fields on an 8 x 256 ROI: row positions
+// 0 and 255, 32-bit frame and trailer numbers, rows with more than one fault
+// (one counter and one entry each, the first fault of the list), exactly 16
+// entries without overflow, the 17th error setting it, and LOG_CLEAR
+// emptying the log and its overflow bit but not IRQ_STATUS.
+task automatic probe_row_end(input frame_c f, input int row, input int index, input bit bad_crc);
+  bit [127:0] beat;
+  beat        = '0;
+  beat[7:0]   = 8'(index);
+  beat[63:32] = ~u_source.row_crc ^ (bad_crc ? 32'h0001_0000 : 32'h0);
+  u_source.send_beat(2, beat);
+endtask
+
+task automatic test_probe_log_fields();
+  frame_c f;
+  int     gap_number;
+  int     trailer_number;
+  int     rows_completed;
+
+  setup(8, 256, 64, 2000);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 256));
+  drain(1);
+
+  // frame 1: six faulty rows
+  f = workload_frame(PM_WL_BEAMLINE, 1, 8, 256);
+  u_source.send_header(f);
+  u_source.send_row_data(f, 0, 1);
+  probe_row_end(f, 0, 0, 1'b1);                       // CRC
+  u_source.send_rows(f, 1, 4);
+  u_source.send_row_data(f, 5, 0);
+  probe_row_end(f, 5, 77, 1'b1);                      // length, index, CRC
+  u_source.send_row_data(f, 6, 1);
+  probe_row_end(f, 6, 200, 1'b1);                     // index, CRC
+  u_source.send_row_data(f, 7, 2);
+  probe_row_end(f, 7, 3, 1'b0);                       // length (long), index
+  u_source.send_rows(f, 8, 99);
+  u_source.send_row_data(f, 100, 1);
+  probe_row_end(f, 100, 100, 1'b1);                   // CRC
+  u_source.send_rows(f, 101, 254);
+  u_source.send_row_data(f, 255, 1);
+  probe_row_end(f, 255, 255, 1'b1);                   // CRC
+  u_source.send_trailer(f);
+  drain(2);
+  counter_check(C_ROW_CRC_ERRORS, 3);
+  counter_check(C_ROW_LENGTH_ERRORS, 2);
+  counter_check(C_ROW_INDEX_ERRORS, 1);
+  counter_check(C_DROPPED_BEATS, 1);
+  log_count_check(6);
+  log_check(0, LOG_ROW_CRC, 0, 1);
+  log_check(1, LOG_ROW_LENGTH, 5 | (0 << 8), 1);
+  log_check(2, LOG_ROW_INDEX, 6 | (200 << 8), 1);
+  log_check(3, LOG_ROW_LENGTH, 7 | (2 << 8), 1);
+  log_check(4, LOG_ROW_CRC, 100, 1);
+  log_check(5, LOG_ROW_CRC, 255, 1);
+
+  // frame 0x8765_4321: gap and trailer mismatch, then frame 0x8765_4322
+  // truncated after 250 rows
+  gap_number     = 32'h8765_4321;
+  trailer_number = 32'hFEDC_BA98;
+  next_number    = gap_number;
+  f = workload_frame(PM_WL_BEAMLINE, 2, 8, 256);
+  f.trailer_number = trailer_number;
+  u_source.send_frame(f);
+  rows_completed = 250;
+  f = workload_frame(PM_WL_BEAMLINE, 3, 8, 256);
+  f.rows = rows_completed;
+  u_source.send_frame(f);
+  drain(4);
+  counter_check(C_FRAME_GAPS, 1);
+  counter_check(C_TRAILER_MISMATCHES, 1);
+  counter_check(C_TRUNCATED_FRAMES, 1);
+  counter_check(C_MISSING_ROWS, 6);
+  log_count_check(9);
+  log_check(6, LOG_FRAME_GAP, gap_number & 32'hFF_FFFF, gap_number);
+  log_check(7, LOG_TRAILER_MISMATCH, trailer_number & 32'hFF_FFFF, gap_number);
+  log_check(8, LOG_TRUNCATED, rows_completed | (TRUNC_TRAILER << 9), gap_number + 1);
+  reg_check(A_IRQ_STATUS, 32'h01, "IRQ_STATUS with nine entries");
+
+  // seven bad rows fill the log to exactly 16 entries
+  f = workload_frame(PM_WL_BEAMLINE, 4, 8, 256);
+  for (int n = 0; n < 7; n++) f.row_fault[30 * n + 3] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+  drain(5);
+  log_count_check(16);
+  for (int n = 0; n < 7; n++) log_check(9 + n, LOG_ROW_CRC, 30 * n + 3, gap_number + 2);
+  reg_check(A_IRQ_STATUS, 32'h01, "IRQ_STATUS with the log full and no overflow");
+
+  // the 17th error sets the overflow and changes no entry
+  f = workload_frame(PM_WL_BEAMLINE, 5, 8, 256);
+  f.row_fault[17] = ROW_WRONG_INDEX;
+  u_source.send_frame(f);
+  drain(6);
+  counter_check(C_ROW_INDEX_ERRORS, 2);
+  log_count_check(16, 1'b1);
+  log_check(0, LOG_ROW_CRC, 0, 1);
+  log_check(15, LOG_ROW_CRC, 30 * 6 + 3, gap_number + 2);
+  reg_check(A_IRQ_STATUS, 32'h11, "IRQ_STATUS after the overflow");
+
+  // LOG_CLEAR empties the log and its overflow bit, IRQ_STATUS keeps bit 4
+  reg_write(A_LOG_CLEAR, 32'h1);
+  reg_check(A_LOG_STATUS, 32'h0, "LOG_STATUS after LOG_CLEAR of a log that overflowed");
+  reg_check(A_IRQ_STATUS, 32'h11, "IRQ_STATUS after LOG_CLEAR");
+  f = workload_frame(PM_WL_BEAMLINE, 6, 8, 256);
+  f.row_fault[9] = ROW_SHORT;
+  u_source.send_frame(f);
+  drain(7);
+  log_count_check(1);
+  log_check(0, LOG_ROW_LENGTH, 9 | (0 << 8), gap_number + 4);
+
+  report_stats();
+  check_frames_decoded(7);
+  check_sequence(0);
+  counter_check(C_FRAMES_IN, 7);
+  counter_check(C_FRAMES_OUT, 7);
+  counter_check(C_ROW_CRC_ERRORS, 10);
+  counter_check(C_ROW_LENGTH_ERRORS, 3);
+  error_counters_zero((32'(1) << C_ROW_CRC_ERRORS) | (32'(1) << C_ROW_LENGTH_ERRORS) |
+                      (32'(1) << C_ROW_INDEX_ERRORS) | (32'(1) << C_DROPPED_BEATS) |
+                      (32'(1) << C_FRAME_GAPS) | (32'(1) << C_TRAILER_MISMATCHES) |
+                      (32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS));
+  counter_check(C_DROPPED_BEATS, model_stat(PM_STAT_DROPPED_BEATS));
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+task automatic run_tests_probe_regs(output bit found);
+  found = 1'b1;
+  case (base_name)
+    "probe_apb_sweep":           fork test_probe_apb_sweep(); join
+    "probe_irq_causes":          fork test_probe_irq_causes(); join
+    "probe_swap_meet":           fork test_probe_swap_meet(); join
+    "probe_bank_count":          fork test_probe_bank_count(); join
+    "probe_restart_reset_state": fork test_probe_restart_reset_state(); join
+    "probe_flush_occupancy":     fork test_probe_flush_occupancy(); join
+    "probe_log_fields":          fork test_probe_log_fields(); join
+    default: found = 1'b0;
+  endcase
+endtask
