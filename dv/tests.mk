@@ -441,6 +441,14 @@ weight_parity_bound_rh0.timeout         := 180
 TOP_TESTS                               += probe_apb_sweep
 probe_apb_sweep.timeout                 := 180
 
+TOP_TESTS                               += probe_apb_sweep_rh0
+probe_apb_sweep_rh0.params              := RAD_HARD=0
+probe_apb_sweep_rh0.timeout             := 180
+
+TOP_TESTS                               += probe_apb_sweep_lite
+probe_apb_sweep_lite.params             := LATENT=0
+probe_apb_sweep_lite.timeout            := 180
+
 TOP_TESTS                               += probe_irq_causes
 probe_irq_causes.timeout                := 180
 
@@ -458,6 +466,19 @@ probe_flush_occupancy.timeout           := 120
 
 TOP_TESTS                               += probe_log_fields
 probe_log_fields.timeout                := 180
+
+TOP_TESTS                               += probe_restart_discard
+probe_restart_discard.timeout           := 120
+
+TOP_TESTS                               += probe_idle_timeout_edge
+probe_idle_timeout_edge.timeout         := 120
+
+TOP_TESTS                               += probe_log_late_block
+probe_log_late_block.timeout            := 120
+
+TOP_TESTS                               += probe_weight_repair_rh0
+probe_weight_repair_rh0.params          := RAD_HARD=0
+probe_weight_repair_rh0.timeout         := 180
 
 # -----------------------------------------------------------------------------
 # Voter checkers

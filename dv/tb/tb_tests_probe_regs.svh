@@ -439,6 +439,7 @@ task automatic test_probe_swap_meet();
   bit [31:0] value;
   frame_c    f;
   int        polls;
+  int        crc_misses;
   int        sets[5] = '{0, 0, 8'h11, 8'h22, 8'h22};
   int        es[5]   = '{1, 1, 2, 2, 2};
 
@@ -473,6 +474,15 @@ task automatic test_probe_swap_meet();
   // frame 2's header takes it
   f = workload_frame(PM_WL_BEAMLINE, 2, 32, 32);
   u_source.send_header(f);
+  crc_misses = 0;
+  for (int n = 0; n < 100; n++) begin
+    reg_read(A_ACT_W_CRC, value);
+    if (value != set_crc(set_a)) crc_misses++;
+    reg_read(A_SH_W_CRC, value);
+    if (value != set_crc(set_default)) crc_misses++;
+  end
+  check_value("reads of ACT_W_CRC and SH_W_CRC in the 400 cycles after the swap naming the other set",
+              crc_misses, 0);
   reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after frame 2's header");
   reg_check(A_STATUS, 32'h0, "STATUS after frame 2's header", 32'hD);
   u_source.send_rows(f, 0, 31);
@@ -640,6 +650,361 @@ task automatic test_probe_bank_count();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_restart_discard
+// ----------------------------------------------------------------------------
+// With the coder's credit held low, frame 1 (one slice) uses bank 1 and
+// frames 2 (empty) and 3 (header only) use bank 0 after a swap. A restart
+// then discards every frame whose first record has not been issued, which
+// drops its bank count (interface specification, sections 10.3 and 12.5),
+// so bank 1 takes weight writes again once its frame is gone. A restart
+// that completes while the coder is still stalled had no frame to abort,
+// so every count is 0 then.
+task automatic test_probe_restart_discard();
+  frame_c    f[5];
+  bit [31:0] value;
+  bit [31:0] count;
+  bit        err;
+  longint    write_edge;
+  longint    skipped;
+  int        polls;
+  int        closed_beats;
+
+  setup(8, 8);
+  reg_write(A_WDOG_LIMIT, 32'h0);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 8));
+  drain(1);
+  for (int n = 1; n < 5; n++) f[n] = workload_frame(PM_WL_BEAMLINE, n, 8, 8);
+
+  stall_core(0);
+  u_source.send_frame(f[1]);
+  u_source.idle(20);
+  reg_write(A_COMMAND, 32'h2);
+  u_source.send_header(f[2]);
+  u_source.send_trailer(f[2]);
+  u_source.idle(20);
+  u_source.send_header(f[3]);
+  u_source.send_rows(f[3], 0, 3);
+  u_source.idle(20);
+  reg_check(A_BANK_COUNT, 32'h0000_0102, "BANK_COUNT with frames 1 to 3 held");
+  reg_check(A_STATUS, 32'h2, "STATUS with frame 3 open and bank 0 active", 32'hF);
+  reg_write(A_SH_W_SET_ID, 32'h55, 1'b1);
+
+  // restart with the coder stalled, beats of frame 3 offered meanwhile
+  fork
+    u_source.send_rows(f[3], 4, 7);
+  join_none
+  u_apb.write(A_COMMAND, 32'h1, err);
+  write_edge = u_apb.done_cycle;
+  check(!err, "COMMAND.RESTART write returned pslverr");
+  closed_beats = 0;
+  polls        = 0;
+  do begin
+    reg_read(A_COMMAND, value);
+    polls++;
+    if (value[0] && s_axis_tready === 1'b1) closed_beats++;
+  end while (value[0] && polls < 200);
+  reg_read(A_BANK_COUNT, count);
+  $display("restart written at cycle %0d: COMMAND %08h and BANK_COUNT %08h after %0d polls with the coder stalled",
+           write_edge, value, count, polls);
+  check_value("cycles with s_axis_tready high while COMMAND.RESTART read 1", closed_beats, 0);
+  if (!value[0]) begin
+    check_value("BANK_COUNT after a restart that completed with the coder stalled", count, 0);
+    reg_write(A_SH_W_SET_ID, 32'h55);
+    reg_check(A_SH_W_SET_ID, 32'h55, "SH_W_SET_ID once bank 1's frame was discarded");
+    reg_write(A_SH_W_SET_ID, 32'h0);
+  end else begin
+    check(count[3:0] == 0, $sformatf("BANK_COUNT %08h counts a frame of bank 0 discarded by the restart", count));
+  end
+
+  release_core();
+  wait_restart_done();
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain();
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the restart and the drain");
+  reg_write(A_SH_W_SET_ID, 32'h66);
+  reg_check(A_SH_W_SET_ID, 32'h66, "SH_W_SET_ID after the drain");
+  reg_write(A_SH_W_SET_ID, 32'h0);
+
+  // the next frame is decoded
+  u_source.send_frame(f[4]);
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain();
+  report_stats();
+  skipped = model_stat(PM_STAT_FRAMES_SKIPPED);
+  $display("frames skipped %0d, aborted %0d, decoded %0d", skipped, model_stat(PM_STAT_ABORTED),
+           pm_frames_decoded());
+  check(model_stat(PM_STAT_ABORTED) <= 1, "more than one aborted frame");
+  check(skipped >= 2, $sformatf("%0d frames discarded, expected frames 2 and 3 at least", skipped));
+  check(pm_frame_decoded(4) == 1, "frame 4 after the restart was not decoded");
+  counter_check(C_FRAMES_IN, 5);
+  counter_check(C_FRAMES_OUT, 5 - skipped);
+  counter_check(C_RESTARTS, 1);
+  counter_check(C_PACKETS, u_sink.packets);
+  check_sequence(0);
+  reg_check(A_COMMAND, 32'h0, "COMMAND at the end");
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_idle_timeout_edge
+// ----------------------------------------------------------------------------
+// IDLE_TIMEOUT 50: a trailer after 49 idle cycles still closes its frame,
+// one after 50 finds the frame closed and is dropped. A frame whose rows all
+// arrived is not truncated by the timeout, one that stopped in row 30 is.
+// IDLE_TIMEOUT 0 keeps a frame open through 20,000 idle cycles.
+localparam int PROBE_IDLE_LIMIT = 50;
+
+task automatic probe_frame_then_idle(input frame_c f, input int rows, input int idle_cycles,
+                                     input bit trailer);
+  u_source.send_header(f);
+  if (rows > 0) u_source.send_rows(f, 0, rows - 1);
+  u_source.idle(idle_cycles);
+  if (trailer) u_source.send_trailer(f);
+endtask
+
+task automatic test_probe_idle_timeout_edge();
+  frame_c    f;
+  bit [31:0] status;
+
+  setup(16, 16, 64, PROBE_IDLE_LIMIT);
+  reg_check(A_IDLE_TIMEOUT, 32'(PROBE_IDLE_LIMIT), "IDLE_TIMEOUT");
+
+  // frame 0: trailer after 49 idle cycles
+  probe_frame_then_idle(workload_frame(PM_WL_BEAMLINE, 0, 16, 16), 16, PROBE_IDLE_LIMIT - 1, 1'b1);
+  u_source.idle(10);
+  check_value("idle timeouts seen after 49 idle cycles", timeouts_seen, 0);
+  counter_check(C_DROPPED_BEATS, 0);
+
+  // frame 1: trailer after 50 idle cycles, every row in
+  probe_frame_then_idle(workload_frame(PM_WL_BEAMLINE, 1, 16, 16), 16, PROBE_IDLE_LIMIT, 1'b1);
+  u_source.idle(10);
+  check_value("idle timeouts seen after 50 idle cycles", timeouts_seen, 1);
+  counter_check(C_DROPPED_BEATS, 1);
+  counter_check(C_TRUNCATED_FRAMES, 0);
+
+  // frame 2: stops in row 10 for 50 cycles, then the rest arrives out of
+  // frame
+  f = workload_frame(PM_WL_BEAMLINE, 2, 16, 16);
+  probe_frame_then_idle(f, 10, PROBE_IDLE_LIMIT, 1'b0);
+  u_source.send_rows(f, 10, 15);
+  u_source.send_trailer(f);
+  check_value("idle timeouts seen after frame 2", timeouts_seen, 2);
+  counter_check(C_TRUNCATED_FRAMES, 1);
+  counter_check(C_DROPPED_BEATS, 1 + 6 * 3 + 1);
+
+  // IDLE_TIMEOUT 0: frame 3 stays open
+  reg_write(A_IDLE_TIMEOUT, 32'h0);
+  f = workload_frame(PM_WL_BEAMLINE, 3, 16, 16);
+  probe_frame_then_idle(f, 16, 20_000, 1'b0);
+  reg_read(A_STATUS, status);
+  check(status[1] == 1'b1, "STATUS.frame open is clear after 20,000 idle cycles with IDLE_TIMEOUT 0");
+  u_source.send_trailer(f);
+  u_source.idle(10);
+  reg_read(A_STATUS, status);
+  check(status[1] == 1'b0, "STATUS.frame open is set after the trailer");
+  check_value("idle timeouts seen with IDLE_TIMEOUT 0", timeouts_seen, 2);
+
+  // the largest limit
+  reg_write(A_IDLE_TIMEOUT, 32'hFFFF_FFFF);
+  reg_check(A_IDLE_TIMEOUT, 32'h00FF_FFFF, "IDLE_TIMEOUT after writing all ones");
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 4, 16, 16));
+  drain(5);
+  report_stats();
+  check_clean_run(5);
+  counter_check(C_TRUNCATED_FRAMES, 1);
+  counter_check(C_MISSING_ROWS, 6);
+  counter_check(C_DROPPED_BEATS, model_stat(PM_STAT_DROPPED_BEATS));
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS) |
+                      (32'(1) << C_DROPPED_BEATS));
+  log_count_check(1);
+  log_check(0, LOG_TRUNCATED, 10 | (TRUNC_IDLE << 9), 2);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_log_late_block
+// ----------------------------------------------------------------------------
+// Two words of block (1, 0) of frame 2 are uncorrectable. The coder's credit
+// is held low until frame 3's header has been accepted, so the block is read
+// after it: the log entry, one for the block, names frame 3, the last header
+// accepted (interface specification, section 12.4), and REF_UNCORRECTABLE
+// counts both words.
+task automatic test_probe_log_late_block();
+  frame_c f;
+  int     base_headers;
+  int     waited;
+
+  setup(8, 16);
+  reg_write(A_WDOG_LIMIT, 32'h0);
+  send_workload(PM_WL_BEAMLINE, 0, 2, 8, 16);
+  drain(2);
+  error_counters_zero();
+
+  // frame 2's refresh row is 0, so block row 1 is coded from the reference
+  ref_uncorrectable(8 + 2, 0);
+  ref_uncorrectable(8 + 6, 0);
+  pm_note_ref_ded(1, 0);
+  stall_core(0);
+  base_headers = int'(headers_accepted);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 8, 16));
+  f = workload_frame(PM_WL_BEAMLINE, 3, 8, 16);
+  fork
+    u_source.send_frame(f);
+  join_none
+  waited = 0;
+  while (headers_accepted < base_headers + 2 && waited < 2000) begin
+    next_cycle();
+    waited++;
+  end
+  check_value("headers accepted with the coder stalled", headers_accepted - base_headers, 2);
+  wait_cycles(20);
+  counter_check(C_REF_UNCORRECTABLE, 0);
+  log_count_check(0);
+  release_core();
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(4);
+  report_stats();
+  check_clean_run(4);
+  counter_check(C_REF_UNCORRECTABLE, 2);
+  error_counters_zero(32'(1) << C_REF_UNCORRECTABLE);
+  log_count_check(1);
+  log_check(0, LOG_REF_UNCORR, 1 | (0 << 5), 3);
+  irq_status_check(7'h02);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_weight_repair_rh0
+// ----------------------------------------------------------------------------
+// A parity flip in weight byte (5, 1) of the active bank of the RAD_HARD=0
+// build, between frames. It is counted and logged once, STATUS shows the
+// bank in error and the next frame on the bank has no LATENT block. The
+// repair of section 11 swaps in a correct set, then works on the flagged
+// bank, now the shadow: a second flip that makes the parity good again does
+// not clear the error and is not reported, a third one is reported again, a
+// write of the word without the byte's strobe does not clear it, and a write
+// of the byte does. Swapped back in, the bank gives LATENT blocks again.
+task automatic probe_wait_banks_free();
+  bit [31:0] value;
+  int        polls;
+  polls = 0;
+  do begin
+    reg_read(A_BANK_COUNT, value);
+    polls++;
+  end while (value != 0 && polls < 3000);
+  check_value("BANK_COUNT before the bank is written", value, 0);
+endtask
+
+task automatic test_probe_weight_repair();
+  bit [31:0]   set_x[260];
+  bit [31:0]   set_y[260];
+  bit [31:0]   flipped;
+  frame_note_t note;
+  int          bank_x;
+  bit [31:0]   value;
+
+  if (RAD_HARD) begin
+    fail("the weight repair test needs the RAD_HARD=0 build");
+    return;
+  end
+  latent_setup(32, 32, 1);
+  renamed_default_set(8'h21, set_x);
+  renamed_default_set(8'h32, set_y);
+  load_shadow_set(set_x, "set X");
+  request_swap();
+  u_source.send_frame(flat_frame(40, 32, 32));
+  drain(1);
+  check_active_set(set_x, "set X");
+  reg_read(A_STATUS, value);
+  bank_x = int'(value[0]);
+  check_value("STATUS bank error bits before the flip", value[5:4], 0);
+  load_shadow_set(set_y, "set Y");
+  flipped = set_x[WEIGHT_UPSET_WORD] ^ (32'(1) << (8 * WEIGHT_UPSET_BYTE + WEIGHT_UPSET_BIT));
+
+  // first flip, in the active bank between frames
+  weight_upset_bank = bank_x;
+  -> weight_upset;
+  pm_note_weight_upset(8'h21, 1);
+  wait_cycles(20);
+  check_value("weight upsets deposited", weight_upsets, 1);
+  reg_read(A_STATUS, value);
+  check_value("STATUS bank error bits after the flip", value[5:4], 2'b01 << bank_x);
+  reg_check(A_ACT_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), flipped, "ACT_WEIGHT holding the flip");
+  counter_check(C_TMR_CORRECTIONS, 1);
+  log_count_check(1);
+  log_check(0, LOG_REG_PARITY, 0, 0);
+  irq_status_check(7'h02);
+
+  // frame 1 uses the flagged bank: no LATENT block
+  u_source.send_frame(flat_frame(47, 32, 32));
+  drain(2);
+  note = frame_note(1);
+  check_value("weight-set ID of frame 1", note.set_id, 8'h21);
+  check_value("LATENT blocks of frame 1 on the flagged bank", note.latent, 0);
+
+  // step 1: set Y swapped in
+  request_swap();
+  u_source.send_frame(flat_frame(40, 32, 32));
+  drain(3);
+  check_active_set(set_y, "set Y");
+  reg_check(A_COMMAND, 32'h0, "COMMAND after the swap to set Y");
+  probe_wait_banks_free();
+  reg_read(A_STATUS, value);
+  check_value("STATUS bank error bits with the flagged bank in the shadow", value[5:4], 2'b01 << bank_x);
+  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), flipped, "SH_WEIGHT holding the flip");
+
+  // a second flip makes the parity good again: still in error, not reported
+  -> weight_upset;
+  wait_cycles(20);
+  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], "SH_WEIGHT after the second flip");
+  reg_read(A_STATUS, value);
+  check_value("STATUS bank error bits after a second flip restored the parity", value[5:4], 2'b01 << bank_x);
+  counter_check(C_TMR_CORRECTIONS, 1);
+  log_count_check(1);
+
+  // a third flip is a new parity error
+  -> weight_upset;
+  wait_cycles(20);
+  check_value("weight upsets deposited", weight_upsets, 3);
+  counter_check(C_TMR_CORRECTIONS, 2);
+  log_count_check(2);
+  log_check(1, LOG_REG_PARITY, 0, 2);
+  reg_read(A_STATUS, value);
+  check_value("STATUS bank error bits after the third flip", value[5:4], 2'b01 << bank_x);
+
+  // the word without the byte's strobe leaves the error, the byte clears it
+  reg_write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], 1'b0, 4'b1101);
+  wait_cycles(5);
+  reg_read(A_STATUS, value);
+  check_value("STATUS bank error bits after a write without the byte's strobe", value[5:4], 2'b01 << bank_x);
+  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), flipped, "SH_WEIGHT after a write without the byte's strobe");
+  reg_write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], 1'b0,
+            4'(1) << WEIGHT_UPSET_BYTE);
+  pm_weight_word(8'h21, WEIGHT_UPSET_WORD, set_x[WEIGHT_UPSET_WORD]);
+  wait_cycles(5);
+  reg_read(A_STATUS, value);
+  check_value("STATUS bank error bits after the byte was written", value[5:4], 0);
+  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], "SH_WEIGHT after the repair");
+  wait_cycles(600);
+  reg_check(A_SH_W_CRC, set_crc(set_x), "SH_W_CRC of the repaired set X");
+  counter_check(C_TMR_CORRECTIONS, 2);
+
+  // set X swapped back in: LATENT blocks again
+  request_swap();
+  u_source.send_frame(flat_frame(47, 32, 32));
+  u_source.send_frame(flat_frame(40, 32, 32));
+  drain(5);
+  check_active_set(set_x, "repaired set X");
+  note = frame_note(3);
+  check_value("weight-set ID of frame 3", note.set_id, 8'h21);
+  check(note.latent > 0, "no LATENT block in frame 3 on the repaired bank");
+  report_stats();
+  latent_report();
+  check_clean_run(5);
+  counter_check(C_TMR_CORRECTIONS, 2);
+  error_counters_zero(32'(1) << C_TMR_CORRECTIONS);
+  log_count_check(2);
+  irq_status_check(7'h02);
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_restart_reset_state
 // ----------------------------------------------------------------------------
 // Every writable register and both weight banks hold values of their own,
@@ -731,7 +1096,9 @@ task automatic test_probe_restart_reset_state();
   report_stats();
   check_clean_run(4);
 
-  // rst_n in frame 4 with traffic, an APB read of IRQ_MASK held through it
+  // rst_n in frame 4 with traffic and irq high, an APB read of IRQ_MASK
+  // held through it
+  probe_irq_write(A_IRQ_MASK, 32'h0000_005B, 1'b0, 1'b1, "IRQ_MASK = 0x5B with INPUT_ERROR set");
   u_sink.mode          = READY_RANDOM;
   u_sink.ready_percent = 70;
   fork
@@ -742,6 +1109,7 @@ task automatic test_probe_restart_reset_state();
     end
     begin
       wait (headers_accepted >= 5 && u_source.frame_row >= 20);
+      check(irq === 1'b1, "irq low before rst_n with INPUT_ERROR set and enabled");
       assert_reset();
       u_source.abort = 1'b1;
     end
@@ -757,10 +1125,17 @@ task automatic test_probe_restart_reset_state();
       read_done = 1'b1;
     end
   join_none
-  wait_cycles(6);
+  repeat (6) begin
+    @(posedge clk);
+    check_ports_closed("with rst_n low and an APB read offered");
+  end
   check(!read_done, "an APB read completed while rst_n was low");
   release_reset();
-  repeat (4) @(posedge clk);
+  for (int edge_number = 1; edge_number <= 3; edge_number++) begin
+    @(posedge clk);
+    check_ports_closed($sformatf("at edge %0d after rst_n rose, an APB read offered", edge_number));
+  end
+  @(posedge clk);
   #1;
   edge4 = cycle - 1;
   @(negedge clk);
@@ -1013,6 +1388,10 @@ task automatic run_tests_probe_regs(output bit found);
     "probe_restart_reset_state": fork test_probe_restart_reset_state(); join
     "probe_flush_occupancy":     fork test_probe_flush_occupancy(); join
     "probe_log_fields":          fork test_probe_log_fields(); join
+    "probe_restart_discard":     fork test_probe_restart_discard(); join
+    "probe_idle_timeout_edge":   fork test_probe_idle_timeout_edge(); join
+    "probe_log_late_block":      fork test_probe_log_late_block(); join
+    "probe_weight_repair":       fork test_probe_weight_repair(); join
     default: found = 1'b0;
   endcase
 endtask
