@@ -203,6 +203,66 @@ restart_after_end              restart 0 to 12 cycles after the end record of
 weight_parity_bound_rh0        one flipped active weight in mid-run: receiver
                                and on-chip reference agree again within the
                                refresh period plus one frame, no hang
+probe_apb_sweep,               every word address read with random
+probe_apb_sweep_rh0,           ``paddr[1:0]`` and ``pprot``: listed addresses
+probe_apb_sweep_lite           answer, all others (0xC00 to 0xFFC included)
+                               return pslverr and 0; writes to unlisted and
+                               read-only addresses, also without strobes,
+                               change nothing; W1C and W1S need bit 0 and its
+                               strobe; reads have no side effect; SH_ROI
+                               checked on its fields, also with strobes
+probe_irq_causes               every IRQ_STATUS bit set by its own cause in one
+                               run (restart, corrected and uncorrectable
+                               reference words, 17 bad rows, all thresholds 0,
+                               watchdog): exact counters and log, bits 3 to 6
+                               off irq under the reset mask, IRQ_MASK walked
+                               bit by bit and W1C bit by bit with irq
+                               following within one cycle
+probe_swap_meet                swap request in the cycle of a header (taken by
+                               the next header), second request in the cycle
+                               a header takes the pending one (no effect),
+                               both CRCs at once after the swap, the banks
+                               exchanged and the shadow configuration kept,
+                               set ID and E of every frame header
+probe_bank_count               coder stalled: one header per frame counted in
+                               BANK_COUNT on each bank, at most four frames
+                               held, shadow bank refusing every weight write,
+                               shadow configuration writable, bank 1's frames
+                               ending before bank 0's
+probe_restart_discard          restart with the coder stalled: frames not
+                               started are discarded, their bank counts drop
+                               and the bank takes writes, input closed while
+                               the restart runs
+probe_idle_timeout_edge        trailer after IDLE_TIMEOUT - 1 and
+                               IDLE_TIMEOUT idle cycles, a complete frame not
+                               truncated by the timeout, IDLE_TIMEOUT 0
+probe_log_fields               log details at the ends of their fields (rows
+                               0 and 255, 32-bit frame and trailer numbers,
+                               250 rows), rows with several faults counted
+                               and logged once, exactly 16 entries, overflow
+                               by the 17th, LOG_CLEAR clearing the overflow
+probe_log_late_block           two uncorrectable words of one block read
+                               after the next header: one entry naming the
+                               last header accepted, both words counted
+probe_weight_repair_rh0        weight parity flip in the active bank: count,
+                               log, STATUS bit, no LATENT on the bank; repair
+                               by swap and byte write, with a flip back and a
+                               write without the byte's strobe leaving the
+                               error; LATENT again once swapped back
+probe_restart_reset_state      every writable register and both banks
+                               written: a restart keeps them, the log,
+                               counters and the held output buffer; rst_n
+                               under traffic with irq high and an APB read
+                               held through it (ports closed to edge 3, read
+                               of the reset value at edge 4), every reset
+                               value, no gap check after reset
+probe_rc_threshold_count       T1, T4 and T7 each alone at 0, the others at
+                               4,095: every slice at the same level, the
+                               count of thresholds reached, from reset three
+                               times; identical modes and payload
+probe_flush_occupancy          FLUSH_TIMEOUT 0 holds a partial packet, STATUS
+                               shows its words, and a timeout sends them with
+                               that payload length
 ============================== =================================================
 
 4. Cover Points
@@ -649,6 +709,13 @@ confined to.
        registers (346 bits) written in every cycle, where the README and
        ``make synth`` record 17 (342). The two more are the packer's write
        limit and the link's port-open flag.
+   * - Input held with three frames in the block (``probe_bank_count``)
+     - With the coder's credit held low, as behind a held link, a frame with
+       one slice and two frames with none are accepted, and the next header
+       is refused, where section 3.5 of the specification holds the input
+       only with four frames or eight slices in the block. STATUS shows the
+       frame open after the third frame's trailer was accepted. Every frame
+       is coded correctly once the coder runs again.
 
 8. Upset Campaign
 =================

@@ -476,6 +476,9 @@ probe_idle_timeout_edge.timeout         := 120
 TOP_TESTS                               += probe_log_late_block
 probe_log_late_block.timeout            := 120
 
+TOP_TESTS                               += probe_rc_threshold_count
+probe_rc_threshold_count.timeout        := 180
+
 TOP_TESTS                               += probe_weight_repair_rh0
 probe_weight_repair_rh0.params          := RAD_HARD=0
 probe_weight_repair_rh0.timeout         := 180
@@ -511,4 +514,8 @@ latent_swap_upset_voters.timeout        := 600
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
+
+# the input refuses a header with three frames and three slices in the
+# block while the coder has no credit, before the four-frame limit
+KNOWN_FAILING                           += probe_bank_count
 

@@ -1005,6 +1005,89 @@ task automatic test_probe_weight_repair();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_rc_threshold_count
+// ----------------------------------------------------------------------------
+// The level L of a slice is the number of thresholds T1 to T7 that the
+// occupancy reaches, whatever their order (interface specification, section
+// 7.3). With the link always ready the occupancy stays far below 4,095, so
+// with one threshold at 0 and the others at 4,095 every slice is at level 1
+// whichever threshold is the one at 0. The same frames are sent from reset
+// with T1, T4 and T7 alone at 0: block modes and payload words must be the
+// same in the three runs, and every slice degraded. A run with the default
+// thresholds (level 0) must differ, so that the comparison can see a level.
+typedef struct {
+  longint intra;
+  longint raw;
+  longint skip;
+  longint latent;
+  longint payload;
+  longint slices;
+  longint degraded;
+} probe_rc_stats_t;
+
+task automatic probe_rc_run(input int zero_threshold, output probe_rc_stats_t stats);
+  bit [31:0] t[8];
+  reset_dut();
+  flush_cycles = 64;
+  reg_write(A_FLUSH_TIMEOUT, 32'd64);
+  for (int n = 1; n <= 7; n++) t[n] = (n == zero_threshold) ? 32'h0 : 32'hFFF;
+  if (zero_threshold > 0) begin
+    reg_write(A_SH_RC_T12, (t[2] << 16) | t[1]);
+    reg_write(A_SH_RC_T34, (t[4] << 16) | t[3]);
+    reg_write(A_SH_RC_T56, (t[6] << 16) | t[5]);
+    reg_write(A_SH_RC_T7, t[7]);
+  end
+  set_roi(64, 64);
+  send_workload(PM_WL_BEAMLINE, 0, 3, 64, 64);
+  drain(3);
+  if (zero_threshold > 0) begin
+    reg_check(A_ACT_RC_T12, (t[2] << 16) | t[1], "ACT_RC_T12");
+    reg_check(A_ACT_RC_T34, (t[4] << 16) | t[3], "ACT_RC_T34");
+    reg_check(A_ACT_RC_T56, (t[6] << 16) | t[5], "ACT_RC_T56");
+    reg_check(A_ACT_RC_T7, t[7], "ACT_RC_T7");
+  end
+  report_stats();
+  latent_report();
+  check_clean_run(3);
+  stats.intra    = model_stat(PM_STAT_BLK_INTRA);
+  stats.raw      = model_stat(PM_STAT_BLK_RAW);
+  stats.skip     = model_stat(PM_STAT_BLK_SKIP);
+  stats.latent   = model_stat(PM_STAT_BLK_LATENT);
+  stats.payload  = model_stat(PM_STAT_PAYLOAD_WORDS);
+  stats.slices   = model_stat(PM_STAT_SLICES);
+  stats.degraded = model_stat(PM_STAT_DEGRADED);
+  counter_check(C_DEGRADED_SLICES, stats.degraded);
+  irq_status_check(7'h00);
+  if (pm_errors() != 0) begin
+    fail($sformatf("the model found %0d mismatches with threshold %0d at 0", pm_errors(), zero_threshold));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+  end
+endtask
+
+task automatic test_probe_rc_threshold_count();
+  probe_rc_stats_t level0;
+  probe_rc_stats_t level1;
+  probe_rc_stats_t other;
+  int              zero[2] = '{4, 7};
+  probe_rc_run(0, level0);
+  check_value("degraded slices with the default thresholds", level0.degraded, 0);
+  probe_rc_run(1, level1);
+  check_value("degraded slices with T1 alone at 0", level1.degraded, level1.slices);
+  check(level1.payload != level0.payload, "level 1 and level 0 give the same payload, the runs cannot tell levels apart");
+  foreach (zero[i]) begin
+    string what;
+    probe_rc_run(zero[i], other);
+    what = $sformatf("with T%0d alone at 0, against T1 alone", zero[i]);
+    check_value({"degraded slices ", what}, other.degraded, other.slices);
+    check_value({"INTRA blocks ", what}, other.intra, level1.intra);
+    check_value({"RAW blocks ", what}, other.raw, level1.raw);
+    check_value({"SKIP blocks ", what}, other.skip, level1.skip);
+    check_value({"LATENT blocks ", what}, other.latent, level1.latent);
+    check_value({"payload words ", what}, other.payload, level1.payload);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_restart_reset_state
 // ----------------------------------------------------------------------------
 // Every writable register and both weight banks hold values of their own,
@@ -1392,6 +1475,7 @@ task automatic run_tests_probe_regs(output bit found);
     "probe_idle_timeout_edge":   fork test_probe_idle_timeout_edge(); join
     "probe_log_late_block":      fork test_probe_log_late_block(); join
     "probe_weight_repair":       fork test_probe_weight_repair(); join
+    "probe_rc_threshold_count":  fork test_probe_rc_threshold_count(); join
     default: found = 1'b0;
   endcase
 endtask
