@@ -549,14 +549,24 @@ endtask
 // ----------------------------------------------------------------------------
 // probe_bank_count
 // ----------------------------------------------------------------------------
-// With the coder's credit held low nothing is coded, as behind a held link,
-// so BANK_COUNT counts every accepted header. Frame 1 has its one slice,
-// frames 2 to 4 none (header and trailer), so the block holds at most four
-// frames and four slices: the four headers are accepted and the fifth waits
-// (interface specification, section 3.5). Frames 1 and 2 use bank 1, then a
-// swap puts frames 3 and 4 on bank 0, so BANK_COUNT reads 0x0202, and the
-// shadow bank refuses every weight write while the shadow configuration
-// takes writes. Once released, bank 1's frames end before bank 0's.
+// BANK_COUNT counts a frame from its header until its end is coded, and the
+// input holds a header with four frames in the block or the slice queue full
+// (interface specification, sections 3.5 and 12.5).
+//
+// With the coder's credit held low no record is issued, so the 8-entry slice
+// queue binds first. Frame 1 (one slice) and frame 2 (no rows) take three
+// entries each, frame 3's header the seventh, and its trailer, before its
+// last row, closes it: its missing slice takes the eighth and its end waits,
+// so the frame stays closing, STATUS bit 1 stays set and frame 4's header
+// waits. Frames 1 and 2 use bank 1, a swap puts frame 3 on bank 0, so
+// BANK_COUNT reads 0x0201, and the shadow bank refuses every weight write
+// while the shadow configuration takes writes. Released, bank 1's frames end
+// before bank 0's.
+//
+// With the link held instead, records wait in the coder FIFO once the output
+// buffer is full, so the queue drains and the four-frame limit binds: noise
+// frames fill the buffer until a header waits, and BANK_COUNT then holds
+// exactly four frames, never more.
 task automatic test_probe_bank_count();
   frame_c    f[6];
   bit [31:0] set_default[260];
@@ -565,6 +575,10 @@ task automatic test_probe_bank_count();
   int        base_headers;
   int        polls;
   int        bank0_held;
+  int        frames;
+  int        most;
+  int        still;
+  longint    frames_out;
 
   setup(8, 8);
   reg_write(A_WDOG_LIMIT, 32'h0);
@@ -598,13 +612,12 @@ task automatic test_probe_bank_count();
   reg_read(A_BANK_COUNT, value);
   $display("BANK_COUNT %08h with %0d headers accepted since the stall, source jobs %0d of %0d",
            value, headers_accepted - base_headers, u_source.jobs_done, u_source.jobs_submitted);
-  check_value("headers accepted with the coder stalled, at most four frames in the block",
-              headers_accepted - base_headers, 4);
-  check(s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0, "the input is not held with the coder stalled");
-  check_value("BANK_COUNT bank 1 with frames 1 and 2 held", value[11:8], 2);
-  check_value("BANK_COUNT bank 0 with frames 3 and 4 held", value[3:0], headers_accepted - base_headers - 2);
-  reg_check(A_STATUS, 32'h0, "STATUS.active bank and swap pending with the frames held", 32'h9);
-  counter_check(C_FRAMES_IN, 1 + headers_accepted - base_headers);
+  check_value("headers accepted with the coder stalled and the slice queue full", headers_accepted - base_headers, 3);
+  check(s_axis_tvalid === 1'b1 && s_axis_tuser === 2'd1 && s_axis_tready === 1'b0,
+        "frame 4's header is not held with the slice queue full");
+  check_value("BANK_COUNT with frames 1 to 3 held", value, 32'h0000_0201);
+  reg_check(A_STATUS, 32'h2, "STATUS with frame 3 closing and bank 0 active", 32'hB);
+  counter_check(C_FRAMES_IN, 4);
   counter_check(C_FRAMES_OUT, 1);
 
   // bank 1 is the shadow bank and holds two frames
@@ -632,20 +645,61 @@ task automatic test_probe_bank_count();
   check_value("BANK_COUNT once the frames have drained", value, 0);
   wait (u_source.jobs_done == u_source.jobs_submitted);
   drain(6);
-  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the stalled frames");
 
   // bank 1 takes weight writes again
   reg_write(A_SH_W_SET_ID, 32'h44);
   reg_check(A_SH_W_SET_ID, 32'h44, "SH_W_SET_ID once bank 1 is free");
   reg_write(A_SH_W_SET_ID, 32'h0);
-
-  report_stats();
   check_clean_run(6);
+  counter_check(C_TRUNCATED_FRAMES, 3);
+  counter_check(C_MISSING_SLICES, 3);
+  log_count_check(3);
+  for (int n = 0; n < 3; n++) log_check(n, LOG_TRUNCATED, 0 | (TRUNC_TRAILER << 9), n + 2);
+
+  // the link held: noise frames until a header waits
+  u_sink.mode = READY_HOLD;
+  base_headers = int'(headers_accepted);
+  fork
+    for (int n = 0; n < 200 && u_sink.mode == READY_HOLD; n++)
+      u_source.send_frame(workload_frame(PM_WL_NOISE, n, 8, 8));
+  join_none
+  most  = 0;
+  still = 0;
+  polls = 0;
+  while (still < 300 && polls < 20_000) begin
+    int before_read;
+    before_read = int'(headers_accepted);
+    reg_read(A_BANK_COUNT, value);
+    polls++;
+    if (int'(value[3:0]) + int'(value[11:8]) > most) most = int'(value[3:0]) + int'(value[11:8]);
+    if (int'(value[3:0]) + int'(value[11:8]) > 4)
+      fail($sformatf("BANK_COUNT reads %08h, more than four frames in the block", value));
+    if (int'(headers_accepted) == before_read && s_axis_tvalid === 1'b1 && s_axis_tuser === 2'd1 &&
+        s_axis_tready === 1'b0) still++;
+    else still = 0;
+  end
+  frames = int'(headers_accepted) - base_headers;
+  reg_read(A_BANK_COUNT, value);
+  read_counter(C_FRAMES_OUT, frames_out);
+  $display("link held: %0d noise frames accepted, %0d frames out, BANK_COUNT %08h, at most %0d frames counted, occupancy %0d",
+           frames, frames_out, value, most, link_occupancy());
+  check(still >= 300, "no header waited with the link held");
+  check_value("frames in the block with a header waiting behind the held link",
+              int'(value[3:0]) + int'(value[11:8]), 4);
+  check_value("frames accepted less frames ended, against BANK_COUNT", 6 + frames - frames_out,
+              int'(value[3:0]) + int'(value[11:8]));
+  u_sink.mode = READY_ALWAYS;
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  frames = int'(headers_accepted) - base_headers;
+  drain(6 + frames);
+  report_stats();
+  check_clean_run(6 + frames);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
   counter_check(C_TRUNCATED_FRAMES, 3);
   counter_check(C_MISSING_SLICES, 3);
   error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_SLICES));
   log_count_check(3);
-  for (int n = 0; n < 3; n++) log_check(n, LOG_TRUNCATED, 0 | (TRUNC_TRAILER << 9), n + 2);
   irq_status_check(7'h01);
 endtask
 
