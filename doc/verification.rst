@@ -224,11 +224,13 @@ probe_swap_meet                swap request in the cycle of a header (taken by
                                both CRCs at once after the swap, the banks
                                exchanged and the shadow configuration kept,
                                set ID and E of every frame header
-probe_bank_count               coder stalled: one header per frame counted in
-                               BANK_COUNT on each bank, at most four frames
-                               held, shadow bank refusing every weight write,
-                               shadow configuration writable, bank 1's frames
-                               ending before bank 0's
+probe_bank_count               coder stalled: the slice queue full after
+                               three frames, a closing frame holding the
+                               input, BANK_COUNT per bank, shadow bank
+                               refusing every weight write, shadow
+                               configuration writable, bank 1's frames ending
+                               before bank 0's; link held: a header waits
+                               with exactly four frames counted, never more
 probe_restart_discard          restart with the coder stalled: frames not
                                started are discarded, their bank counts drop
                                and the bank takes writes, input closed while
@@ -717,13 +719,6 @@ confined to.
        registers (346 bits) written in every cycle, where the README and
        ``make synth`` record 17 (342). The two more are the packer's write
        limit and the link's port-open flag.
-   * - Input held with three frames in the block (``probe_bank_count``)
-     - With the coder's credit held low, as behind a held link, a frame with
-       one slice and two frames with none are accepted, and the next header
-       is refused, where section 3.5 of the specification holds the input
-       only with four frames or eight slices in the block. STATUS shows the
-       frame open after the third frame's trailer was accepted. Every frame
-       is coded correctly once the coder runs again.
 
 8. Upset Campaign
 =================

@@ -515,7 +515,3 @@ latent_swap_upset_voters.timeout        := 600
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
 
-# the input refuses a header with three frames and three slices in the
-# block while the coder has no credit, before the four-frame limit
-KNOWN_FAILING                           += probe_bank_count
-
