@@ -1056,6 +1056,52 @@ task automatic test_probe_weight_repair();
   error_counters_zero(32'(1) << C_TMR_CORRECTIONS);
   log_count_check(2);
   irq_status_check(7'h02);
+
+  // A flip in the shadow bank's byte (5, 1) k cycles before the edge of a
+  // write of that byte: the byte is written after, or in the cycle of, its
+  // parity error, so it is not in error afterwards (section 12.6). With
+  // k = 0 the flip follows the write, and the byte is in error until it is
+  // written again.
+  reg_read(A_STATUS, value);
+  weight_upset_bank = 1 - int'(value[0]);
+  for (int k = 4; k >= 0; k--) begin
+    bit     err;
+    longint write_edge;
+    longint flip_cycle;
+    fork
+      begin
+        wait_cycles(3);
+        u_apb.write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD], err,
+                    4'(1) << WEIGHT_UPSET_BYTE);
+        write_edge = u_apb.done_cycle;
+      end
+      begin
+        if (k == 0) wait_cycles(8);
+        else wait_cycles(5 - k);
+        -> weight_upset;
+        flip_cycle = cycle - 1;
+      end
+    join
+    wait_cycles(5);
+    check(!err, $sformatf("shadow byte write with a flip %0d cycles before its edge returned pslverr", k));
+    if (k > 0) check_value("edges between the flip and the byte write", write_edge - flip_cycle, k);
+    else check(flip_cycle > write_edge, "the flip did not follow the byte write");
+    reg_read(A_STATUS, value);
+    if (k > 0) begin
+      check_value($sformatf("STATUS bank error bits after a byte write %0d cycles after the flip", k),
+                  value[5:4], 0);
+      reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD],
+                $sformatf("SH_WEIGHT after a byte write %0d cycles after the flip", k));
+    end else begin
+      check_value("STATUS bank error bits after a flip that follows the byte write", value[5:4],
+                  2'b01 << weight_upset_bank);
+      reg_write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD], 1'b0,
+                4'(1) << WEIGHT_UPSET_BYTE);
+      wait_cycles(5);
+      reg_read(A_STATUS, value);
+      check_value("STATUS bank error bits after the byte was written again", value[5:4], 0);
+    end
+  end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1392,8 +1438,9 @@ endtask
 // Log details at the edges of their fields on an 8 x 256 ROI: row positions
 // 0 and 255, 32-bit frame and trailer numbers, rows with more than one fault
 // (one counter and one entry each, the first fault of the list), exactly 16
-// entries without overflow, the 17th error setting it, and LOG_CLEAR
-// emptying the log and its overflow bit but not IRQ_STATUS.
+// entries without overflow, the 17th error setting it, LOG_CLEAR emptying
+// the log and its overflow bit but not IRQ_STATUS, and frame numbers
+// wrapping from 0xFFFF_FFFF to 0 without a gap.
 task automatic probe_row_end(input frame_c f, input int row, input int index, input bit bad_crc);
   bit [127:0] beat;
   beat        = '0;
@@ -1422,8 +1469,8 @@ task automatic test_probe_log_fields();
   probe_row_end(f, 5, 77, 1'b1);                      // length, index, CRC
   u_source.send_row_data(f, 6, 1);
   probe_row_end(f, 6, 200, 1'b1);                     // index, CRC
-  u_source.send_row_data(f, 7, 2);
-  probe_row_end(f, 7, 3, 1'b0);                       // length (long), index
+  u_source.send_row_data(f, 7, 300);
+  probe_row_end(f, 7, 3, 1'b0);                       // length (300 beats), index
   u_source.send_rows(f, 8, 99);
   u_source.send_row_data(f, 100, 1);
   probe_row_end(f, 100, 100, 1'b1);                   // CRC
@@ -1435,12 +1482,12 @@ task automatic test_probe_log_fields();
   counter_check(C_ROW_CRC_ERRORS, 3);
   counter_check(C_ROW_LENGTH_ERRORS, 2);
   counter_check(C_ROW_INDEX_ERRORS, 1);
-  counter_check(C_DROPPED_BEATS, 1);
+  counter_check(C_DROPPED_BEATS, 299);
   log_count_check(6);
   log_check(0, LOG_ROW_CRC, 0, 1);
   log_check(1, LOG_ROW_LENGTH, 5 | (0 << 8), 1);
   log_check(2, LOG_ROW_INDEX, 6 | (200 << 8), 1);
-  log_check(3, LOG_ROW_LENGTH, 7 | (2 << 8), 1);
+  log_check(3, LOG_ROW_LENGTH, 7 | (300 << 8), 1);
   log_check(4, LOG_ROW_CRC, 100, 1);
   log_check(5, LOG_ROW_CRC, 255, 1);
 
@@ -1498,11 +1545,19 @@ task automatic test_probe_log_fields();
   log_count_check(1);
   log_check(0, LOG_ROW_LENGTH, 9 | (0 << 8), gap_number + 4);
 
+  // frame numbers wrap: 0xFFFF_FFFF is a gap, 0 after it is not
+  next_number = 32'hFFFF_FFFF;
+  send_workload(PM_WL_BEAMLINE, 7, 2, 8, 256);
+  drain(9);
+  counter_check(C_FRAME_GAPS, 2);
+  log_count_check(2);
+  log_check(1, LOG_FRAME_GAP, 24'hFF_FFFF, 32'hFFFF_FFFF);
+
   report_stats();
-  check_frames_decoded(7);
+  check_frames_decoded(9);
   check_sequence(0);
-  counter_check(C_FRAMES_IN, 7);
-  counter_check(C_FRAMES_OUT, 7);
+  counter_check(C_FRAMES_IN, 9);
+  counter_check(C_FRAMES_OUT, 9);
   counter_check(C_ROW_CRC_ERRORS, 10);
   counter_check(C_ROW_LENGTH_ERRORS, 3);
   error_counters_zero((32'(1) << C_ROW_CRC_ERRORS) | (32'(1) << C_ROW_LENGTH_ERRORS) |
