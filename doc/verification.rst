@@ -240,9 +240,11 @@ probe_idle_timeout_edge        trailer after IDLE_TIMEOUT - 1 and
                                truncated by the timeout, IDLE_TIMEOUT 0
 probe_log_fields               log details at the ends of their fields (rows
                                0 and 255, 32-bit frame and trailer numbers,
-                               250 rows), rows with several faults counted
-                               and logged once, exactly 16 entries, overflow
-                               by the 17th, LOG_CLEAR clearing the overflow
+                               250 rows, 300 data beats), rows with several
+                               faults counted and logged once, exactly 16
+                               entries, overflow by the 17th, LOG_CLEAR
+                               clearing the overflow, frame numbers wrapping
+                               without a gap
 probe_log_late_block           two uncorrectable words of one block read
                                after the next header: one entry naming the
                                last header accepted, both words counted
@@ -250,7 +252,9 @@ probe_weight_repair_rh0        weight parity flip in the active bank: count,
                                log, STATUS bit, no LATENT on the bank; repair
                                by swap and byte write, with a flip back and a
                                write without the byte's strobe leaving the
-                               error; LATENT again once swapped back
+                               error; LATENT again once swapped back; a byte
+                               written 1 to 4 cycles after its flip not in
+                               error, one flipped after its write in error
 probe_restart_reset_state      every writable register and both banks
                                written: a restart keeps them, the log,
                                counters and the held output buffer; rst_n
@@ -262,6 +266,10 @@ probe_rc_threshold_count       T1, T4 and T7 each alone at 0, the others at
                                4,095: every slice at the same level, the
                                count of thresholds reached, from reset three
                                times; identical modes and payload
+probe_irq_w1c_meet             W1C of IRQ_STATUS.WATCHDOG one cycle before,
+                               in and one cycle after the expiry sets it,
+                               each run from reset: only the W1C after the
+                               set clears the bit
 probe_flush_occupancy          FLUSH_TIMEOUT 0 holds a partial packet, STATUS
                                shows its words, and a timeout sends them with
                                that payload length

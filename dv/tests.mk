@@ -479,6 +479,9 @@ probe_log_late_block.timeout            := 120
 TOP_TESTS                               += probe_rc_threshold_count
 probe_rc_threshold_count.timeout        := 180
 
+TOP_TESTS                               += probe_irq_w1c_meet
+probe_irq_w1c_meet.timeout              := 180
+
 TOP_TESTS                               += probe_weight_repair_rh0
 probe_weight_repair_rh0.params          := RAD_HARD=0
 probe_weight_repair_rh0.timeout         := 180

@@ -1188,6 +1188,89 @@ task automatic test_probe_rc_threshold_count();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_irq_w1c_meet
+// ----------------------------------------------------------------------------
+// A W1C of IRQ_STATUS bit 2 one cycle before, in and one cycle after the
+// cycle in which a watchdog expiry sets it. The cause set in the cycle of
+// the W1C stays set (section 12.4), so only the W1C after it clears the bit.
+// irq is enabled for bit 2 alone and follows the register at the same edge,
+// as the mask write of the first run checks, so its rise marks the edge at
+// which the bit is set. Each run starts from reset with the same
+// stimulus, the first without a W1C to measure the expiry's delay.
+task automatic probe_w1c_run(input int delay, input int offset, output longint set_edge,
+                             output longint write_edge, output bit final_bit);
+  int        target;
+  bit [31:0] value;
+  setup(64, 64);
+  reg_write(A_WDOG_LIMIT, 32'(WDOG_TEST_LIMIT));
+  reg_write(A_CTRL, 32'h0);
+  reg_write(A_IRQ_MASK, 32'h04);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 64));
+  drain(1);
+  fork
+    send_workload(PM_WL_BEAMLINE, 1, 2, 64, 64);
+  join_none
+  wait (headers_accepted >= 2 && u_source.frame_row >= 16);
+  next_cycle();
+  stall_core(WDOG_TEST_LIMIT);
+  write_edge = -1;
+  if (delay >= 0) begin
+    // the write completes two edges after its request
+    target = WDOG_TEST_LIMIT + delay + offset - 2;
+    while (stall_run < target) next_cycle();
+    check_value("stall cycles at the W1C request", stall_run, target);
+    reg_write(A_IRQ_STATUS, 32'h4);
+    write_edge = u_apb.done_cycle;
+  end
+  wait_expiry(WDOG_TEST_LIMIT);
+  // irq_rise is the first edge that samples irq high, one after its change
+  set_edge = irq_rise - 1;
+  release_core();
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(3);
+  counter_check(C_WATCHDOG_EXPIRIES, 1);
+  reg_read(A_IRQ_STATUS, value);
+  final_bit = value[2];
+  if (delay < 0) begin
+    // irq follows IRQ_MASK at the edge of the write, which the timing of
+    // the later runs rests on
+    check(irq === 1'b1, "irq low with WATCHDOG set and enabled");
+    reg_write(A_IRQ_MASK, 32'h0);
+    check(irq === 1'b0, "irq does not follow IRQ_MASK at the edge of the write, so its rise does not mark the set");
+  end
+  report_stats();
+  check_clean_run(3);
+  if (pm_errors() != 0) begin
+    fail($sformatf("the model found %0d mismatches", pm_errors()));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+  end
+endtask
+
+task automatic test_probe_irq_w1c_meet();
+  longint set_edge;
+  longint write_edge;
+  longint reached;
+  bit     final_bit;
+  int     delay;
+  int     offsets[3] = '{-1, 0, 1};
+
+  probe_w1c_run(-1, 0, set_edge, write_edge, final_bit);
+  delay = int'(set_edge - stall_reached);
+  $display("expiry sets IRQ_STATUS.WATCHDOG %0d cycles after the stall reached WDOG_LIMIT", delay);
+  check(final_bit, "IRQ_STATUS.WATCHDOG not set without a W1C");
+  foreach (offsets[i]) begin
+    probe_w1c_run(delay, offsets[i], set_edge, write_edge, final_bit);
+    reached = stall_reached;
+    $display("W1C at edge %0d, bit set at edge %0d: IRQ_STATUS.WATCHDOG %0b afterwards",
+             write_edge, set_edge, final_bit);
+    check_value("delay of the expiry in this run", set_edge - reached, delay);
+    check_value("edges from the bit's set to the W1C", write_edge - set_edge, offsets[i]);
+    check_value($sformatf("IRQ_STATUS.WATCHDOG after a W1C %0d cycles from its cause", offsets[i]),
+                final_bit, (write_edge <= set_edge) ? 1 : 0);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_restart_reset_state
 // ----------------------------------------------------------------------------
 // Every writable register and both weight banks hold values of their own,
@@ -1585,6 +1668,7 @@ task automatic run_tests_probe_regs(output bit found);
     "probe_log_late_block":      fork test_probe_log_late_block(); join
     "probe_weight_repair":       fork test_probe_weight_repair(); join
     "probe_rc_threshold_count":  fork test_probe_rc_threshold_count(); join
+    "probe_irq_w1c_meet":        fork test_probe_irq_w1c_meet(); join
     default: found = 1'b0;
   endcase
 endtask
