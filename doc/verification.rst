@@ -210,14 +210,15 @@ probe_apb_sweep_lite           answer, all others (0xC00 to 0xFFC included)
                                read-only addresses, also without strobes,
                                change nothing; W1C and W1S need bit 0 and its
                                strobe; reads have no side effect; SH_ROI
-                               checked on its fields, also with strobes
+                               checked on its fields after the strobes merge;
+                               SH_CODING refused with a swap pending
 probe_irq_causes               every IRQ_STATUS bit set by its own cause in one
                                run (restart, corrected and uncorrectable
                                reference words, 17 bad rows, all thresholds 0,
                                watchdog): exact counters and log, bits 3 to 6
                                off irq under the reset mask, IRQ_MASK walked
                                bit by bit and W1C bit by bit with irq
-                               following within one cycle
+                               changing at the edge of each write
 probe_swap_meet                swap request in the cycle of a header (taken by
                                the next header), second request in the cycle
                                a header takes the pending one (no effect),
@@ -257,7 +258,8 @@ probe_weight_repair_rh0        weight parity flip in the active bank: count,
                                error, one flipped after its write in error
 probe_restart_reset_state      every writable register and both banks
                                written: a restart keeps them, the log,
-                               counters and the held output buffer; rst_n
+                               counters, the held output buffer and a pending
+                               swap, which the next header takes; rst_n
                                under traffic with irq high and an APB read
                                held through it (ports closed to edge 3, read
                                of the reset value at edge 4), every reset

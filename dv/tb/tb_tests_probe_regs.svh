@@ -95,14 +95,14 @@ task automatic probe_irq_steady(input bit expected, input int cycles, input stri
   end
 endtask
 
-// A register write whose effect on irq is due by the next edge. The
-// specification gives no cycle count for the registered output, so the edge
-// of the write itself may show either value.
+// A register write that changes irq. irq is registered from the values that
+// IRQ_STATUS and IRQ_MASK take at an edge, so it changes at the edge of the
+// write.
 task automatic probe_irq_write(input bit [11:0] addr, input bit [31:0] data, input bit old_value,
                                input bit after, input string what, input bit [3:0] strb = 4'hF);
+  if (irq !== old_value) fail($sformatf("irq is %b before %s, expected %b", irq, what, old_value));
   reg_write(addr, data, 1'b0, strb);
-  if (irq !== old_value && irq !== after)
-    fail($sformatf("irq is %b at the edge of %s, expected %b or %b", irq, what, old_value, after));
+  if (irq !== after) fail($sformatf("irq is %b at the edge of %s, expected %b", irq, what, after));
   next_cycle();
   if (irq !== after) fail($sformatf("irq is %b one cycle after %s, expected %b", irq, what, after));
 endtask
@@ -250,7 +250,13 @@ task automatic test_probe_apb_sweep();
   reg_write(A_SH_ROI, 32'h0100_0008);
   reg_check(A_SH_ROI, 32'h0100_0008, "SH_ROI 8 x 256");
 
-  // strobed SH_ROI writes whose data and result are both legal
+  // strobed SH_ROI writes, checked on the value after the strobes merge
+  reg_write(A_SH_ROI, 32'h0100_0100);
+  reg_write(A_SH_ROI, 32'h0000_0000, 1'b0, 4'b0001);
+  reg_check(A_SH_ROI, 32'h0100_0100, "SH_ROI 256 x 256 after byte 0 alone written with 0");
+  reg_write(A_SH_ROI, 32'h0010_0018);
+  reg_write(A_SH_ROI, 32'h0000_0100, 1'b1, 4'b0010);
+  reg_check(A_SH_ROI, 32'h0010_0018, "SH_ROI 24 x 16 after byte 1 alone written with 1 (width 280)");
   reg_write(A_SH_ROI, 32'h0010_0040);
   reg_write(A_SH_ROI, 32'h0010_0018, 1'b0, 4'b0001);
   reg_check(A_SH_ROI, 32'h0010_0018, "SH_ROI after width 24 in byte 0 alone");
@@ -261,9 +267,12 @@ task automatic test_probe_apb_sweep();
   reg_write(A_SH_ROI, 32'h0100_0100);
   reg_check(A_SH_ROI, 32'h0100_0100, "SH_ROI restored");
 
-  // still nothing else moved, and the block still codes
+  // still nothing else moved, and the block still codes. SH_CODING is a
+  // shadow register, refused with the swap pending in every build.
   reg_check(A_STATUS, 32'h0, "STATUS at the end of the sweep");
   set_roi(32, 32);
+  reg_write(A_SH_CODING, 32'h2, 1'b1);
+  reg_check(A_SH_CODING, LATENT ? 32'h1 : 32'h0, "SH_CODING after a write refused with the swap pending");
   send_workload(PM_WL_BEAMLINE, 0, 2, 32, 32);
   drain(2);
   report_stats();
@@ -1274,8 +1283,9 @@ endtask
 // probe_restart_reset_state
 // ----------------------------------------------------------------------------
 // Every writable register and both weight banks hold values of their own,
-// the log and counters hold entries. A restart keeps all of it, and the
-// words held in the output buffer behind a held link. rst_n under traffic
+// the log and counters hold entries. A restart keeps all of it, the words
+// held in the output buffer behind a held link and a pending swap request,
+// which the next header takes. rst_n under traffic
 // then brings back every reset value, with an APB read held through reset
 // completing at edge 4, and the next frames are not checked for a gap.
 task automatic test_probe_restart_reset_state();
@@ -1343,6 +1353,9 @@ task automatic test_probe_restart_reset_state();
   reg_read(A_STATUS, occupancy);
   $display("output-buffer occupancy %0d with frame 2 held", occupancy[27:16]);
   check(occupancy[27:16] != 0, "STATUS shows an empty output buffer with frame 2 held");
+  reg_write(A_COMMAND, 32'h2);
+  reg_read(A_STATUS, occupancy);
+  check(occupancy[3] == 1'b1, "STATUS shows no swap pending after the request");
   probe_snapshot(saved);
 
   // restart: nothing of it is lost
@@ -1356,11 +1369,20 @@ task automatic test_probe_restart_reset_state();
   log_count_check(2);
   log_check(0, LOG_ROW_CRC, 9, 1);
   log_check(1, LOG_RESTART, 0, 2);
+  // the swap request survived the restart, and frame 3 takes it
   u_sink.mode = READY_ALWAYS;
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 3, 64, 64));
   drain(4);
   report_stats();
   check_clean_run(4);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after frame 3 took the swap kept by the restart");
+  reg_check(A_STATUS, occupancy ^ 32'h9, "STATUS after frame 3 took the swap", 32'h9);
+  if (LATENT) begin
+    frame_note_t note;
+    check_active_set(set_b, "set B after the swap kept by the restart");
+    note = frame_note(3);
+    check_value("weight-set ID of frame 3", note.set_id, 8'h3D);
+  end
 
   // rst_n in frame 4 with traffic and irq high, an APB read of IRQ_MASK
   // held through it
