@@ -143,9 +143,11 @@ BUILD_TIMEOUT      ?= 2400
 
 # Line, branch and user coverage of every Verilator image, and the data file
 # of each run, which make coverage merges. The run options are expanded for
-# each run, so they name the run's own file with $*. The top-level images
-# leave the common cells to the unit tests, because their thousands of
-# instances in the triplicated state grew the C++ of those images by a third.
+# each run, so they name the run's own file with $*. The common cells are
+# counted in their own unit tests only (VL_COVERAGE_UNIT_VLT), and every
+# other image leaves them out (VL_COVERAGE_TOP_VLT), because their thousands
+# of instances in the triplicated state grew the C++ of the top-level images
+# by a third and the CPU time of the wstore image by half.
 VL_COVERAGE_FLAGS     ?= --coverage-line --coverage-user
 VL_COVERAGE_UNIT_VLT  ?= dv/coverage.vlt
 VL_COVERAGE_TOP_VLT   ?= dv/coverage_top.vlt
@@ -158,6 +160,11 @@ VL_COVERAGE_RUN_FLAGS ?= +verilator+coverage+file+$(TEST_DIR)/$*.coverage.dat
 # RTL of the reduced builds is reached by the unit tests of both settings.
 VL_FULL_IMAGE             ?= _top
 VL_COVERAGE_REDUCED_FLAGS ?= --coverage-user
+
+# Gate deduplication merges nothing in the top-level testbench, yet it took
+# seven of the eight CPU minutes that Verilator itself spent on each image.
+# Without it the C++ of the image is the same, byte for byte.
+VL_TOP_FLAGS ?= -fno-dedup
 
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
@@ -201,8 +208,9 @@ image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdi
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
 image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
-image_groups   = $(if $(call image_is_top,$1),--output-groups 0)
-image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_UNIT_VLT)))
+image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS))
+image_vlt      = $(if $(filter dv/unit/common/%,$(call image_files,$1)),$(VL_COVERAGE_UNIT_VLT),$(VL_COVERAGE_TOP_VLT))
+image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(call image_vlt,$1)))
 
 # A test runs on the simulators named in NAME.sims, or on every one.
 test_sims      = $(or $($1.sims),$(SIMULATORS))
@@ -256,7 +264,7 @@ $(VL_IMAGES): vl-image-%:
 	  $(VERILATOR) --binary --assert --timing \
 	  --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
-	  --output-split 5000 --output-split-cfuncs 500 $(call image_groups,$*) \
+	  --output-split 5000 --output-split-cfuncs 500 $(call image_top_opts,$*) \
 	  -CFLAGS $(call image_opt,$*) \
 	  $(call image_coverage,$*) \
 	  --top-module $(call image_top,$*) \
