@@ -168,8 +168,12 @@ smoke.timeout                           := 120
 TOP_TESTS                               += smoke_backpressure
 smoke_backpressure.timeout              := 120
 
+# The 200 frames run on the team's simulator only, where they take about a
+# fifth of Verilator's time. Verilator runs the first 20 of them in
+# workload_20.
 TOP_TESTS                               += workload_200
 workload_200.timeout                    := 1200
+workload_200.sims                       := poppy
 
 TOP_TESTS                               += workload_20
 workload_20.timeout                     := 300
@@ -297,9 +301,13 @@ TOP_TESTS                               += smoke_lite
 smoke_lite.params                       := LATENT=0
 smoke_lite.timeout                      := 120
 
+# The LATENT=0 image is built without optimization, on which these 20
+# frames took Verilator over two minutes, so they run on the team's
+# simulator only. The other LATENT=0 tests run on both.
 TOP_TESTS                               += workload_20_lite
 workload_20_lite.params                 := LATENT=0
 workload_20_lite.timeout                := 300
+workload_20_lite.sims                   := poppy
 
 TOP_TESTS                               += err_lb_double_lite
 err_lb_double_lite.params               := LATENT=0
