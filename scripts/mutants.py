@@ -512,7 +512,7 @@ def main():
 
     step = commands.add_parser("run", help="run the rows of the enabled units")
     step.add_argument("--build-dir", default="build")
-    step.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    step.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     step.add_argument("--timeout", type=float, default=1800)
     step.add_argument("--proof-jobs", type=int, default=1, help="partitions an eqy proof runs at once")
     step.add_argument("--only", nargs="*", metavar="ID")
