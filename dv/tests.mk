@@ -168,9 +168,8 @@ smoke.timeout                           := 120
 TOP_TESTS                               += smoke_backpressure
 smoke_backpressure.timeout              := 120
 
-# The 200 frames run on the team's simulator only, where they take about a
-# fifth of Verilator's time. Verilator runs the first 20 of them in
-# workload_20.
+# The 200 frames run on the team's simulator only, where they take an eighth
+# of Verilator's time. Verilator runs the first 20 of them in workload_20.
 TOP_TESTS                               += workload_200
 workload_200.timeout                    := 1200
 workload_200.sims                       := poppy
@@ -302,7 +301,7 @@ smoke_lite.params                       := LATENT=0
 smoke_lite.timeout                      := 120
 
 # The LATENT=0 image is built without optimization, on which these 20
-# frames took Verilator over two minutes, so they run on the team's
+# frames took Verilator three and a half minutes, so they run on the team's
 # simulator only. The other LATENT=0 tests run on both.
 TOP_TESTS                               += workload_20_lite
 workload_20_lite.params                 := LATENT=0
