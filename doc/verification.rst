@@ -29,8 +29,8 @@ takes its expected values from the reference model's LATENT arithmetic.
 
 Every test runs on both simulators from a random initial state, with
 assertions on, on fixed seeds, and ends in a cycle watchdog if it stalls. The
-upset campaign (section 8) is the exception and runs on the team's simulator
-only.
+upset tests, the voter-checker tests and two workload tests run on the team's
+simulator only, for the reasons given in section 10.
 ``make test`` runs the model self-test, every unit test and every top-level
 test, and prints the count of passed and failed runs.
 
@@ -104,7 +104,9 @@ smoke_backpressure             the smoke stimulus at 32 x 32 with the sink
 workload_200                   200 beamline frames at full ROI, sink always
                                ready: no input stall, no degraded slice,
                                ratio at least 4.5 : 1, model agreement
-workload_20                    the first 20 frames of the same run
+workload_20                    the first 20 frames of the same run, on both
+                               simulators (``workload_200`` runs on the
+                               team's simulator only, section 10)
 flush_single_frame             one frame then silence, decoded after the flush
                                timeout
 roi_one_block, roi_odd         ROIs of one block and of odd shapes
@@ -826,7 +828,11 @@ for ``upset_unprotected``.
 top-level tests of the four shipped builds add to one count per source line.
 The images are built with the coverage options in ``VL_COVERAGE_FLAGS``, and
 each run leaves its counts in ``build/tests/<test>.coverage.dat``, which
-``scripts/coverage.py`` reads. No second set of images is built.
+``scripts/coverage.py`` reads. No second set of images is built. The common
+cells of ``rtl/common`` are counted in the images of their own unit tests
+only. On the data of a clean CI run, leaving them out of every other unit
+image changed no line or branch figure of the merge, and it cut the CPU time
+of the ``wstore`` image by a third.
 
 A line is covered when any instance executed it in any run. Branches are
 the arms of every ``if``, ``case`` and conditional operator, the empty
@@ -933,3 +939,42 @@ second reached the 40-minute build limit. The build without coverage was
 stopped unfinished after 37 minutes to free the machine, so the cost at the
 top level was not measured. From the unit figures, about a third more CPU
 time should be planned for the Verilator builds and runs.
+
+10. Simulators in CI
+====================
+
+``.ci/run`` must finish within 60 minutes on two cores. Every test runs on
+at least one simulator, and every shipped build runs its smoke test and most
+of its other top-level tests on both. The tests that run on the team's
+simulator only are listed in the following table with the reason. The run
+times are those of the last clean CI run of the earlier test list on two
+cores.
+
+============================== =================================================
+Test                           Reason
+============================== =================================================
+upset_campaign_0 to _3,        The injectors need a testbench image of their
+upset_unprotected              own, a fifth top-level image (section 8.5). Each
+                               run is compared with the run of the same
+                               stimulus without an upset on the same
+                               simulator.
+smoke_voters,                  The voter checker triples the run time and
+smoke_rh0_voters,              needs an image of its own (section 6). Unit test
+reset_mid_frame_voters,        ``common_tmr`` binds it on both simulators.
+latent_swap_upset_voters
+workload_200                   It ran 750 s on Verilator, the longest job of
+                               the run and the last to end, against 91 s on
+                               the team's simulator. The workload figures
+                               come from this full run. Verilator runs the
+                               first 20 frames of the same stimulus
+                               (``workload_20``), and the merged line, branch
+                               and cover-point coverage of that CI run was
+                               the same without it.
+workload_20_lite               The LATENT=0 image is compiled without
+                               optimization, on which these 20 frames ran
+                               217 s on Verilator against 29 s on the team's
+                               simulator. The other four top-level tests of
+                               that build run on both, and the coverage was
+                               the same without it.
+============================== =================================================
+
