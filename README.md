@@ -72,6 +72,10 @@ The test command, which CI runs through `.ci/run`, is
 make -k -j"$(nproc)" lint elab test formal mutants coverage
 ```
 
+`PDK_ROOT` must name the folder that holds `ihp-sg13g2`, because the unit
+test of the SRAM macros reads their models. `.ci/run` stops at the start
+without it.
+
 | Target    | What it does |
 |-----------|--------------|
 | `lint`    | Verilator `-Wall` and slang on each shipped build |
