@@ -136,8 +136,7 @@ VERILATOR_JOBS   ?= 2
 # Verilator joins its C++ files into one per build job. For the top-level
 # testbench one joined file of 33 MB took gcc over 8 CPU minutes at -O1,
 # where the same files one by one took about 5, so the top-level images
-# keep them apart. In the full image only the code that runs every cycle
-# takes VERILATOR_OPT. Its start-up code (a fifth of the C++) stays at -O0.
+# keep them apart.
 VERILATOR_OPT      ?= -O1
 VERILATOR_UNIT_OPT ?= -O0
 BUILD_TIMEOUT      ?= 2400
@@ -208,7 +207,7 @@ $(foreach t,$(TOP_TESTS),$(if $(call test_own_image,$t),,$(eval image$(call top_
 image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdir $(c:.c=.o))))
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
-image_opt      = $(if $(call image_is_full,$1),-MAKEFLAGS 'OPT_FAST=$(VERILATOR_OPT) OPT_GLOBAL=$(VERILATOR_OPT)',-CFLAGS $(VERILATOR_UNIT_OPT))
+image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
 image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS))
 image_vlt      = $(if $(filter dv/unit/common/%,$(call image_files,$1)),$(VL_COVERAGE_UNIT_VLT),$(VL_COVERAGE_TOP_VLT))
 image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(call image_vlt,$1)))
@@ -266,7 +265,7 @@ $(VL_IMAGES): vl-image-%:
 	  --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
 	  --output-split 5000 --output-split-cfuncs 500 $(call image_top_opts,$*) \
-	  $(call image_opt,$*) \
+	  -CFLAGS $(call image_opt,$*) \
 	  $(call image_coverage,$*) \
 	  --top-module $(call image_top,$*) \
 	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
