@@ -1106,14 +1106,17 @@ endtask
 // stalls: a partly received slice holds data beats for at most ROI-width
 // cycles, and the header after a frame closed early waits at most
 // 3 x ROI-width + 8 x M cycles for M missing slices of that frame.
-longint probe_header_stall[$];
+longint probe_header_stall[16];
+int     probe_header_index;
 longint probe_data_stall = 0;
 bit     probe_stall_watch = 1'b0;
 
 always @(posedge clk) begin
   if (probe_stall_watch && s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) begin
-    if (s_axis_tuser == 2'd1)
-      probe_header_stall[int'(headers_accepted)] = probe_header_stall[int'(headers_accepted)] + 1;
+    if (s_axis_tuser == 2'd1) begin
+      probe_header_index = int'(headers_accepted);
+      if (probe_header_index < 16) probe_header_stall[probe_header_index]++;
+    end
     else probe_data_stall++;
   end
 end
@@ -1128,8 +1131,7 @@ task automatic test_probe_partial_slices();
   setup(WIDTH, 256, 64);
   frames         = 0;
   partial_slices = 0;
-  probe_header_stall.delete();
-  for (int n = 0; n < 12; n++) probe_header_stall.push_back(0);
+  for (int n = 0; n < 16; n++) probe_header_stall[n] = 0;
   probe_data_stall  = 0;
   probe_stall_watch = 1'b1;
   measure_start();
