@@ -255,10 +255,12 @@ write makes the copies equal again, and that a feedback voter whose output
 is left free changes neither the output nor the two other copies.
 
 A register whose enable is tied to 1 has no hold path, and synthesis removes
-its feedback voters. This is the case for the sequencer state and phase, the
-watchdog count and expiry, the coder credit and admission timer, the
-packetizer quiet count and the port-open flags of the packetizer and the
-weight store (196 bits). Their
+its feedback voters. In the full build these are 20 registers of 354 bits,
+which the triplication check of ``make synth`` lists: the sequencer state
+and phase, the ring pointer of ``pag_mode``, the coder credit and admission
+timer, the packer's write limit, the packetizer quiet count and port-open
+flag, the weight store's port-open flag, bus and CRC read words, CRC index
+and pending flags, and the watchdog count, expiry and fired flags. Their
 copies all load the value that the unit computes from the output voter, so a
 transient in that voter or in the next-state logic reaches all three copies.
 Only a next-state logic of its own for each copy would cover this case.

@@ -463,5 +463,7 @@ The findings are listed in the following table.
        and the ring pointer of ``pag_mode``, and the known issues give 342
        and 346 bits.
      - low
-     - Open. Take the list and figure from the ``make synth`` report.
-     - ``make synth`` listing, not rerun.
+     - Fixed in the documents. Microarchitecture section 6, the README and
+       the known issues give the list and figure of the ``make synth``
+       report: 20 registers, 354 bits in the full build.
+     - ``make synth`` (triplication check listing).

@@ -825,7 +825,7 @@ one frame and nothing hangs, or which build it is confined to.
    * - One voter reaches all copies in a loaded cycle
      - A triplicated register loads all three copies from logic fed by its
        single output voter whenever its enable is high. In the full build 20
-       registers (353 bits, among them the sequencer state and phase, the
+       registers (354 bits, among them the sequencer state and phase, the
        watchdog count, the coder credit and the link's quiet count) are
        written in every cycle, so a transient in that voter can reach all
        copies (design review finding 20). ``make synth`` lists them. The

@@ -172,7 +172,7 @@ triplicated state after layout repair. KLayout DRC and LVS were not run.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 20 registers
-(353 bits) of the full build that are written in every cycle, which the check
+(354 bits) of the full build that are written in every cycle, which the check
 lists (`make synth`, triplication check).
 Equivalence checking and simulation of a routed netlist, the whole
 synthesized netlist proved equal as one job, and KLayout DRC and LVS are not
