@@ -759,12 +759,18 @@ testbench whose ``pag_top`` is a stand-in with the same ports, and
 7. Known Issues
 ===============
 
-Each known issue is listed with its reason in the following table. Only one
-of them is a known data corruption of the product build (LATENT=1,
-RAD_HARD=1): a transient in the coder's admission timer. Where another item
-concerns upsets, the row says why its effect stays within the requirement
-that an upset corrupts decoded output for at most the refresh period plus
-one frame and nothing hangs, or which build it is confined to.
+Each known issue is listed with its reason in the following table. The
+requirement that an upset corrupts decoded output for at most the refresh
+period plus one frame and that nothing hangs is met by the product build
+(LATENT=1, RAD_HARD=1) for an upset of one flip-flop or one RAM word, the
+upset that the requirements' campaign injects, with CTRL.WDOG_RESTART_EN set
+(its reset value is 0, so software sets it). Two rows are outside that: a
+single-event transient in combinational logic that the three copies of a
+register share, which the local triplication of the requirements does not
+cover and of which one case corrupts data (the coder's admission timer), and
+the hang that a lost frame end causes while CTRL.WDOG_RESTART_EN is clear.
+Where another item concerns upsets, the row says why its effect stays within
+the requirement or which build it is confined to.
 
 .. list-table::
    :header-rows: 1
