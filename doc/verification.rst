@@ -387,17 +387,12 @@ only by a flip of the poison map itself (``poison_flip_rh0``). The upset
 tests sample no block modes, because an upset in the decision pipeline can
 produce a pair that a fault-free design never does.
 
-The cover points are listed in the following table. ``make coverage`` is the
-target that measures them. The counts in the table were not taken from it;
-``make coverage`` hit every legal bin of every point in the last CI run.
-Verilator elaborated the testbench with the cover points and
-``--coverage-user`` without error, but the C++ build of that image did not
-finish on the shared machine, so no Verilator count has been measured.
-The counts are those printed by ``tb_cover.sv`` itself with ``+cover_report``
-in runs of the tests named on the team's simulator at seed 1, summed over
-those tests. The module counts every sample by value beside its covergroups,
-so these are the counts that the covergroup bins receive. For a covergroup
-the count is that of its least hit bin.
+The cover points are listed in the following table, with the counts that
+``make coverage`` printed in a clean-clone run of ``.ci/run`` (before the
+probe tests of section 3 and ``upset_hang_recovery`` were added). The count
+of a covergroup is the sum over its bins, with the bins hit beside it; the
+count of a cover property is the number of its matches. Every legal bin of
+every point was hit.
 
 .. list-table::
    :header-rows: 1
@@ -407,22 +402,22 @@ the count is that of its least hit bin.
      - Hit when
      - Kind
      - Tests that hit it
-     - Count (team's simulator)
+     - Count (``make coverage``)
    * - ``cp_mode_cause``
      - block mode (SKIP, LATENT, RAW, INTRA, substituted INTRA) against forcing cause (none, refresh, bad row, line-buffer error, reference double error, poison bit, first frame after reset, after restart, after ROI change)
      - covergroup, 12 bins
      - smoke, err_bad_crc, err_lb_double, err_ref_double_skip, poison_flip_rh0, restart_mid_frame, roi_change, roi_change_sizes, latent_e0 to latent_e3
-     - 1
+     - 299,440 (12 of 12 bins)
    * - ``cp_rate_level``
      - every level 0 to 7 reached, and left for another level
      - covergroup, 16 bins
      - noise_intra_backpressure, rate_control, latent_degraded
-     - 1
+     - 11,887 reached (8 of 8 bins), 44 left (8 of 8 bins)
    * - ``cp_ref_double_skip``
      - double reference error in a block whose other lines are within the SKIP bound and which has no other cause
      - cover property
      - err_ref_double_skip
-     - 1
+     - 2
    * - ``cp_swap_last_cycle_upset``
      - swap request in the cycle of a trailer beat, then a voter mismatch in ``pag_wstore`` within 8 cycles
      - cover property
@@ -432,7 +427,7 @@ the count is that of its least hit bin.
      - first frame after reset coded all INTRA, with the link held for 256 cycles or more while the input stalls behind it (also the separate backpressure item of the plan)
      - cover property
      - noise_intra_backpressure
-     - 1
+     - 2
    * - ``cp_crc_then_missing_trailer``
      - bad row CRC in a frame that is closed by the next header or the idle timeout
      - cover property
@@ -447,12 +442,12 @@ the count is that of its least hit bin.
      - every log code 0x01 to 0x0D requested
      - covergroup, 13 bins
      - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
-     - 1
+     - 97 (13 of 13 bins)
    * - ``cp_irq_bit``
      - every IRQ_STATUS bit 0 to 6 set by its cause
      - covergroup, 7 bins
      - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected
-     - 1
+     - 434 (7 of 7 bins)
    * - ``cp_reset_first_access``
      - after ``rst_n`` under traffic, an input beat, an APB transfer and an output word all complete at edge 4
      - cover property
@@ -467,22 +462,22 @@ the count is that of its least hit bin.
      - ROI change between 8 x 8, 256 x 256 and a non-square size, each of the six transitions
      - covergroup, 6 bins
      - roi_change_sizes
-     - 1
+     - 6 (6 of 6 bins)
    * - ``cp_latent_e``
      - LATENT block coded at E = 0, 1, 2 and 3
      - covergroup, 4 bins
      - latent_e0 to latent_e3
-     - 240
+     - 10,761 (4 of 4 bins)
    * - ``cp_latent_rejected_bound``
      - valid LATENT result missing the bound at a block that reaches step 5
      - cover property
      - most full-build tests, e.g. smoke
-     - 13,660
+     - 235,058
    * - ``cp_latent_rejected_cost``
      - LATENT within the bound but not cheaper than the winner of step 4
      - cover property
      - rate_control
-     - 17
+     - 19
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
