@@ -220,6 +220,14 @@ def prepare_job(modules, top, analysis, name, members, folder):
                 signals[signal] = directions[instance][port][1]
     inside = {signal for signal in signals if producer.get(signal, (None,))[0] in members}
 
+    # An input that is assumed equal to another output of its producer may be
+    # read through that output alone, so the other one enters the job as well
+    for (signal, _), value in assumed.items():
+        if signal in signals and signal not in inside and isinstance(value, tuple) \
+                and value[0] not in signals:
+            instance, port = producer[value[0]]
+            signals[value[0]] = directions[instance][port][1]
+
     def signal_bit(signal, bit):
         return f"{signal}[{bit}]" if signals.get(signal, 2) > 1 else signal
 
