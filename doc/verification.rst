@@ -528,10 +528,10 @@ reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
 the upset injectors and the probes of design internals, among them the
 on-chip reference snapshot, and the test ``restart_after_end``, which watches
 internal signals, so the netlist run checks the stream, the registers and the
-ports only. ``tools/README.rst`` describes both. On the current RTL the
-netlist test passed (1,906 cycles, no unknown control output), the wiring
-check passed, and 11 of the 12 jobs proved their units equal. The job of
-``pag_wstore`` with ``pag_mon`` differed, as listed in section 7.
+ports only. ``tools/README.rst`` describes both. On the RTL with the hang
+recovery the netlist test passed (1,906 cycles, no unknown control output),
+the wiring check passed, and 11 of the 12 jobs proved their units equal. The
+job of ``pag_wstore`` with ``pag_mon`` differed, as listed in section 7.
 
 ``make mutants`` applies each row of ``dv/mutants/table.csv`` to a copy of
 ``rtl/`` and runs the test named in the row, which must fail. Every row is a
@@ -574,9 +574,9 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
 outside CI. The layouts of ``pag_seq``, ``pag_bcode``, ``pag_mode`` and
 ``pag_wstore`` and their equivalence and triplication checks were made from
-the RTL before the coder-drain and weight-bank containment changes, and the
-equivalence check of the synthesized full build and the netlist test from
-the RTL before the hang recovery (section 7). The netlist test is one test at
+the RTL before the coder-drain and weight-bank containment changes (section
+7). The equivalence check of the synthesized full build and the netlist test
+were run on the RTL with the hang recovery. The netlist test is one test at
 a 32 x 32 ROI. KLayout DRC and
 LVS, simulation of a routed netlist and a netlist upset run are not run.
 
@@ -609,13 +609,16 @@ one frame and nothing hangs, or which build it is confined to.
      - Reason
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build, but not
-       with 1 ns to spare on every path. In the full build the estimate after
-       repair leaves 0.07 ns on the reference read paths against their budget
-       of the period less 1 ns, and with ideal clocks before repair the
-       reference SRAM to SECDED flag path misses by 0.78 ns. In the
-       RAD_HARD=0 lite build the estimate after repair leaves 0.01 ns on the
-       path from the packer's write limit into the coder's word stage, where
-       ideal clocks give 1.62 ns. The figures move by a few tenths of a
+       with 1 ns to spare on every path. On the RTL with the hang recovery,
+       the estimate after repair leaves 0.33 ns in the full build on the
+       reference read paths against their budget of the period less 1 ns,
+       and ideal clocks before repair leave 0.23 ns on the reference SRAM to
+       SECDED flag path. In the RAD_HARD=1 lite build the estimate leaves
+       0.004 ns on the path from the packer's write limit into the coder's
+       word stage, and with ideal clocks the reference SRAM to SECDED flag
+       path misses its budget by 0.79 ns. The RAD_HARD=0 builds keep 0.69 ns
+       (full, the monitor's counters) and 0.84 ns (lite, the packer's write
+       limit) by the estimate. The figures move by a few tenths of a
        nanosecond from run to run. The README gives the figures of each
        build. Laid out unit by unit (``make pnr``), every unit meets both
        corners with at least 1.03 ns of setup slack at the slow corner
@@ -655,7 +658,7 @@ one frame and nothing hangs, or which build it is confined to.
    * - One voter reaches all copies in a loaded cycle
      - A triplicated register loads all three copies from logic fed by its
        single output voter whenever its enable is high. In the full build 20
-       registers (353 bits, among them the sequencer state and phase, the
+       registers (354 bits, among them the sequencer state and phase, the
        watchdog count, the coder credit and the link's quiet count) are
        written in every cycle, so a transient in that voter can reach all
        copies (design review finding 20). ``make synth`` lists them. The
@@ -711,9 +714,10 @@ one frame and nothing hangs, or which build it is confined to.
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
    * - Synthesized netlist not proved equal in whole
-     - ``make eqcheck`` proved every kept unit of the full build's netlist
-       equal to the RTL but ``pag_wstore`` and ``pag_mon``, with ``pag_enc``
-       and ``pag_dec`` proved through their netlists synthesized alone. Input
+     - On the RTL with the hang recovery, ``make eqcheck`` proved every kept
+       unit of the full build's netlist equal to the RTL but ``pag_wstore``
+       and ``pag_mon``, with ``pag_enc`` and ``pag_dec`` proved through their
+       netlists synthesized alone. Input
        bits that synthesis dropped as constants or copies are driven so in
        the reading unit's proof and proved of the producer's RTL. The job of
        ``pag_wstore`` with ``pag_mon`` runs with resets that end off a clock
@@ -723,9 +727,13 @@ one frame and nothing hangs, or which build it is confined to.
        as their producers drive them and the triplicated resets tied to the
        synchronized reset, it still differed on the monitor's read data, at a
        read of a log entry 37 clocks into a trace in which the netlist's log
-       count read 16 and the RTL's 0. Its cause was not traced, so it is not
-       known whether the netlist or the job is at fault. The netlist test of
-       the full build passed.
+       count read 16 and the RTL's 0. On the RTL with the hang recovery it
+       differed on bit 0 of a read of log entry 3, eleven clocks after a
+       reset, in a trace whose register values do not follow from its inputs
+       (the netlist's count copies step from 0 to 14 in one clock). The trace
+       was not replayed in a simulator, so it is not known whether the
+       netlist, an input sequence that the block cannot produce or the job is
+       at fault. The netlist test of the full build passed.
    * - Four-state start of the decoder checker
      - Started from X with no random start state, the RTL run of
        ``smoke_backpressure`` fails the checker property ``a_result_latents``

@@ -103,8 +103,8 @@ from the full build unless the row says otherwise.
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
 | Hang points (lost frame end, lost column release) left stalled or wrong after the watchdog restart | 0 of 7 | 0 | `make test` (test `upset_hang_recovery`) |
-| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 11 of 12 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,924 bits | all jobs, 0 faults | `make eqcheck` |
-| Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
+| Synthesized full build on the RTL with the hang recovery: jobs proved equal to the RTL, top wiring faults | 11 of 12 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
+| Synthesized full build on the RTL with the hang recovery, from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/`, 92 Verilator runs of four builds | 100.0 % of lines, 99.5 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
 | `.ci/run` on eight cores, clean clone, empty HOME | 25 minutes (1,507 s) | within 30 minutes aimed | `bash .ci/run` |
@@ -113,17 +113,17 @@ from the full build unless the row says otherwise.
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
-build, all from `make synth`. The estimate slack is the synthesis tool's
-estimate with wires after repair. Paths from the reference SRAMs are budgeted
-at the clock period less 1 ns (`syn/pag_top.sdc`), so their slack counts
-against that budget.
+build, all from `make synth` on the RTL with the hang recovery. The estimate
+slack is the synthesis tool's estimate with wires after repair. Paths from the
+reference SRAMs are budgeted at the clock period less 1 ns
+(`syn/pag_top.sdc`), so their slack counts against that budget.
 
 | Build     | Cells   | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|---------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 802,847 | 79,602     | 27          | 14.58      | +0.07 (reference read budget)     | -0.78                                  |
-| `full_nr` | 373,776 | 44,055     | 29          | 9.82       | +1.99                             | +1.68                                  |
-| `lite_rh` | 635,923 | 71,440     | 27          | 12.68      | +0.42 (reference read budget)     | +0.34                                  |
-| `lite_nr` | 218,804 | 35,897     | 29          | 8.00       | +0.01                             | +1.62                                  |
+| `full_rh` | 798,417 | 79,958     | 27          | 14.59      | +0.33 (reference read budget)     | +0.23                                  |
+| `full_nr` | 379,739 | 46,165     | 29          | 9.96       | +0.69                             | +0.56                                  |
+| `lite_rh` | 638,228 | 71,818     | 27          | 12.71      | +0.00                             | -0.79                                  |
+| `lite_nr` | 225,461 | 38,004     | 29          | 8.14       | +0.84                             | +1.59                                  |
 
 Every build meets 64 MHz by the estimate, but not every path keeps the 1 ns
 of margin that layout should have. The paths under 1 ns are listed in the
@@ -165,7 +165,7 @@ units have not been laid out again. KLayout DRC and LVS were not run.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 20 registers
-(353 bits) of the full build that are written in every cycle, which the check
+(354 bits) of the full build that are written in every cycle, which the check
 lists (`make synth`, triplication check).
 Equivalence checking and simulation of a routed netlist, the whole
 synthesized netlist proved equal as one job, and KLayout DRC and LVS are not
