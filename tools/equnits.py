@@ -320,9 +320,19 @@ def prepare_job(modules, top, analysis, name, members, folder):
                 pin_lines.append(f"    .{escaped(pin)}({expression})")
         candidate.append(f"  {cell} {escaped('u.' + instance)} (\n" + ",\n".join(pin_lines) + "\n  );")
 
-    # Ports of both wrappers
+    # Ports of both wrappers. A signal between two members that no other unit
+    # and no top output reads stays inside the job: the netlist may differ on
+    # it where its reader ignores it.
+    read_outside = {signal for instance, ports in rtl.items() if instance not in members
+                    for port, signal in ports.items()
+                    if directions[instance].get(port, ("",))[0] == "input"}
+    read_outside |= {name for name, (kind, _, _) in top.nets.items() if kind == "output"}
+    readers = {signal for instance in members for port, signal in rtl[instance].items()
+               if directions[instance].get(port, ("",))[0] == "input"}
     outputs = []
     for signal in sorted(kept):
+        if signal in readers and signal not in read_outside:
+            continue
         width = signals[signal]
         if len(kept[signal]) == width:
             outputs.append((signal, width, [(signal, bit) for bit in range(width)]))
@@ -419,7 +429,7 @@ def prepare_job(modules, top, analysis, name, members, folder):
         reference.append(f"  assign {duty} = eqs_{signal}" + (f"[{bit}];" if signals[signal] > 1 else ";"))
     reference.append("endmodule")
     (folder / "wrapper.sv").write_text("\n".join(reference) + "\n")
-    print(f"{name}: {len(inputs)} input signals, {sum(len(bits) for bits in kept.values())} output bits, "
+    print(f"{name}: {len(inputs)} input signals, {sum(len(bits) for _, _, bits in outputs)} output bits, "
           f"{len(job_duties)} duties")
 
 
