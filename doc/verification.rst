@@ -728,12 +728,17 @@ one frame and nothing hangs, or which build it is confined to.
        synchronized reset, it still differed on the monitor's read data, at a
        read of a log entry 37 clocks into a trace in which the netlist's log
        count read 16 and the RTL's 0. On the RTL with the hang recovery it
-       differed on bit 0 of a read of log entry 3, eleven clocks after a
-       reset, in a trace whose register values do not follow from its inputs
-       (the netlist's count copies step from 0 to 14 in one clock). The trace
-       was not replayed in a simulator, so it is not known whether the
-       netlist, an input sequence that the block cannot produce or the job is
-       at fault. The netlist test of the full build passed.
+       differed on the monitor's read data in the last clock of a 12-clock
+       trace that starts with a reset. Replayed in the simulator on both
+       sides, that trace gave the same APB outputs in every clock, and the
+       monitor's read data differed only during a write to a read-only log
+       address, where the register file drops it. That signal between the
+       two units is no longer compared. The job then differed on bit 0 of
+       ``prdata`` in the last clock of the same trace, whose replay gives
+       the same outputs on both sides. Its cause was not traced, so it is
+       not known whether the netlist, a power-up state that the replay leaves
+       unknown or the job is at fault. The netlist test of the full build
+       passed.
    * - Four-state start of the decoder checker
      - Started from X with no random start state, the RTL run of
        ``smoke_backpressure`` fails the checker property ``a_result_latents``
