@@ -51,7 +51,8 @@ netlist-sim-run:
 # candidate's wrapper wires the netlist units as the top of the netlist does,
 # with its buffers left out, so the ports that synthesis added to a unit get
 # their copies of other signals. Output bits that nothing reads are left out
-# of both sides. The top holds only buffers, inverters, ties and units, and
+# of both sides, and so are signals that stay between the units of one job,
+# which synthesis may change where their reader ignores them. The top holds only buffers, inverters, ties and units, and
 # equnits.py checks that it connects each unit port bit to the signal that
 # the RTL top connects. Where synthesis took a tie or an equal signal of the
 # producing unit instead, that unit's job gets one more output, which
