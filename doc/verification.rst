@@ -668,10 +668,10 @@ reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
 the upset injectors and the probes of design internals, among them the
 on-chip reference snapshot, and the test ``restart_after_end``, which watches
 internal signals, so the netlist run checks the stream, the registers and the
-ports only. ``tools/README.rst`` describes both. On the current RTL the
-netlist test passed (1,906 cycles, no unknown control output), the wiring
-check passed, and 11 of the 12 jobs proved their units equal. The job of
-``pag_wstore`` with ``pag_mon`` differed, as listed in section 7.
+ports only. ``tools/README.rst`` describes both. On the RTL with the hang
+recovery the netlist test passed (1,906 cycles, no unknown control output),
+the wiring check passed, and 11 of the 12 jobs proved their units equal. The
+job of ``pag_wstore`` with ``pag_mon`` differed, as listed in section 7.
 
 The RTL was also run from unknown state without the two-state start, in the
 team's simulator, on 20 top-level tests (the command of ``make
@@ -728,10 +728,10 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
 outside CI. The layouts and their equivalence and triplication checks were
 made from the current RTL, except that the layout of ``pag_wstore`` did not
-close (section 7). The equivalence check of the synthesized full
-build and the netlist test were made from the RTL before the hang recovery. The netlist test is one test at a 32 x 32
-ROI. KLayout DRC and LVS, simulation of a routed netlist and a netlist upset
-run are not run.
+close (section 7). The equivalence check of the synthesized full build and
+the netlist test were run on the RTL with the hang recovery. The netlist test
+is one test at a 32 x 32 ROI. KLayout DRC and LVS, simulation of a routed
+netlist and a netlist upset run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
 ``upset_unprotected``, on Verilator for the whole design, every assertion
@@ -775,13 +775,16 @@ the requirement or which build it is confined to.
      - Reason
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build, but not
-       with 1 ns to spare on every path. In the full build the estimate after
-       repair leaves 0.07 ns on the reference read paths against their budget
-       of the period less 1 ns, and with ideal clocks before repair the
-       reference SRAM to SECDED flag path misses by 0.78 ns. In the
-       RAD_HARD=0 lite build the estimate after repair leaves 0.01 ns on the
-       path from the packer's write limit into the coder's word stage, where
-       ideal clocks give 1.62 ns. The figures move by a few tenths of a
+       with 1 ns to spare on every path. On the RTL with the hang recovery,
+       the estimate after repair leaves 0.33 ns in the full build on the
+       reference read paths against their budget of the period less 1 ns,
+       and ideal clocks before repair leave 0.23 ns on the reference SRAM to
+       SECDED flag path. In the RAD_HARD=1 lite build the estimate leaves
+       0.004 ns on the path from the packer's write limit into the coder's
+       word stage, and with ideal clocks the reference SRAM to SECDED flag
+       path misses its budget by 0.79 ns. The RAD_HARD=0 builds keep 0.69 ns
+       (full, the monitor's counters) and 0.84 ns (lite, the packer's write
+       limit) by the estimate. The figures move by a few tenths of a
        nanosecond from run to run. The README gives the figures of each
        build. Laid out unit by unit (``make pnr``), every unit but
        ``pag_wstore``, whose layout did not close, meets both corners with
@@ -882,9 +885,10 @@ the requirement or which build it is confined to.
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
    * - Synthesized netlist not proved equal in whole
-     - ``make eqcheck`` proved every kept unit of the full build's netlist
-       equal to the RTL but ``pag_wstore`` and ``pag_mon``, with ``pag_enc``
-       and ``pag_dec`` proved through their netlists synthesized alone. Input
+     - On the RTL with the hang recovery, ``make eqcheck`` proved every kept
+       unit of the full build's netlist equal to the RTL but ``pag_wstore``
+       and ``pag_mon``, with ``pag_enc`` and ``pag_dec`` proved through their
+       netlists synthesized alone. Input
        bits that synthesis dropped as constants or copies are driven so in
        the reading unit's proof and proved of the producer's RTL. The job of
        ``pag_wstore`` with ``pag_mon`` runs with resets that end off a clock
@@ -894,9 +898,18 @@ the requirement or which build it is confined to.
        as their producers drive them and the triplicated resets tied to the
        synchronized reset, it still differed on the monitor's read data, at a
        read of a log entry 37 clocks into a trace in which the netlist's log
-       count read 16 and the RTL's 0. Its cause was not traced, so it is not
-       known whether the netlist or the job is at fault. The netlist test of
-       the full build passed.
+       count read 16 and the RTL's 0. On the RTL with the hang recovery it
+       differed on the monitor's read data in the last clock of a 12-clock
+       trace that starts with a reset. Replayed in the simulator on both
+       sides, that trace gave the same APB outputs in every clock, and the
+       monitor's read data differed only during a write to a read-only log
+       address, where the register file drops it. That signal between the
+       two units is no longer compared. The job then differed on bit 0 of
+       ``prdata`` in the last clock of the same trace, whose replay gives
+       the same outputs on both sides. Its cause was not traced, so it is
+       not known whether the netlist, a power-up state that the replay leaves
+       unknown or the job is at fault. The netlist test of the full build
+       passed.
 
 8. Upset Campaign
 =================

@@ -220,6 +220,14 @@ def prepare_job(modules, top, analysis, name, members, folder):
                 signals[signal] = directions[instance][port][1]
     inside = {signal for signal in signals if producer.get(signal, (None,))[0] in members}
 
+    # An input that is assumed equal to another output of its producer may be
+    # read through that output alone, so the other one enters the job as well
+    for (signal, _), value in assumed.items():
+        if signal in signals and signal not in inside and isinstance(value, tuple) \
+                and value[0] not in signals:
+            instance, port = producer[value[0]]
+            signals[value[0]] = directions[instance][port][1]
+
     def signal_bit(signal, bit):
         return f"{signal}[{bit}]" if signals.get(signal, 2) > 1 else signal
 
@@ -312,9 +320,19 @@ def prepare_job(modules, top, analysis, name, members, folder):
                 pin_lines.append(f"    .{escaped(pin)}({expression})")
         candidate.append(f"  {cell} {escaped('u.' + instance)} (\n" + ",\n".join(pin_lines) + "\n  );")
 
-    # Ports of both wrappers
+    # Ports of both wrappers. A signal between two members that no other unit
+    # and no top output reads stays inside the job: the netlist may differ on
+    # it where its reader ignores it.
+    read_outside = {signal for instance, ports in rtl.items() if instance not in members
+                    for port, signal in ports.items()
+                    if directions[instance].get(port, ("",))[0] == "input"}
+    read_outside |= {name for name, (kind, _, _) in top.nets.items() if kind == "output"}
+    readers = {signal for instance in members for port, signal in rtl[instance].items()
+               if directions[instance].get(port, ("",))[0] == "input"}
     outputs = []
     for signal in sorted(kept):
+        if signal in readers and signal not in read_outside:
+            continue
         width = signals[signal]
         if len(kept[signal]) == width:
             outputs.append((signal, width, [(signal, bit) for bit in range(width)]))
@@ -411,7 +429,7 @@ def prepare_job(modules, top, analysis, name, members, folder):
         reference.append(f"  assign {duty} = eqs_{signal}" + (f"[{bit}];" if signals[signal] > 1 else ";"))
     reference.append("endmodule")
     (folder / "wrapper.sv").write_text("\n".join(reference) + "\n")
-    print(f"{name}: {len(inputs)} input signals, {sum(len(bits) for bits in kept.values())} output bits, "
+    print(f"{name}: {len(inputs)} input signals, {sum(len(bits) for _, _, bits in outputs)} output bits, "
           f"{len(job_duties)} duties")
 
 
