@@ -51,14 +51,16 @@ utilization.pag_ingest    = 40
 # large enough for the pins rather than for the cells. All three place their
 # pins on two layers each way. With a pin on every track of one layer their
 # edges were nearly full, and routing left thousands of spacing faults there.
-# wstore still leaves about 1,300 at its left and right edges this way.
+# wstore left about 1,300 at its left and right edges this way with a pin on
+# every track, so it gets a larger core and a pin on every other track.
+utilization.pag_wstore = 40
 utilization.pag_enc = 20
 utilization.pag_dec = 20
 
 wide_ports = pag_enc pag_dec pag_wstore
 
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),50)
-export PLACE_PINS_ARGS  = $(if $(filter $(PNR_UNIT),pag_wstore),-min_distance 1 -min_distance_in_tracks)
+export PLACE_PINS_ARGS  = $(if $(filter $(PNR_UNIT),pag_wstore),-min_distance 2 -min_distance_in_tracks)
 export IO_PLACER_H      = $(if $(filter $(PNR_UNIT),$(wide_ports)),Metal3 Metal5,Metal3)
 export IO_PLACER_V      = $(if $(filter $(PNR_UNIT),$(wide_ports)),Metal2 Metal4,Metal2)
 export PDN_TCL          = $(PNR_HOME)/pdn.tcl
