@@ -23,7 +23,17 @@ findings 28 to 33. The RTL of release 1.0 was then read unit by unit
 against the specification by a reviewer with no part in it, who added
 findings 34 to 39. Findings 34 to 37 were shown by single deposits in a
 scratch copy of the top-level testbench on the team's simulator, which is not
-part of the project. Each finding below gives the failing case, its
+part of the project. The RTL change that closed findings 34 and 35
+(triplicated queue entries, dropped events of no known kind, triplicated
+done pulse, ended bits and the sweep after a restart) was read by a reviewer
+with no part in it, who added finding 40 and showed it in the same way. The
+other cases worked through it showed no fault: a restart with the open
+frame's end not issued, with an end issued and not yet coded and with no
+frame started, a late done pulse and a tag reused after the sweep, a record
+between admission and the coder FIFO, a queue event of kind 3 in one and in
+all copies, BANK_COUNT after the sweep, a software restart in the cycle of a
+watchdog restart or of a frame end record, reset during the sweep wait and
+the parity of the new registers in RAD_HARD=0 builds. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -467,3 +477,34 @@ The findings are listed in the following table.
        the known issues give the list and figure of the ``make synth``
        report: 20 registers, 354 bits in the full build.
      - ``make synth`` (triplication check listing).
+   * - 40
+     - The sweep after a restart waits until the coder is idle, and the
+       coder is idle only once no end-of-frame word is pending in the
+       packer. A pending end word leaves only when the word that holds its
+       start is complete in the accumulator. One upset in the length of a held end
+       segment (bit 5 of ``concat_pack_seg.len``, or the length fields of
+       the earlier coder stages, all single copies) makes it 0, so the
+       end word is pending with an empty accumulator and needs bits that
+       only the next frame's header brings. Before this change that header
+       completed the word and the frame retired. Now, if a restart comes
+       first (software, or the watchdog for any other stall), the next
+       frame start waits for the sweep, the sweep waits for the end word
+       and the end word waits for the frame start. The input stalls for
+       good, and every further restart, the watchdog restart included,
+       ends in the same wait. Only ``rst_n`` recovers.
+     - high
+     - Not fixed. Suggested: the packer pads every segment that carries
+       the frame end and counts the end word from the padded end of the
+       segment rather than from its start word, so that a pending end is
+       always complete in the accumulator and leaves once the output
+       buffer has room. A zero-length end then retires at once, and a
+       normal end word keeps its present timing.
+     - No test in the suite; a point of ``upset_hang_recovery`` that zeroes
+       a held end segment's length and restarts before the next header
+       must cover it. Deposit run at 16 x 40, bit 5 of the end segment's
+       length cleared (32 to 0) with the link held, COMMAND.RESTART 6,000
+       cycles later: no frame start issued in 40,000 cycles (sweep bit
+       set, end word pending, accumulator empty), and with
+       CTRL.WDOG_RESTART_EN set the watchdog restart (RESTARTS 2) did not
+       clear it. The same run on the RTL before this change coded the
+       next frame 48 cycles after the restart.
