@@ -727,8 +727,7 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
 outside CI. The layouts and their equivalence and triplication checks were
-made from the current RTL, except that the layout of ``pag_wstore`` did not
-close (section 7). The equivalence check of the synthesized full build and
+made from the current RTL. The equivalence check of the synthesized full build and
 the netlist test were run on the RTL with the hang recovery. The netlist test
 is one test at a 32 x 32 ROI. KLayout DRC and LVS, simulation of a routed
 netlist and a netlist upset run are not run.
@@ -764,8 +763,10 @@ single-event transient in combinational logic that the three copies of a
 register share, which the local triplication of the requirements does not
 cover and of which one case corrupts data (the coder's admission timer), and
 the hang that a lost frame end causes while CTRL.WDOG_RESTART_EN is clear.
-Where another item concerns upsets, the row says why its effect stays within
-the requirement or which build it is confined to.
+One row is a known hang of the product build even with the bit set: a
+zeroed frame-end segment length followed by a restart (design review finding
+40). Where another item concerns upsets, the row says why its effect stays
+within the requirement or which build it is confined to.
 
 .. list-table::
    :header-rows: 1
@@ -786,28 +787,31 @@ the requirement or which build it is confined to.
        (full, the monitor's counters) and 0.84 ns (lite, the packer's write
        limit) by the estimate. The figures move by a few tenths of a
        nanosecond from run to run. The README gives the figures of each
-       build. Laid out unit by unit (``make pnr``), every unit but
-       ``pag_wstore``, whose layout did not close, meets both corners with
-       at least 2.51 ns of setup slack at the slow corner (``pag_enc``), and
-       the reference read path of ``pag_refstore`` keeps 3.33 ns. The top
-       level is not laid out as one block.
-   * - Layout of ``pag_wstore`` not closed
-     - Laid out again after the coder-drain and weight-bank containment
-       changes (``make pnr-layout-pag_wstore``), ``pag_wstore`` did not route
-       without faults. With its pins on one layer each way, as in the earlier
-       layout that had none, the router left 6,166 spacing faults and shorts
-       after four iterations, 5,635 of them at the left edge and most on
-       Metal2, where the weight-bank pins take every track. With the pins on two layers
-       each way, as the coder arrays place theirs, it left 1,356, of which
-       1,349 lie at the left and right edges, and the count stopped falling.
-       The unit therefore has no layout figures, and no routed netlist for
-       the equivalence and triplication checks. Its synthesis passed with a
-       layout estimate of 0.17 ns (``make pnr-synth-pag_wstore``).
+       build. Laid out unit by unit (``make pnr``), every unit meets both
+       corners with at least 1.90 ns of setup slack at the slow corner
+       (``pag_wstore``), and the reference read path of ``pag_refstore``
+       keeps 3.33 ns. The top level is not laid out as one block.
+   * - One feedback voter of ``pag_wstore`` lost in layout
+     - The triplication check of the routed netlist of ``pag_wstore``
+       (``make pnr-tmr-pag_wstore``) found 1 of 17,078 protected bits, bit 0
+       of the active configuration register, whose second copy is fed by no
+       feedback voter of its own: the layout's timing repair rebuilt that
+       logic. The routed netlist is proved equal to the RTL, so the bit is
+       still triplicated and voted at its output, but an upset in one of
+       its other copies can be written into the second copy as well, which
+       a second upset could then turn into a wrong vote. A layout with
+       ``SKIP_PIN_SWAP`` for this unit, which keeps the logic, was started
+       but is not part of these figures.
    * - Equivalence of ``pag_wstore`` with one unknown
-     - The equivalence checker reported one finding of kind x (an index that
-       can leave its range) in the reference of ``pag_wstore``, and the check
-       of that unit ran with unknown values taken as free. Its source was not
-       traced.
+     - The equivalence checker reports one finding of kind x in the
+       reference of ``pag_wstore``, and the check of its routed netlist
+       takes unknown values as don't-care. The x is the read
+       ``bank_word[crc_bank_read_index]`` in ``pag_wstore_bank.sv``, whose
+       9-bit index can name words 260 to 511 of the 260-word bank. The compare
+       around it selects 0 for those indices, so the x reaches no output,
+       and the index, triplicated, reset to 0 and wrapping after 259, never
+       reaches them. On the earlier layout the check with unknowns free was
+       also equivalent (956 s); on the current one it was not run.
    * - Layout files beyond the configuration and constraints
      - Besides ``pnr/config.mk``, ``pnr/pag_unit.sdc`` and the report reader
        ``pnr/report.py``, the layout needs three short hooks: the macro power
@@ -856,6 +860,18 @@ the requirement or which build it is confined to.
        in the coder stages. An upset that removes one stalls the input until
        the watchdog restart, which retires the frame (``upset_hang_recovery``,
        section 8.6).
+   * - Zeroed frame-end length and a restart hang the input
+     - After a restart the next frame start waits until the coder is idle,
+       which includes no frame-end word pending in the packer. An upset that
+       zeroes the length of a frame-end segment in a single-copy coder stage
+       leaves the end word pending with an empty accumulator, and only the
+       next frame's header fills it. If a restart (software or watchdog)
+       comes before that header, the frame start waits for the end word and
+       the end word for the frame start, and the input stays stalled until
+       ``rst_n`` (design review finding 40, shown by a deposit in a scratch
+       copy of the testbench; no test in the suite). Without a restart in
+       that window the next header retires the frame. The fix, padding every
+       segment that carries a frame end, is not made.
    * - Hang recovery needs CTRL.WDOG_RESTART_EN
      - A frame end or a column release lost to an upset in a single-copy
        pipeline register stalls the input until a restart. The watchdog

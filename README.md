@@ -19,6 +19,40 @@ on a 32-bit AXI4-Stream.
  APB ──► pag_wstore (registers, configuration, weight banks, TMR) ◄──► pag_mon (counters, log, watchdog) ──► irq
 ```
 
+## Release status
+
+This tree is a candidate for release 1.0 and is not released. Every feature
+of the requirements is built in the four builds below and tested as the test
+plan (`doc/verification.rst`) describes; the measured results follow, each
+with the make target that measured it. It is not released because one known
+hang remains (design review finding 40): an upset that zeroes the length of a
+frame-end segment in a single-copy coder stage, followed by a restart before
+the next frame header, stops the input until `rst_n`.
+
+Apart from that case, the product build (LATENT=1, RAD_HARD=1) meets the
+requirement that an upset corrupts decoded output for at most the refresh
+period plus one frame and that nothing hangs, for an upset of one flip-flop
+or one RAM word, the upset that the requirements' campaign injects, on one
+condition of use: software sets CTRL.WDOG_RESTART_EN, whose reset value is 0,
+so that the watchdog restarts the block after an upset that loses a frame
+end or a column release (`upset_hang_recovery`). With the bit clear,
+software restarts the block when the watchdog interrupt comes.
+
+The other limits, each in the known-issues list of `doc/verification.rst`
+with its reason:
+
+- A single-event transient in combinational logic that the three copies of
+  a register share is outside the local triplication. One such case, in the
+  coder's admission timer, can corrupt data until the rows are refreshed.
+- The synthesized full build is proved equal to the RTL in 11 of 12 jobs;
+  the job of `pag_wstore` with `pag_mon` differs and its cause was not found.
+  Each unit's routed netlist is proved equal to its RTL, and the synthesized
+  full build passes the netlist test.
+- Synthesis keeps less than 1 ns of slack on some paths of every build; the
+  units as laid out keep at least 1.90 ns. The top level is not laid out as
+  one block, and KLayout DRC and LVS, simulation of a routed netlist and a
+  netlist upset run were not run.
+
 ## Features
 
 - 128-bit pixel input with per-row CRC-32, row length and index checks,
@@ -46,6 +80,8 @@ on a 32-bit AXI4-Stream.
   weight bank with a parity error gives no LATENT block until it is
   rewritten. Coder FIFO errors are counted, logged and repaired by an owed
   INTRA refresh of the block row in the next frame that delivers it.
+- Progress watchdog whose restart clears the line buffer and parser and
+  retires every frame whose end an upset lost, once the coder is idle.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the design review `doc/design_review.rst` and the test
@@ -147,34 +183,38 @@ all end points; no unit has negative total slack).
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|
-| `pag_ingest`    | 7,549   | 0  | 44.0 % | +4.15 | +0.48 | +5.38 | +0.20 | 0 | 0 | yes |
+| `pag_ingest`    | 11,231  | 0  | 43.2 % | +3.91 | +0.47 | +5.28 | +0.20 | 0 | 0 | yes |
 | `pag_blockscan` | 5,557   | 4  | 20.7 % | +4.96 | +0.23 | +8.78 | +0.15 | 0 | 0 | yes |
 | `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes |
 | `pag_enc`       | 101,747 | 0  | 24.5 % | +2.51 | +0.47 | +7.49 | +0.20 | 0 | 0 | yes |
 | `pag_dec`       | 96,243  | 0  | 24.8 % | +3.54 | +0.47 | +7.92 | +0.18 | 0 | 0 | yes |
 | `pag_mode`      | 41,961  | 0  | 54.1 % | +6.45 | +0.36 | +9.07 | +0.14 | 0 | 0 | yes |
-| `pag_bcode`     | 34,376  | 3  | 36.8 % | +5.51 | +0.36 | +9.09 | +0.18 | 0 | 0 | yes |
+| `pag_bcode`     | 34,377  | 3  | 36.9 % | +4.17 | +0.34 | +5.39 | +0.17 | 0 | 0 | yes |
 | `pag_link`      | 11,373  | 8  | 30.8 % | +6.13 | +0.36 | +9.03 | +0.14 | 0 | 0 | yes |
-| `pag_wstore`    | –       | 0  | –      | –     | –     | –     | –     | not closed | – | not run |
-| `pag_seq`       | 23,529  | 0  | 54.1 % | +2.90 | +0.48 | +4.84 | +0.20 | 0 | 0 | yes |
+| `pag_wstore`    | 501,086 | 0  | 41.8 % | +1.90 | +0.48 | +4.74 | +0.20 | 0 | 0 | yes |
+| `pag_seq`       | 23,675  | 0  | 54.0 % | +3.10 | +0.48 | +4.92 | +0.20 | 0 | 0 | yes |
 | `pag_mon`       | 13,174  | 0  | 53.6 % | +2.81 | +0.47 | +4.84 | +0.20 | 0 | 0 | yes |
 
 `pag_seq`, `pag_bcode`, `pag_mode` and `pag_wstore` were laid out again after
-the coder-drain and weight-bank containment changes. The other seven units
+the coder-drain and weight-bank containment changes, and `pag_ingest`,
+`pag_seq` and `pag_bcode` once more after the hang recovery. The other units
 changed since their layouts only in their checkers, which synthesis does not
-read, so their figures stand. The router did not close `pag_wstore`, whose
-weight-bank pins crowd its left and right edges (known-issues list of
-`doc/verification.rst`), so that unit has no figures and its routed netlist
-was not checked. The equivalence checker proved the other ten routed netlists
-equal to their RTL, and the triplication check found three flip-flops and
-three feedback voters for every protected bit of the other eight units with
-triplicated state after layout repair. KLayout DRC and LVS were not run.
+read, so their figures stand. `pag_wstore` takes a larger core (41.8 %
+utilization) with its weight-bank pins on every other track of two layers
+each way: with a pin on every track the router left over a thousand spacing
+faults at its edges in two attempts. The equivalence checker proved the
+routed netlists equal to their RTL (all eleven), and the triplication check
+of the routed netlists passed on eight of the nine units with triplicated
+state: three flip-flops for every protected bit after layout repair, each fed
+by a feedback voter of its own except in the registers written in every
+cycle. In `pag_wstore` the layout's timing repair rebuilt the voter of one
+copy of one bit (1 of 17,078 bits), so that copy has no feedback voter of its
+own (known-issues list). KLayout DRC and LVS were not run.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 20 registers
 (354 bits) of the full build that are written in every cycle, which the check
 lists (`make synth`, triplication check).
-Equivalence checking and simulation of a routed netlist, the whole
-synthesized netlist proved equal as one job, and KLayout DRC and LVS are not
-run. Open items are
-listed in the known-issues list of `doc/verification.rst`.
+Simulation of a routed netlist, a proof of the whole synthesized netlist as
+one job, and KLayout DRC and LVS were not run. Open items are listed in the
+known-issues list of `doc/verification.rst`.
