@@ -796,10 +796,10 @@ within the requirement or which build it is confined to.
        (``make pnr-tmr-pag_wstore``) found 1 of 17,078 protected bits, bit 0
        of the active configuration register, whose second copy is fed by no
        feedback voter of its own: the layout's timing repair rebuilt that
-       logic. The routed netlist is proved equal to the RTL, so the bit is
-       still triplicated and voted at its output, but an upset in one of
-       its other copies can be written into the second copy as well, which
-       a second upset could then turn into a wrong vote. A layout with
+       logic. The routed netlist is proved equal to the RTL, so the bit
+       keeps its three copies and its function; what is lost is a voter of
+       that copy's own, so a single transient in the logic that now feeds
+       it can reach two copies of that bit. A layout with
        ``SKIP_PIN_SWAP`` for this unit, which keeps the logic, was started
        but is not part of these figures.
    * - Equivalence of ``pag_wstore`` with one unknown
