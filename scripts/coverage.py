@@ -203,7 +203,7 @@ def report(coverage, excluded, runs):
         line_pct, branch_pct = percent(*line), percent(*branch)
         out.append(f"{unit:<10} {line[0]:>7}/{line[1]:<7} {line_pct:6.1f} "
                    f"{branch[0]:>7}/{branch[1]:<7} {branch_pct:6.1f}")
-        if unit != "total" and min(line_pct, branch_pct) < LIMIT:
+        if unit != "total" and line[1] + branch[1] and min(line_pct, branch_pct) < LIMIT:
             low.append(unit)
     out.append(f"\nExcluded: {excluded['line']} lines, {excluded['branch']} branches")
     out.append(f"Units under {LIMIT:g} %: {' '.join(low) or 'none'}")
