@@ -388,8 +388,8 @@ tests sample no block modes, because an upset in the decision pipeline can
 produce a pair that a fault-free design never does.
 
 The cover points are listed in the following table, with the counts that
-``make coverage`` printed in a clean-clone run of ``.ci/run`` (before the
-probe tests of section 3 and ``upset_hang_recovery`` were added). The count
+``make coverage`` printed in the last clean-clone run of ``.ci/run`` (123
+Verilator runs). The count
 of a covergroup is the sum over its bins, with the bins hit beside it; the
 count of a cover property is the number of its matches. Every legal bin of
 every point was hit.
@@ -407,12 +407,12 @@ every point was hit.
      - block mode (SKIP, LATENT, RAW, INTRA, substituted INTRA) against forcing cause (none, refresh, bad row, line-buffer error, reference double error, poison bit, first frame after reset, after restart, after ROI change)
      - covergroup, 12 bins
      - smoke, err_bad_crc, err_lb_double, err_ref_double_skip, poison_flip_rh0, restart_mid_frame, roi_change, roi_change_sizes, latent_e0 to latent_e3
-     - 299,440 (12 of 12 bins)
+     - 105,008 (12 of 12 bins)
    * - ``cp_rate_level``
      - every level 0 to 7 reached, and left for another level
      - covergroup, 16 bins
      - noise_intra_backpressure, rate_control, latent_degraded
-     - 11,887 reached (8 of 8 bins), 44 left (8 of 8 bins)
+     - 7,773 reached (8 of 8 bins), 133 left (8 of 8 bins)
    * - ``cp_ref_double_skip``
      - double reference error in a block whose other lines are within the SKIP bound and which has no other cause
      - cover property
@@ -427,27 +427,27 @@ every point was hit.
      - first frame after reset coded all INTRA, with the link held for 256 cycles or more while the input stalls behind it (also the separate backpressure item of the plan)
      - cover property
      - noise_intra_backpressure
-     - 2
+     - 3
    * - ``cp_crc_then_missing_trailer``
      - bad row CRC in a frame that is closed by the next header or the idle timeout
      - cover property
      - err_crc_then_missing_trailer
-     - 1
+     - 2
    * - ``cp_reset_mid_frame``
      - ``rst_n`` falls with a frame open at the input and a beat offered
      - cover property
      - reset_mid_frame
-     - 1
+     - 2
    * - ``cp_log_code``
      - every log code 0x01 to 0x0D requested
      - covergroup, 13 bins
      - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
-     - 97 (13 of 13 bins)
+     - 288 (13 of 13 bins)
    * - ``cp_irq_bit``
      - every IRQ_STATUS bit 0 to 6 set by its cause
      - covergroup, 7 bins
      - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected
-     - 434 (7 of 7 bins)
+     - 1,300 (7 of 7 bins)
    * - ``cp_reset_first_access``
      - after ``rst_n`` under traffic, an input beat, an APB transfer and an output word all complete at edge 4
      - cover property
@@ -462,22 +462,22 @@ every point was hit.
      - ROI change between 8 x 8, 256 x 256 and a non-square size, each of the six transitions
      - covergroup, 6 bins
      - roi_change_sizes
-     - 6 (6 of 6 bins)
+     - 13 (6 of 6 bins)
    * - ``cp_latent_e``
      - LATENT block coded at E = 0, 1, 2 and 3
      - covergroup, 4 bins
      - latent_e0 to latent_e3
-     - 10,761 (4 of 4 bins)
+     - 5,326 (4 of 4 bins)
    * - ``cp_latent_rejected_bound``
      - valid LATENT result missing the bound at a block that reaches step 5
      - cover property
      - most full-build tests, e.g. smoke
-     - 235,058
+     - 63,255
    * - ``cp_latent_rejected_cost``
      - LATENT within the bound but not cheaper than the winner of step 4
      - cover property
      - rate_control
-     - 19
+     - 18
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
@@ -1216,15 +1216,14 @@ Verilator counts the lines of procedural statements. A continuous
 assignment has no line point and counts only through the arms of its
 conditional operators.
 
-In the last clean run of ``.ci/run`` on eight cores, ``make coverage`` read
-92 Verilator runs: every unit test and the top-level tests of the four
-builds. Only the product's top-level image (LATENT=1, RAD_HARD=1) carries line
-coverage, and the reduced builds' top-level images carry the cover points
-alone, to save CI time. It gave 1,102 of 1,102 lines (100.0 %) and 821 of
-825 branches (99.5 %), and every legal bin of the 16 cover points was hit.
-In that run the target failed on two exclusions whose lines had moved and on
-cover points counted per build, and the fixed script gave the figures above
-from the same data. ``pag_top`` has no point of its own.
+In the last clean-clone run of ``.ci/run`` (on six cores that other jobs
+shared), ``make coverage`` read 123 Verilator runs: every unit test and the
+top-level tests of the four builds that run on Verilator. Only the product's
+top-level image (LATENT=1, RAD_HARD=1) carries line coverage, and the reduced
+builds' top-level images carry the cover points alone, to save CI time. It
+gave 1,103 of 1,103 lines (100.0 %) and 824 of 827 branches (99.6 %) after
+the exclusions (118 lines and 43 branches), and every legal bin of the 16
+cover points was hit. ``pag_top`` has no point of its own.
 
 The following table gives the figures of the merge of the unit tests alone
 after the exclusions (119 lines and 44 branches), before the last RTL

@@ -145,7 +145,7 @@ from the full build unless the row says otherwise.
 | Hang points (lost frame end, lost column release) left stalled or wrong after the watchdog restart | 0 of 7 | 0 | `make test` (test `upset_hang_recovery`) |
 | Synthesized full build on the RTL with the hang recovery: jobs proved equal to the RTL, top wiring faults | 11 of 12 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
 | Synthesized full build on the RTL with the hang recovery, from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/`, 92 Verilator runs of four builds | 100.0 % of lines, 99.5 % of branches | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/`, 123 Verilator runs of four builds | 100.0 % of lines, 99.6 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
 | `.ci/run` on eight cores, clean clone, empty HOME | 25 minutes (1,507 s) | within 30 minutes aimed | `bash .ci/run` |
 | `.ci/run` on two cores | not measured on this tree | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
