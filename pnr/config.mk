@@ -74,6 +74,11 @@ export POST_FLOORPLAN_TCL = $(PNR_HOME)/floorplan.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
+# Timing repair rebuilds cones of logic unless pins are left unswapped. In
+# pag_wstore it merged one copy's feedback voter away, which the
+# triplication check of the routed netlist refused.
+export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),pag_wstore),1,0)
+
 # -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
