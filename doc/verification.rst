@@ -788,20 +788,9 @@ within the requirement or which build it is confined to.
        limit) by the estimate. The figures move by a few tenths of a
        nanosecond from run to run. The README gives the figures of each
        build. Laid out unit by unit (``make pnr``), every unit meets both
-       corners with at least 1.90 ns of setup slack at the slow corner
+       corners with at least 2.13 ns of setup slack at the slow corner
        (``pag_wstore``), and the reference read path of ``pag_refstore``
        keeps 3.33 ns. The top level is not laid out as one block.
-   * - One feedback voter of ``pag_wstore`` lost in layout
-     - The triplication check of the routed netlist of ``pag_wstore``
-       (``make pnr-tmr-pag_wstore``) found 1 of 17,078 protected bits, bit 0
-       of the active configuration register, whose second copy is fed by no
-       feedback voter of its own: the layout's timing repair rebuilt that
-       logic. The routed netlist is proved equal to the RTL, so the bit
-       keeps its three copies and its function; what is lost is a voter of
-       that copy's own, so a single transient in the logic that now feeds
-       it can reach two copies of that bit. A layout with
-       ``SKIP_PIN_SWAP`` for this unit, which keeps the logic, was started
-       but is not part of these figures.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist

@@ -49,7 +49,7 @@ with its reason:
   Each unit's routed netlist is proved equal to its RTL, and the synthesized
   full build passes the netlist test.
 - Synthesis keeps less than 1 ns of slack on some paths of every build; the
-  units as laid out keep at least 1.90 ns. The top level is not laid out as
+  units as laid out keep at least 2.13 ns. The top level is not laid out as
   one block, and KLayout DRC and LVS, simulation of a routed netlist and a
   netlist upset run were not run.
 
@@ -191,7 +191,7 @@ all end points; no unit has negative total slack).
 | `pag_mode`      | 41,961  | 0  | 54.1 % | +6.45 | +0.36 | +9.07 | +0.14 | 0 | 0 | yes |
 | `pag_bcode`     | 34,377  | 3  | 36.9 % | +4.17 | +0.34 | +5.39 | +0.17 | 0 | 0 | yes |
 | `pag_link`      | 11,373  | 8  | 30.8 % | +6.13 | +0.36 | +9.03 | +0.14 | 0 | 0 | yes |
-| `pag_wstore`    | 501,086 | 0  | 41.8 % | +1.90 | +0.48 | +4.74 | +0.20 | 0 | 0 | yes |
+| `pag_wstore`    | 516,753 | 0  | 42.4 % | +2.13 | +0.46 | +4.66 | +0.20 | 0 | 0 | yes |
 | `pag_seq`       | 23,675  | 0  | 54.0 % | +3.10 | +0.48 | +4.92 | +0.20 | 0 | 0 | yes |
 | `pag_mon`       | 13,174  | 0  | 53.6 % | +2.81 | +0.47 | +4.84 | +0.20 | 0 | 0 | yes |
 
@@ -199,17 +199,17 @@ all end points; no unit has negative total slack).
 the coder-drain and weight-bank containment changes, and `pag_ingest`,
 `pag_seq` and `pag_bcode` once more after the hang recovery. The other units
 changed since their layouts only in their checkers, which synthesis does not
-read, so their figures stand. `pag_wstore` takes a larger core (41.8 %
+read, so their figures stand. `pag_wstore` takes a larger core (42.4 %
 utilization) with its weight-bank pins on every other track of two layers
 each way: with a pin on every track the router left over a thousand spacing
 faults at its edges in two attempts. The equivalence checker proved the
 routed netlists equal to their RTL (all eleven), and the triplication check
-of the routed netlists passed on eight of the nine units with triplicated
-state: three flip-flops for every protected bit after layout repair, each fed
-by a feedback voter of its own except in the registers written in every
-cycle. In `pag_wstore` the layout's timing repair rebuilt the voter of one
-copy of one bit (1 of 17,078 bits), so that copy has no feedback voter of its
-own (known-issues list). KLayout DRC and LVS were not run.
+passed on the routed netlists of the nine units with triplicated state: three
+flip-flops for every protected bit after layout repair, each fed by a
+feedback voter of its own except in the registers written in every cycle.
+Timing repair in `pag_wstore` runs without pin swapping, which had rebuilt
+the feedback voter of one copy of one bit in an earlier layout. `make
+pnr-report` printed the table above and passed. KLayout DRC and LVS were not run.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own except in the 20 registers
