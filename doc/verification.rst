@@ -807,14 +807,17 @@ within the requirement or which build it is confined to.
        grid (``pnr/pdn.tcl``), a floorplan hook that leaves the unbuffered
        reset out of the floorplan's timing repair (``pnr/floorplan.tcl``),
        and the slack and unrouted-net report (``pnr/signoff.tcl``).
-   * - Two-core CI time not measured on the final tree
-     - The two-core run of ``.ci/run`` (``taskset -c 0,1``) was started on
-       the final tree but could not finish within the time of the work that
-       produced it. An earlier two-core run, before the reduced builds'
-       top-level images went to ``-O0`` without line coverage, had passed only
-       its unit images and team's-simulator runs after 31 minutes, so it
-       would have run well past 60 minutes. The README gives the eight-core
-       time of the final tree.
+   * - Two-core CI time over 60 minutes
+     - ``.ci/run`` does not finish within 60 minutes on two cores. Two
+       rounds of cuts were made (section 10 and ``tools/README.rst``). The best complete two-core
+       run, on a tree before the 31 probe tests and ``upset_hang_recovery``
+       were added, took 3,869 s (64.5 minutes) on two cores that other jobs
+       shared. On the final tree a clean-clone run on two cores of its own
+       (``taskset -c 0,1``) had passed 226 of its 257 test runs, none failed, after
+       65 minutes, with the four top-level images, the upset campaign
+       and the workloads done first, and did not finish before this list was
+       written. The next levers are ``-O0`` for the reduced builds'
+       top-level images and fewer Verilator runs of the probe tests.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the

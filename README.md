@@ -148,7 +148,7 @@ from the full build unless the row says otherwise.
 | Line and branch coverage of `rtl/`, 123 Verilator runs of four builds | 100.0 % of lines, 99.6 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
 | `.ci/run`, clean clone, empty HOME, on six cores shared with a layout run | 35 minutes (2,107 s); every target passed but `mutants`, whose row m005 pointed at a moved line (fixed after, and m005 killed in a run of its own) | within 30 minutes on eight aimed | `taskset -c 2-7 bash .ci/run` |
-| `.ci/run` on two cores | not measured on this tree | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on two cores, clean clone, empty HOME | over 60 minutes: 226 of 257 test runs passed, none failed, after 65 minutes; the best complete run, before the probe tests, took 64.5 minutes on shared cores (known-issues list) | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule, packer, voting, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
 
