@@ -810,7 +810,7 @@ within the requirement or which build it is confined to.
    * - Two-core CI time over 60 minutes
      - ``.ci/run`` does not finish within 60 minutes on two cores. Two
        rounds of cuts were made (section 10 and ``tools/README.rst``). The best complete two-core
-       run, on a tree before the 31 probe tests and ``upset_hang_recovery``
+       run, on a tree before the 30 probe tests and ``upset_hang_recovery``
        were added, took 3,869 s (64.5 minutes) on two cores that other jobs
        shared. On the final tree a clean-clone run on two cores of its own
        (``taskset -c 0,1``) had passed 226 of its 257 test runs, none failed, after
