@@ -8,6 +8,7 @@ dv/tb/tb_sink.sv
 dv/tb/tb_apb.sv
 dv/tb/tb_upset_pkg.sv
 dv/tb/tb_upset_tmr.sv
+dv/tb/tb_upset_tmr_loop.sv
 dv/tb/tb_upset_rst_sync.sv
 dv/tb/tb_upset_ram_sp.sv
 dv/tb/tb_upset_ram_tp.sv

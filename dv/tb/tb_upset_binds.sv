@@ -12,6 +12,11 @@ bind pag_tmr_reg tb_upset_tmr #(
     .RAD_HARD(RAD_HARD)
 ) u_upset ();
 
+bind pag_tmr_loop tb_upset_tmr_loop #(
+    .WIDTH   (WIDTH),
+    .RAD_HARD(RAD_HARD)
+) u_upset ();
+
 bind pag_rst_sync tb_upset_rst_sync #(
     .STAGES  (STAGES),
     .RAD_HARD(RAD_HARD)
