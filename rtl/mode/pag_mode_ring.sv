@@ -21,25 +21,32 @@ module pag_mode_ring
 
   // An entry is read and rewritten at the same pointer, so a word leaves
   // exactly RING_DEPTH cycles after it was written.
-  logic [RING_DEPTH-1:0]            valid_q;
-  logic [RING_DEPTH-1:0][WIDTH-1:0] data_q;
-  logic [RING_PTR_W-1:0]            ptr_q;
-  logic [RING_PTR_W-1:0]            ptr_next;
+  logic [RING_DEPTH-1:0]                 valid_q;
+  logic [RING_DEPTH-1:0][     WIDTH-1:0] data_q;
+  logic [RING_PTR_W-1:0]                 ptr_q;
+  logic [           2:0][RING_PTR_W-1:0] ptr_copy;
+  logic [           2:0][RING_PTR_W-1:0] ptr_next;
 
   // ==========================================================================
   // Pointer
   // ==========================================================================
-  assign ptr_next = (ptr_q >= RING_PTR_W'(RING_DEPTH - 1)) ? '0 : ptr_q + RING_PTR_W'(1);
+  // The pointer moves in every cycle. Each copy steps from its own feedback
+  // voter, so that a transient in one step reaches one copy only.
+  for (genvar copy = 0; copy < 3; copy++) begin : g_step
+    assign ptr_next[copy] = (ptr_copy[copy] >= RING_PTR_W'(RING_DEPTH - 1)) ? '0
+        : ptr_copy[copy] + RING_PTR_W'(1);
+  end
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (RING_PTR_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (1'b1),
+      .en_i   (3'b111),
       .d_i    (ptr_next),
+      .state_o(ptr_copy),
       .q_o    (ptr_q),
       .err_o  (err_o)
   );
