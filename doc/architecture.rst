@@ -255,15 +255,24 @@ write makes the copies equal again, and that a feedback voter whose output
 is left free changes neither the output nor the two other copies.
 
 A register whose enable is tied to 1 has no hold path, and synthesis removes
-its feedback voters. In the full build these are 20 registers of 354 bits,
-which the triplication check of ``make synth`` lists: the sequencer state
-and phase, the ring pointer of ``pag_mode``, the coder credit and admission
-timer, the packer's write limit, the packetizer quiet count and port-open
-flag, the weight store's port-open flag, bus and CRC read words, CRC index
-and pending flags, and the watchdog count, expiry and fired flags. Their
-copies all load the value that the unit computes from the output voter, so a
-transient in that voter or in the next-state logic reaches all three copies.
-Only a next-state logic of its own for each copy would cover this case.
+its feedback voters. Where such a register computes its next value from its
+own value, a transient in the output voter or in the next-state logic would
+reach all three copies. The sequencer state and slot phase and the ring
+pointer of ``pag_mode`` are therefore held in ``pag_tmr_loop``, whose copy c
+loads a next value that logic of its own computes from feedback voter c. A
+transient in that logic or voter then reaches one copy, which the next edge
+repairs, and the unit's outputs still come from the output voter. The
+sequencer keeps four instances of its record logic for this, one for each
+copy and one for the outputs.
+
+In the full build 17 registers of 208 bits remain written in every cycle
+from one voter, which the triplication check of ``make synth`` lists: the
+coder credit and admission timer, the packer's write limit, the packetizer
+quiet count and port-open flag, the weight store's port-open flag, bus and
+CRC read words, CRC index and pending flags, and the watchdog count, expiry
+and fired flags. Their copies all load one value from logic that they
+share, so a transient there reaches all three copies. The known-issues list
+of the test plan gives the effect of such a transient for each of them.
 
 ``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
 each chain recovers alone and needs no feedback voter.

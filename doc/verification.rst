@@ -823,18 +823,41 @@ within the requirement or which build it is confined to.
        missing at the end of a frame. A slice missing in the middle of the
        frame is not reachable and not tested.
    * - One voter reaches all copies in a loaded cycle
-     - A triplicated register loads all three copies from logic fed by its
-       single output voter whenever its enable is high. In the full build 20
-       registers (354 bits, among them the sequencer state and phase, the
-       watchdog count, the coder credit and the link's quiet count) are
-       written in every cycle, so a transient in that voter can reach all
-       copies (design review finding 20). ``make synth`` lists them. The
-       campaign injects upsets into flip-flops and RAM words, where a single
-       upset never reaches this case. A transient in the coder credit count
-       is repaired by the reload from the FIFO pointers when the pipeline
-       next empties, and a stalled sequencer is restarted by the watchdog
-       when CTRL.WDOG_RESTART_EN is set. A transient in the coder's admission
-       timer is not contained and is listed on its own.
+     - A triplicated register loads all three copies from logic that they
+       share whenever its enable is high, so a transient in that logic or in
+       the voter behind it reaches every copy of a register written in every
+       cycle (design review finding 20). The sequencer state (138 bits) and
+       slot phase (3 bits) and the ring pointer of ``pag_mode`` (5 bits) now
+       compute the next value of each copy from that copy's own feedback
+       voter (``pag_tmr_loop``), because one wrong value in all three copies
+       issued records for a tag with no started frame until the test timed
+       out, records closer than one slot with reference bank conflicts, and
+       value lines without a block header with the reference different from
+       the decoder's. A transient in their output voter still gives the
+       unit one cycle of wrong outputs (for the sequencer, one wrong record,
+       queue pop or flush), as in any logic after a voter, and is not
+       analyzed further. The port-open flags of the packetizer and the weight
+       store load the constant 1, so a transient changes only the voted
+       output for one cycle, which holds ``m_axis_tvalid`` low for one cycle
+       with the word kept for the next (no word is lost, but the AXI4-Stream
+       rule that TVALID stays high is broken and the link's assertion
+       reports it), adds one APB wait state, or in the cycle before the
+       ports open presents an idle word or completes a waiting APB transfer
+       with no effect. The packetizer's quiet count restarts at the next
+       write and saturates, so a wrong value closes one partial packet early
+       or delays a flush by at most FLUSH_TIMEOUT cycles, and the stream
+       decodes the same. The weight store's bus and CRC read words, CRC
+       index and pending flags reach only APB read data, so a transient
+       gives one wrong weight read, or a wrong SH_W_CRC or ACT_W_CRC for
+       under 800 cycles until a complete pass ends. <credit, timer: see fifo>
+       <write limit: see pack> <watchdog: see wdog> One wrong value deposited
+       into all three copies in a scratch copy of the top-level testbench
+       showed the quiet count (both ways), the link port-open flag, the CRC
+       index with the pending flags and the CRC read word cases, and a
+       wrong next value of one copy of each ``pag_tmr_loop`` register was
+       voted out with the stream clean. The weight store's port-open flag and
+       bus read words rest on reasoning. ``make synth`` lists the registers
+       that remain.
    * - RAD_HARD=0 parity cannot repair computed state
      - A parity flip in a count, pointer or state register of the RAD_HARD=0
        build is reported once, but the register keeps computing from its
