@@ -841,9 +841,11 @@ within the requirement or which build it is confined to.
        output for one cycle, which holds ``m_axis_tvalid`` low for one cycle
        with the word kept for the next (no word is lost, but the AXI4-Stream
        rule that TVALID stays high is broken and the link's assertion
-       reports it), adds one APB wait state, or in the cycle before the
-       ports open presents an idle word or completes a waiting APB transfer
-       with no effect. The packetizer's quiet count restarts at the next
+       reports it), or adds one wait state to an APB transfer, against the
+       zero wait states of the specification (the weight store's assertion
+       reports it). In the cycle before the ports open, such a transient
+       presents one idle word early or completes a waiting APB transfer with
+       no effect. The packetizer's quiet count restarts at the next
        write and saturates, so a wrong value closes one partial packet early
        or delays a flush by at most FLUSH_TIMEOUT cycles, and the stream
        decodes the same. The weight store's bus and CRC read words, CRC
@@ -852,12 +854,13 @@ within the requirement or which build it is confined to.
        under 800 cycles until a complete pass ends. <credit, timer: see fifo>
        <write limit: see pack> <watchdog: see wdog> One wrong value deposited
        into all three copies in a scratch copy of the top-level testbench
-       showed the quiet count (both ways), the link port-open flag, the CRC
-       index with the pending flags and the CRC read word cases, and a
-       wrong next value of one copy of each ``pag_tmr_loop`` register was
-       voted out with the stream clean. The weight store's port-open flag and
-       bus read words rest on reasoning. ``make synth`` lists the registers
-       that remain.
+       showed each effect above on a running stream at 64 x 64 (quiet count
+       set high and cleared, both port-open flags cleared, CRC index and
+       pending flags, CRC read word, bus read word), except the cycle before
+       the ports open and the pending flags alone, which rest on reasoning.
+       In the same testbench a wrong next value of one copy of each
+       ``pag_tmr_loop`` register was voted out with the stream clean.
+       ``make synth`` lists the registers that remain.
    * - RAD_HARD=0 parity cannot repair computed state
      - A parity flip in a count, pointer or state register of the RAD_HARD=0
        build is reported once, but the register keeps computing from its
