@@ -8,6 +8,7 @@ localparam int HANG_REFRESH   = HANG_ROI / 8;  // frames, one block row each
 localparam int HANG_WDOG      = 2000;
 localparam int HANG_RUN_LIMIT = 60_000;
 localparam int HANG_HOLD      = 3000;
+localparam int HANG_SPLIT     = 6;  // frames sent before a pause, where one splits the run
 
 typedef enum int {
   HANG_QUEUE_START,    // queued frame end read as a frame start, every copy
@@ -17,6 +18,11 @@ typedef enum int {
   HANG_SLOT_HALF,      // line-buffer half of a slice's last block
   HANG_REC_KIND,       // end record turned into a missing slice
   HANG_SEG_END,        // frame end dropped from a segment held by the link
+  HANG_LEN_SOFTWARE,   // end segment length 32 to 0, then COMMAND.RESTART
+  HANG_LEN_WATCHDOG,   // end segment length 32 to 0, then a watchdog restart
+  HANG_SEG_TAG,        // end segment tag bit 0
+  HANG_BEAT_KIND,      // walker beat of a frame end read as a frame header
+  HANG_FILL,           // packer fill count, top bit cleared with an end word pending
   HANG_POINTS
 } hang_point_e;
 
@@ -27,12 +33,37 @@ localparam string HANG_NAMES[HANG_POINTS] = '{
     "frame done pulse, one copy",
     "line-buffer read slot half",
     "end record kind bit 0",
-    "held segment frame end"
+    "held segment frame end",
+    "end segment length to 0, software restart",
+    "end segment length to 0, watchdog restart",
+    "end segment tag bit 0",
+    "walker beat frame end to frame header",
+    "packer fill top bit with an end word pending"
 };
 
 // A restart is needed where the upset loses a frame end or a column release,
-// and nothing may change where a voter masks it.
-localparam bit HANG_RESTART[HANG_POINTS] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1};
+// and nothing may change where a voter masks it. The watchdog starts every
+// restart but the software one.
+localparam bit HANG_RESTART[HANG_POINTS] = '{
+    1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1
+};
+localparam bit HANG_EXPIRY[HANG_POINTS] = '{
+    1'b1, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0
+};
+
+// A split run pauses after HANG_SPLIT frames, so that no header follows the
+// struck frame end until the restart.
+localparam bit HANG_SPLIT_RUN[HANG_POINTS] = '{
+    1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1
+};
+
+// Points with the bound are checked from the refresh period plus one frame
+// after the struck frame, as the requirements state it, and the others from
+// the first frame after the restart. A receiver that loses sync skips to the
+// next packet, which can hold several frames of this small ROI.
+localparam bit HANG_BOUND[HANG_POINTS] = '{
+    1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1
+};
 
 localparam int HangEntryW = $bits(pag_pkg::slice_evt_t);
 localparam int HangKindW  = $bits(pag_pkg::slice_evt_kind_e);
@@ -85,10 +116,31 @@ int     hang_resume      = -1;
 longint hang_struck      = -1;
 longint hang_headers     = 0;
 bit     hang_sender_done = 1'b0;
+bit     hang_resume_send = 1'b0;
+
+// The link is held for a while from here, so the end segment may wait
+task automatic hang_hold_link();
+  fork
+    begin
+      u_sink.mode = READY_HOLD;
+      wait_cycles(HANG_HOLD);
+      u_sink.mode = READY_ALWAYS;
+    end
+  join_none
+endtask
+
+// Waits for the end segment of the last frame before the pause at the packer
+task automatic hang_wait_end_segment();
+  do next_cycle();
+  while (!(u_dut.u_bcode.concat_pack_seg.valid === 1'b1
+           && u_dut.u_bcode.concat_pack_seg.ctl.frame_end === 1'b1
+           && u_dut.u_bcode.concat_pack_seg.bits[15:0] == 16'(HANG_SPLIT - 1)));
+endtask
 
 // Injection at the moments of the review, once two headers are in
 task automatic hang_strike();
-  wait (headers_accepted >= hang_headers + 2);
+  if (HANG_SPLIT_RUN[hang_point]) wait (headers_accepted >= hang_headers + HANG_SPLIT);
+  else wait (headers_accepted >= hang_headers + 2);
   case (hang_point)
     HANG_QUEUE_START, HANG_QUEUE_ILLEGAL, HANG_QUEUE_COPY: begin
       int entry;
@@ -129,32 +181,78 @@ task automatic hang_strike();
       $assertoff(0);
       u_dut.u_seq.seq_core_rec.kind = pag_pkg::rec_kind_e'(u_dut.u_seq.seq_core_rec.kind ^ 2'b01);
     end
-    // the link is held for a while from here, so the end segment may wait
     HANG_SEG_END: begin
-      fork
-        begin
-          u_sink.mode = READY_HOLD;
-          wait_cycles(HANG_HOLD);
-          u_sink.mode = READY_ALWAYS;
-        end
-      join_none
+      hang_hold_link();
       do next_cycle();
       while (!(u_dut.u_bcode.concat_pack_seg.valid === 1'b1
                && u_dut.u_bcode.concat_pack_seg.ctl.frame_end === 1'b1));
       $assertoff(0);
       u_dut.u_bcode.u_concat.concat_pack_seg.ctl.frame_end = 1'b0;
     end
+    HANG_LEN_SOFTWARE, HANG_LEN_WATCHDOG: begin
+      hang_hold_link();
+      hang_wait_end_segment();
+      $assertoff(0);
+      u_dut.u_bcode.u_concat.concat_pack_seg.len[5] = 1'b0;
+    end
+    HANG_SEG_TAG: begin
+      hang_hold_link();
+      do next_cycle();
+      while (!(u_dut.u_bcode.concat_pack_seg.valid === 1'b1
+               && u_dut.u_bcode.concat_pack_seg.ctl.frame_end === 1'b1));
+      $assertoff(0);
+      u_dut.u_bcode.u_concat.concat_pack_seg.ctl.tag[0] = !u_dut.u_bcode.concat_pack_seg.ctl.tag[0];
+    end
+    HANG_BEAT_KIND: begin
+      hang_hold_link();
+      do next_cycle();
+      while (!(u_dut.u_bcode.walk_words_beat.valid === 1'b1
+               && u_dut.u_bcode.walk_words_beat.head == pag_bcode_pkg::HEAD_END));
+      $assertoff(0);
+      u_dut.u_bcode.u_walk.walk_words_beat.head = pag_bcode_pkg::HEAD_FRAME;
+    end
+    // the top set bit of the fill, in the cycle after the end segment is
+    // taken, so that fewer words are held than lead up to the end word
+    HANG_FILL: begin
+      hang_wait_end_segment();
+      while (u_dut.u_bcode.u_pack.pack_accept !== 1'b1) next_cycle();
+      next_cycle();
+      $assertoff(0);
+      for (int b = pag_bcode_pkg::FILL_W - 1; b >= 0; b--) begin
+        if (u_dut.u_bcode.u_pack.fill_q[b] === 1'b1) begin
+          u_dut.u_bcode.u_pack.fill_q[b] = 1'b0;
+          break;
+        end
+      end
+    end
     default: fail($sformatf("hang point %0d unknown", hang_point));
   endcase
   hang_frame  = int'(headers_accepted - hang_headers) - 1;
   hang_struck = cycle;
+
+  // Split runs restart before the next header: software writes
+  // COMMAND.RESTART, or the core is held until the watchdog restarts it.
+  if (HANG_SPLIT_RUN[hang_point]) begin
+    if (HANG_EXPIRY[hang_point]) begin
+      stall_core(HANG_WDOG);
+      hang_resume_send = 1'b1;
+      @(posedge clk iff u_dut.u_seq.seq_ingest_hold === 1'b1);
+      wait_cycles(2);
+      release_core();
+      $assertoff(0);
+    end else begin
+      wait_cycles(200);
+      reg_write(A_COMMAND, 32'h1);
+      hang_resume_send = 1'b1;
+    end
+  end
 endtask
 
 // The model learns of the restart when the input is held for it, and the
 // frame number of the first header after it is kept.
 task automatic hang_watch_restart();
   @(posedge clk iff u_dut.u_seq.seq_ingest_hold === 1'b1);
-  note_watchdog_restart();
+  if (HANG_EXPIRY[hang_point]) note_watchdog_restart();
   @(posedge clk iff u_dut.u_seq.discard === 1'b1);
   @(posedge clk iff (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd1));
   hang_resume = int'(s_axis_tdata[31:0]);
@@ -202,6 +300,7 @@ task automatic hang_run(input int point);
   hang_struck      = -1;
   hang_headers     = headers_accepted;
   hang_sender_done = 1'b0;
+  hang_resume_send = !HANG_SPLIT_RUN[point];
   start            = cycle;
 
   // the strike and the restart watch end with the run
@@ -209,7 +308,13 @@ task automatic hang_run(input int point);
     begin
       fork
         begin
-          send_workload(PM_WL_BEAMLINE, 0, HANG_FRAMES, HANG_ROI, HANG_ROI);
+          if (HANG_SPLIT_RUN[point]) begin
+            send_workload(PM_WL_BEAMLINE, 0, HANG_SPLIT, HANG_ROI, HANG_ROI);
+            wait (hang_resume_send);
+            send_workload(PM_WL_BEAMLINE, HANG_SPLIT, HANG_FRAMES - HANG_SPLIT, HANG_ROI, HANG_ROI);
+          end else begin
+            send_workload(PM_WL_BEAMLINE, 0, HANG_FRAMES, HANG_ROI, HANG_ROI);
+          end
           hang_sender_done = 1'b1;
         end
         hang_strike();
@@ -220,7 +325,8 @@ task automatic hang_run(input int point);
       check(hang_sender_done, $sformatf("%s: input still stalled after %0d cycles, %0d headers of %0d accepted",
                                         HANG_NAMES[point], cycle - start, headers_accepted - hang_headers,
                                         HANG_FRAMES));
-      u_source.abort = 1'b1;
+      hang_resume_send = 1'b1;
+      u_source.abort   = 1'b1;
       wait (hang_sender_done);
       drain(-1);
       disable fork;
@@ -233,13 +339,14 @@ task automatic hang_run(input int point);
 
   // Every frame after the restart is refreshed in full. Without a restart
   // the upset may spoil at most the refresh period plus one frame.
-  if (hang_resume >= 0) clean_from = hang_resume;
+  if (hang_resume >= 0 && !HANG_BOUND[point]) clean_from = hang_resume;
   else clean_from = hang_frame + HANG_REFRESH + 1;
   verdict = "";
   if (hang_struck < 0) verdict = "never injected";
   else if (HANG_RESTART[point] && restarts != 1) verdict = $sformatf("RESTARTS %0d, expected 1", restarts);
   else if (!HANG_RESTART[point] && restarts != 0) verdict = $sformatf("RESTARTS %0d, expected 0", restarts);
-  else if (restarts != expiries) verdict = $sformatf("RESTARTS %0d but %0d watchdog expiries", restarts, expiries);
+  else if (expiries != longint'(HANG_EXPIRY[point]))
+    verdict = $sformatf("%0d watchdog expiries, expected %0d", expiries, HANG_EXPIRY[point]);
   else if (!HANG_RESTART[point] && wrong.size() != 0) verdict = $sformatf("%0d frames wrong behind a voter", wrong.size());
   else if (HANG_RESTART[point] && clean_from > HANG_FRAMES - 2) verdict = $sformatf("recovery from frame %0d, too late to check", clean_from);
   else if (wrong.size() != 0 && wrong[wrong.size()-1] >= clean_from)
@@ -259,8 +366,8 @@ endtask
 // ----------------------------------------------------------------------------
 // One upset per point, with the watchdog restart enabled. The input must
 // resume, and every frame after the restart, or after the refresh period
-// where no restart is needed, must decode bit-exactly. +hang_point=N runs
-// one point alone.
+// where no restart is needed or the point has the bound, must decode
+// bit-exactly. +hang_point=N runs one point alone.
 task automatic test_upset_hang_recovery();
   int only;
   if (!RAD_HARD) begin

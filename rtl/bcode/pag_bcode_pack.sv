@@ -53,43 +53,78 @@ module pag_bcode_pack
   // next space is at least this space less the write on the port and the
   // write leaving now. The limit lags the true room by one cycle of reads
   // and never exceeds it.
-  logic [        FILL_W-1:0] fill_q;
-  logic [         OCC_W-1:0] committed;
-  logic [         OCC_W-1:0] room_next;
-  logic [   OUT_COUNT_W-1:0] limit_d;
-  logic [   OUT_COUNT_W-1:0] limit_q;
-  logic                      limit_tmr_error;
-  logic [ACC_WORD_IDX_W-1:0] held_words;
-  logic [   OUT_COUNT_W-1:0] out_count;
+  //
+  // Each copy of the limit and of the write count is computed from its own
+  // feedback vote, because a wrong limit loaded into every copy would write
+  // past the output buffer's space. The accumulator shifts by the count from
+  // the output voter, and the link takes the count from the count's voter.
+  logic [        FILL_W-1:0]                  fill_q;
+  logic [ACC_WORD_IDX_W-1:0]                  held_words;
+  logic [   OUT_COUNT_W-1:0]                  limit_q;
+  logic [               2:0][OUT_COUNT_W-1:0] limit_state;
+  logic [               2:0][OUT_COUNT_W-1:0] limit_d;
+  logic                                       limit_tmr_error;
+  logic [   OUT_COUNT_W-1:0]                  count_q;
+  logic [               2:0][OUT_COUNT_W-1:0] count_state;
+  logic [               2:0][OUT_COUNT_W-1:0] count_d;
+  logic                                       count_tmr_error;
+  logic [   OUT_COUNT_W-1:0]                  out_count;
 
   assign held_words = ACC_WORD_IDX_W'(fill_q >> WordBits);
 
-  always_comb begin
-    out_count = OUT_COUNT_W'(OB_WR_PORTS);
-    if (limit_q < out_count) begin
-      out_count = limit_q;
+  function automatic logic [OUT_COUNT_W-1:0] words_out(input logic [OUT_COUNT_W-1:0] limit,
+                                                       input logic [ACC_WORD_IDX_W-1:0] held);
+    logic [OUT_COUNT_W-1:0] count;
+    count = OUT_COUNT_W'(OB_WR_PORTS);
+    if (limit < count) begin
+      count = limit;
     end
-    if (held_words < ACC_WORD_IDX_W'(out_count)) begin
-      out_count = OUT_COUNT_W'(held_words);
+    if (held < ACC_WORD_IDX_W'(count)) begin
+      count = OUT_COUNT_W'(held);
+    end
+    return count;
+  endfunction
+
+  assign out_count = words_out(limit_q, held_words);
+
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      logic [OCC_W-1:0] committed;
+      logic [OCC_W-1:0] room_next;
+      count_d[copy] = words_out(limit_state[copy], held_words);
+      committed = OCC_W'(count_state[copy]) + OCC_W'(count_d[copy]);
+      room_next = (link_bcode_space > committed) ? link_bcode_space - committed : '0;
+      limit_d[copy] = (room_next < OCC_W'(OB_WR_PORTS)) ? OUT_COUNT_W'(room_next)
+                                                        : OUT_COUNT_W'(OB_WR_PORTS);
     end
   end
 
-  assign committed = OCC_W'(bcode_link_wr.count) + OCC_W'(out_count);
-  assign room_next = (link_bcode_space > committed) ? link_bcode_space - committed : '0;
-  assign limit_d   = (room_next < OCC_W'(OB_WR_PORTS)) ? OUT_COUNT_W'(room_next)
-                                                       : OUT_COUNT_W'(OB_WR_PORTS);
-
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (OUT_COUNT_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_limit_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (1'b1),
+      .en_i   (3'b111),
       .d_i    (limit_d),
+      .state_o(limit_state),
       .q_o    (limit_q),
       .err_o  (limit_tmr_error)
+  );
+
+  pag_tmr_loop #(
+      .WIDTH      (OUT_COUNT_W),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_count_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (3'b111),
+      .d_i    (count_d),
+      .state_o(count_state),
+      .q_o    (count_q),
+      .err_o  (count_tmr_error)
   );
 
   // ==========================================================================
@@ -104,21 +139,37 @@ module pag_bcode_pack
   logic [       PLACE_W-1:0] fill_start;
   logic [       PLACE_W-1:0] fill_end;
   logic [       PLACE_W-1:0] fill_padded;
+  logic [     SEG_LEN_W-1:0] seg_len;
   logic                      end_pending_q;
   logic                      fits;
   logic [ACC_WORD_IDX_W-1:0] start_word;
+  logic [ACC_WORD_IDX_W-1:0] padded_words;
 
   // Headers already arrive on a word boundary. Aligning them again here lets
   // the stream recover at the next header after an upset in the fill count.
-  assign fill_mid    = fill_q - (FILL_W'(out_count) << WordBits);
-  assign fill_start  = seg.ctl.align ? round_up(PLACE_W'(fill_mid)) : PLACE_W'(fill_mid);
-  assign fill_end    = fill_start + PLACE_W'(seg.len);
-  assign fill_padded = seg.ctl.pad ? round_up(fill_end) : fill_end;
-  assign start_word  = ACC_WORD_IDX_W'(fill_start >> WordBits);
+  // The lengths below differ from the coder's only after an upset in its
+  // single-copy stages. An end-of-frame segment is always one word and is
+  // padded, so that the word is complete once taken, and any other length
+  // is cut to the segment field, so that the segment still fits.
+  always_comb begin
+    seg_len = seg.len;
+    if (seg.ctl.frame_end) begin
+      seg_len = SEG_LEN_W'(WORD_W);
+    end else if (seg.len > SEG_LEN_W'(SEG_W)) begin
+      seg_len = SEG_LEN_W'(SEG_W);
+    end
+  end
+
+  assign fill_mid     = fill_q - (FILL_W'(out_count) << WordBits);
+  assign fill_start   = seg.ctl.align ? round_up(PLACE_W'(fill_mid)) : PLACE_W'(fill_mid);
+  assign fill_end     = fill_start + PLACE_W'(seg_len);
+  assign fill_padded  = (seg.ctl.pad || seg.ctl.frame_end) ? round_up(fill_end) : fill_end;
+  assign start_word   = ACC_WORD_IDX_W'(fill_start >> WordBits);
+  assign padded_words = ACC_WORD_IDX_W'(fill_padded >> WordBits);
 
   // one end-of-frame word is tracked at a time
-  assign fits        = (fill_end <= PLACE_W'(ACC_W)) && !(seg.ctl.frame_end && end_pending_q);
-  assign pack_accept = seg.valid && fits;
+  assign fits         = (fill_end <= PLACE_W'(ACC_W)) && !(seg.ctl.frame_end && end_pending_q);
+  assign pack_accept  = seg.valid && fits;
 
   always_comb begin
     acc_d       = acc_q << (FILL_W'(out_count) << WordBits);
@@ -151,9 +202,9 @@ module pag_bcode_pack
   ob_wr_t wr_d;
   ob_wr_t wr_q;
 
+  // the count goes out through its own register above
   always_comb begin
-    wr_d       = '0;
-    wr_d.count = out_count;
+    wr_d = '0;
     for (int port = 0; port < OB_WR_PORTS; port++) begin
       wr_d.word[port]      = acc_q[ACC_W-1-port*WORD_W-:WORD_W];
       wr_d.hdr_start[port] = hdr_flags_q[port] && (OUT_COUNT_W'(port) < out_count);
@@ -168,15 +219,20 @@ module pag_bcode_pack
     end
   end
 
-  assign bcode_link_wr = wr_q;
+  always_comb begin
+    bcode_link_wr       = wr_q;
+    bcode_link_wr.count = count_q;
+  end
 
   // ==========================================================================
   // End-of-frame word tracking
   // ==========================================================================
-  // Words up to and including the end-of-frame word, counted from the top
-  // of the accumulator. The frame retires in the cycle after the write, and
-  // the pulse to it is triplicated, because the sequencer frees the frame's
-  // tag on this pulse alone.
+  // Words up to the padded end of the end-of-frame segment, counted from the
+  // top of the accumulator. The frame retires in the cycle after the write,
+  // and the pulse to it is triplicated, because the sequencer frees the
+  // frame's tag on this pulse alone. The end also leaves with the last held
+  // word, so that an upset in the fill count never leaves it waiting for the
+  // next frame's bits, which a restart would hold back for good.
   logic [ACC_WORD_IDX_W-1:0] end_ahead_q;
   logic [ACC_WORD_IDX_W-1:0] end_ahead_d;
   logic [         TAG_W-1:0] end_tag_q;
@@ -191,7 +247,8 @@ module pag_bcode_pack
   logic                      done_en;
   logic                      done_tmr_error;
 
-  assign end_out = end_pending_q && (ACC_WORD_IDX_W'(out_count) >= end_ahead_q);
+  assign end_out = end_pending_q && ((ACC_WORD_IDX_W'(out_count) >= end_ahead_q)
+                                  || (ACC_WORD_IDX_W'(out_count) == held_words));
 
   always_comb begin
     end_pending_d = end_pending_q;
@@ -199,7 +256,7 @@ module pag_bcode_pack
     end_tag_d     = end_tag_q;
     if (pack_accept && seg.ctl.frame_end) begin
       end_pending_d = 1'b1;
-      end_ahead_d   = start_word + ACC_WORD_IDX_W'(1);
+      end_ahead_d   = padded_words;
       end_tag_d     = seg.ctl.tag;
     end else if (end_out) begin
       end_pending_d = 1'b0;
@@ -237,7 +294,7 @@ module pag_bcode_pack
       .err_o  (done_tmr_error)
   );
 
-  assign pack_tmr_error = end_tmr_error || limit_tmr_error || done_tmr_error;
+  assign pack_tmr_error = end_tmr_error || limit_tmr_error || count_tmr_error || done_tmr_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
