@@ -493,18 +493,108 @@ The findings are listed in the following table.
        good, and every further restart, the watchdog restart included,
        ends in the same wait. Only ``rst_n`` recovers.
      - high
-     - Not fixed. Suggested: the packer pads every segment that carries
-       the frame end and counts the end word from the padded end of the
-       segment rather than from its start word, so that a pending end is
-       always complete in the accumulator and leaves once the output
-       buffer has room. A zero-length end then retires at once, and a
-       normal end word keeps its present timing.
-     - No test in the suite; a point of ``upset_hang_recovery`` that zeroes
-       a held end segment's length and restarts before the next header
-       must cover it. Deposit run at 16 x 40, bit 5 of the end segment's
-       length cleared (32 to 0) with the link held, COMMAND.RESTART 6,000
-       cycles later: no frame start issued in 40,000 cycles (sweep bit
-       set, end word pending, accumulator empty), and with
-       CTRL.WDOG_RESTART_EN set the watchdog restart (RESTARTS 2) did not
-       clear it. The same run on the RTL before this change coded the
-       next frame 48 cycles after the restart.
+     - Fixed. The packer takes every segment that carries a frame end as
+       one word and pads it to the word boundary, and counts the end word
+       from the padded end, so a pending end word is always complete in
+       the accumulator and leaves once the output buffer has room. A
+       zeroed or changed length of an end segment therefore changes no
+       output bit. Normal frame ends keep their timing and the stream is
+       unchanged.
+     - ``upset_hang_recovery`` points 7 and 8: bit 5 of the end segment's
+       length cleared at the packer with the link held, after the last
+       frame before a pause, then COMMAND.RESTART (point 7) or a core
+       stall until the watchdog restart (point 8) before the next header.
+       Both resume with one restart and every frame from the refresh
+       period plus one frame on decodes exactly (point 7 no frame wrong,
+       point 8 only the frame discarded by the restart). On the RTL before
+       the fix both stalled the input for 60,000 cycles, with 5 and 4
+       restarts.
+   * - 41
+     - The kind of a frame end in the single-copy coder stages (``head`` of
+       the walker's beat, ``ctl.frame_end`` and ``valid`` of the later
+       stages). Turned away from an end, the end word is lost or coded as
+       another header, the frame never retires and the parser waits for
+       its tag three headers later. Turned into an end on another beat, a
+       done pulse is sent for that beat's tag.
+     - medium
+     - No RTL change. A lost end leaves nothing pending in the coder, so
+       the watchdog restart's sweep retires the frame. A false end retires
+       nothing unless its tag's end record was issued, and then retires
+       that frame early, so its tag and bank count are freed while its
+       last records are coded. Its slice and end words can then carry the
+       next frame's number, which corrupts at most that frame. The real
+       end's pulse then retires the tag only if a later frame on it has
+       already issued its end record, which again frees a tag early and
+       stalls nothing.
+     - ``upset_hang_recovery`` point 6 (``ctl.frame_end`` cleared at the
+       packer) and point 10 (the walker's beat of an end turned into a
+       frame header): one restart each, every frame from the refresh
+       period plus one frame on right. A false end is not run.
+   * - 42
+     - The tag of a frame end in the single-copy coder stages. The done
+       pulse names another tag, so the ended frame never retires.
+     - medium
+     - No RTL change. The pulse retires the other tag only if that
+       frame's end record was issued (finding 41). The ended frame is
+       retired by the sweep of the watchdog restart, since nothing is left
+       pending in the coder.
+     - ``upset_hang_recovery`` point 9 (bit 0 of ``ctl.tag`` of the end
+       segment at the packer): one restart, every frame right.
+   * - 43
+     - A length in the single-copy coder stages (``head_len``,
+       ``prefix_len``, ``body_len``, the pair and word lengths and the
+       segment length) that an upset raises above the segment field. The
+       segment length can reach 511 bits while the accumulator holds 320,
+       so the segment never fits, the whole coder holds for good and no
+       restart clears it, whether or not a frame end follows.
+     - high
+     - Fixed. The packer cuts a segment length above the field (278
+       bits) to the field, so that the segment fits once the held words
+       have left. A wrong length corrupts the stream up to the next header,
+       which is realigned. End segments are always one word (finding 40).
+     - None. ``make formal-bcode_progress`` proves acceptance of every
+       segment within the field, to which the cut length belongs. No top-level
+       point raises a length.
+   * - 44
+     - The flags of a frame end in the single-copy coder stages (pad,
+       align, header start, aborted, truncated, missing and degraded).
+     - low
+     - No RTL change needed for a hang. An end segment follows a padded
+       slice, so its start is on a word boundary without the align flag,
+       and the packer now pads it whatever its pad flag (finding 40). The
+       other flags change one header bit, a packet's header offset or a
+       counter and corrupt at most the frame.
+     - None needed.
+   * - 45
+     - The packer's fill count is a single copy. An upset that lowers it
+       while an end word is pending leaves fewer complete words in the
+       accumulator than lead up to the end word, so the end word waits
+       for the next frame's bits, with the same hang after a restart as
+       finding 40.
+     - high
+     - Fixed. A pending end word also leaves with the last complete word
+       held. In normal operation the end word is never beyond the held
+       words, so its timing is unchanged. The stream is corrupt up to the
+       next header.
+     - ``upset_hang_recovery`` point 11 (top set bit of the fill cleared
+       in the cycle after the end segment of the last frame before a
+       pause is taken, then COMMAND.RESTART): one restart, frames 5 to 9
+       lost by the receiver, which resynchronizes at the next packet,
+       frames 10 to 15 right. On the RTL before the fix the input stalled
+       with 5 restarts.
+   * - 46
+     - The packer's write limit has its enable tied to 1 and its copies
+       load a value computed from its output voter, so a transient there
+       loads a limit above the room into all copies, and the next write
+       passes the output buffer's space. The write count that the link
+       takes was a single-copy register, so one upset in it also wrote
+       past the space when the buffer was nearly full.
+     - high
+     - Fixed. The limit and the write count are ``pag_tmr_loop``
+       registers, each copy computed from its own feedback vote. A
+       transient in one copy's logic or voter corrupts that copy only,
+       and a transient in the limit's output voter moves the accumulator
+       shift but not the count written. A transient in the count's output
+       voter, on the port to the link, is outside this.
+     - None in simulation. ``make formal-bcode_pack`` and
+       ``make formal-bcode_progress`` pass on the new registers.

@@ -848,22 +848,25 @@ within the requirement or which build it is confined to.
      - The packer's fill count and accumulator in ``pag_bcode`` are pipeline
        registers. An upset there corrupts the stream until the next header;
        ``upset_unprotected`` saw at most three frames decoded wrong, within
-       the refresh period plus one frame. Its draw seldom meets a frame end
-       in the coder stages. An upset that removes one stalls the input until
-       the watchdog restart, which retires the frame (``upset_hang_recovery``,
-       section 8.6).
+       the refresh period plus one frame. A pending end-of-frame word also
+       leaves with the last complete word held, so a fill count lowered by
+       an upset no longer leaves it waiting for the next frame, and no hang
+       remains (design review finding 45, ``upset_hang_recovery`` point
+       11). A segment length that an upset raises above the segment field
+       is cut to the field (finding 43). An upset that removes a frame end
+       in the coder stages stalls the input until the watchdog restart,
+       which retires the frame (findings 41 and 42, section 8.6).
    * - Zeroed frame-end length and a restart hang the input
-     - After a restart the next frame start waits until the coder is idle,
-       which includes no frame-end word pending in the packer. An upset that
-       zeroes the length of a frame-end segment in a single-copy coder stage
-       leaves the end word pending with an empty accumulator, and only the
-       next frame's header fills it. If a restart (software or watchdog)
-       comes before that header, the frame start waits for the end word and
-       the end word for the frame start, and the input stays stalled until
-       ``rst_n`` (design review finding 40, shown by a deposit in a scratch
-       copy of the testbench; no test in the suite). Without a restart in
-       that window the next header retires the frame. The fix, padding every
-       segment that carries a frame end, is not made.
+     - Fixed, and no hang remains. The packer takes every frame-end
+       segment as one padded word and counts the end word from its padded
+       end, so a zeroed or changed length of a frame-end segment changes no
+       output bit, and a pending end word leaves once the output buffer has
+       room (design review finding 40). ``upset_hang_recovery`` points 7
+       and 8 clear the length and restart before the next header, by
+       COMMAND.RESTART and by the watchdog. Both resume with one restart,
+       and every frame from the refresh period plus one frame on decodes
+       exactly. On the RTL before the fix both stalled the input until the
+       end of the run.
    * - Hang recovery needs CTRL.WDOG_RESTART_EN
      - A frame end or a column release lost to an upset in a single-copy
        pipeline register stalls the input until a restart. The watchdog

@@ -36,13 +36,15 @@ module bcode_pack_env
   // ==========================================================================
   // Segment contract
   // ==========================================================================
-  // The coder's segments fit their field and carry no bits above their
-  // length (a_segment_length and a_segment_clean in pag_bcode_assert).
+  // The coder's segments fit their field, carry no bits above their length
+  // and are one word when they end a frame (a_segment_length,
+  // a_segment_clean and a_end_segment_word in pag_bcode_assert).
   // Output-buffer space is free.
   always_comb begin
     if (seg.valid) begin
       assume (seg.len <= SEG_LEN_W'(SEG_W));
       assume ((seg.bits >> seg.len) == '0);
+      if (seg.ctl.frame_end) assume (seg.len == SEG_LEN_W'(WORD_W));
     end
   end
 

@@ -189,6 +189,11 @@ module pag_bcode_assert
       concat_pack_seg.valid |-> (concat_pack_seg.bits >> concat_pack_seg.len) == '0)
   else $error("segment has bits beyond its length");
 
+  a_end_segment_word :
+  assert property (@(posedge clk) disable iff (in_reset)
+      concat_pack_seg.valid && concat_pack_seg.ctl.frame_end |-> concat_pack_seg.len == SEG_LEN_W'(WORD_W))
+  else $error("end-of-frame segment not one word");
+
   a_fill_bound :
   assert property (@(posedge clk) disable iff (in_reset) pack_fill <= FILL_W'(ACC_W))
   else $error("accumulator overfilled");
