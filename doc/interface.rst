@@ -675,7 +675,8 @@ A frame start held for the coder to drain (section 8.3) is discarded with the
 frame in step 2. The restart completes when the aborted frame's end has been
 issued, or at once when there is none. RESTARTS counts it, the log records it
 and IRQ_STATUS bit 5 is set. The watchdog starts the same restart when
-CTRL.WDOG_RESTART_EN is set. A restart written while one is in progress has
+CTRL.WDOG_RESTART_EN is set, which is its reset value (section 11.1). A
+restart written while one is in progress has
 no further effect.
 
 After the restart completes, the first frame start waits until the coder
@@ -685,8 +686,8 @@ has retired its frame. Every frame started before the restart that has not
 retired by then has lost its end record or its retirement to an upset
 (section 11). It is retired at that point, which frees its tag and its
 weight bank's count. A frame therefore never retires twice. While the link
-holds the output, the wait lasts as long as the hold, and the watchdog does
-not count it because ``m_axis_tready`` is low.
+holds the output, the wait lasts as long as the hold, and the watchdog holds
+its count in the cycles in which ``m_axis_tready`` is low (section 11.1).
 
 11. Errors and Upsets
 =====================
@@ -724,8 +725,8 @@ coder FIFO word, 2 bits             line coded with each value clamped to
                                     IRQ bit 1
 triplicated bit upset               voted out and rewritten, counted
                                     (TMR_CORRECTIONS), IRQ bit 6
-watchdog expiry                     counted, logged, IRQ bit 2, restart when
-                                    enabled
+watchdog expiry                     counted, logged, IRQ bit 2, restart
+                                    while CTRL.WDOG_RESTART_EN is set
 =================================== ==========================================
 
 A coder FIFO word is read only for the value lines that the block's mode codes
@@ -817,18 +818,85 @@ end word, and after three more headers the parser waits for the frame's tag,
 so ``s_axis_tready`` stays low. An upset in the line-buffer read slot of
 ``pag_blockscan`` can likewise leave a column unreleased, with the same
 stall. Both are recovered by the watchdog restart (section 10.3): the
-watchdog expires after WDOG_LIMIT cycles of the stall, the restart clears
-the line buffer and the parser and retires the lost frame, and the next
-frame accepted is coded all INTRA. Every frame from that one on decodes
-exactly. With CTRL.WDOG_RESTART_EN clear, which is its reset value, the
-stall lasts until software writes COMMAND.RESTART, so software that relies
-on the bound of the requirements sets the bit.
+watchdog expires after WDOG_LIMIT counted cycles of the stall, the restart
+clears the line buffer and the parser and retires the lost frame, and the
+next frame accepted is coded all INTRA. Every frame from that one on decodes
+exactly. CTRL.WDOG_RESTART_EN and WDOG_LIMIT reset to values that arm this
+recovery, so it needs no register write after reset. Software that clears
+the bit or writes WDOG_LIMIT to 0 gives the recovery up, and such a stall
+then lasts until software writes COMMAND.RESTART.
 
-The watchdog counts cycles in which ``s_axis_tvalid`` is high,
-``s_axis_tready`` is low, ``m_axis_tready`` is high and no record is admitted.
-Any cycle without those conditions or with an admission clears the count. It
-expires when the count reaches WDOG_LIMIT (0 disables it), once for each stall:
-the count starts again only after a cycle that clears it.
+11.1 Watchdog
+-------------
+
+The watchdog looks at every cycle in which the input waits
+(``s_axis_tvalid`` high and ``s_axis_tready`` low) and no record is
+admitted. Such a cycle increments the count when ``m_axis_tready`` is high
+and leaves the count unchanged when ``m_axis_tready`` is low. Every other
+cycle clears the count, and WDOG_LIMIT at 0 holds it at 0, which disables
+the watchdog. The watchdog expires when the count reaches WDOG_LIMIT, once
+for each stall: after an expiry the count starts again only after a cycle
+that clears it. A source holds ``s_axis_tvalid`` until its beat is accepted,
+so only progress at the input or in the core clears the count.
+
+Output backpressure neither clears the count nor adds to it. A link that
+pauses every few cycles therefore cannot hide a hang, which still expires
+after WDOG_LIMIT cycles in which the link was ready. A link held for any
+length of time cannot make the watchdog expire, because no legal stall
+reaches WDOG_LIMIT in the cycles in which the link is ready, as shown
+below.
+
+Every wait of the core in legal operation ends in an admission, which
+clears the count. The longest wait without an admission is a coder drain,
+in which the sequencer issues nothing until the coder has coded every
+record that it holds. Three waits are coder drains: the frame start held
+after a frame of fewer than eight block rows (section 8.3), the first frame
+start after a restart (section 10.3), and a header held for a free frame
+tag, which waits until the oldest frame's end record has been coded. The
+terms of the longest drain, counted as if every cycle were a counted
+cycle, are listed in the following table.
+
+===================== ====== ===============================================
+Term                  Cycles Derivation
+===================== ====== ===============================================
+output words          465    The coder holds at most eight records under
+                             credit and the lines of one more in its
+                             stages. A record is at most 51 words: a slice
+                             header word and a substituted INTRA block of
+                             4 + 16 + 32 x 48 = 1,556 bits, which spans at
+                             most 50 words. While the output buffer lacks
+                             room for the 459 words, a packet is in
+                             progress, and each cycle with the link ready
+                             sends one word, 253 payload words in 256
+                             cycles.
+coding                144    nine records of eight value lines, each line
+                             at most 192 bits and at most two cycles at
+                             four output words a cycle
+quiet time            73     DRAIN_QUIET (32 cycles) after the last
+                             admission, 7 cycles for the last line to reach
+                             the packer, 2 flag registers, one 8-cycle slot
+                             and 3 slots (24 cycles) of the same-block
+                             hazard (microarchitecture section 3.1)
+total                 682    the legal bound is taken as 700 cycles
+===================== ====== ===============================================
+
+The other waits are shorter. In ordinary flow, for example when the line
+buffer waits for the core at the slowest link, the core waits for the room
+of one record (at most 51 words) and the next slot between two admissions.
+A restart issues the SKIP blocks, missing slices and end record of the
+aborted frame as admissions. The input idle timeout counts only cycles in
+which ``s_axis_tvalid`` is low, which clear the count, and the flush timeout
+delays only words that are already in the output buffer, for which no
+admission waits, so neither register lengthens a counted stall at any
+value. An ROI change codes its frame all INTRA, which the 1,556-bit block
+above already assumes. The bound holds at every ROI, E, link rate and
+register setting.
+
+WDOG_LIMIT resets to 0x0001_0000 (65,536 cycles), 93 times the bound of 700
+cycles, so no legal stall reaches it. With the link ready, a hang is
+detected 65,536 cycles after it starts, 1.02 ms at 64 MHz or eight
+full-ROI frame times. A value written below 700 can restart the block in
+legal operation.
 
 12. Registers
 =============
@@ -867,7 +935,7 @@ Address  Name               Type Reset         Fields
 0x000    ID                 RO   0x5041_4145   block identifier
 0x004    VERSION            RO   0x0001_000x   [31:16] version 1, [1] RAD_HARD,
                                                [0] LATENT
-0x008    CTRL               RW   0x0000_0000   [0] WDOG_RESTART_EN
+0x008    CTRL               RW   0x0000_0001   [0] WDOG_RESTART_EN
 0x00C    COMMAND            W1S  0x0000_0000   [0] RESTART, reads 1 while a
                                                restart is in progress.
                                                [1] SWAP, reads 1 while a swap
@@ -882,7 +950,8 @@ Address  Name               Type Reset         Fields
                                                [11:8] frames using bank 1
 0x018    IDLE_TIMEOUT       RW   0x0000_4000   [23:0] cycles, 0 disables
 0x01C    FLUSH_TIMEOUT      RW   0x0000_0800   [15:0] cycles, 0 disables
-0x020    WDOG_LIMIT         RW   0x0001_0000   [23:0] cycles, 0 disables
+0x020    WDOG_LIMIT         RW   0x0001_0000   [23:0] cycles, 0 disables,
+                                               section 11.1
 0x040    SH_ROI             RW   0x0100_0100   [8:0] width, [24:16] height
 0x044    SH_CODING          RW   0x0000_0001   [1:0] E
 0x048    SH_RC_T12          RW   0x0500_0400   [11:0] T1, [27:16] T2
