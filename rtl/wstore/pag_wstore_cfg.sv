@@ -218,9 +218,11 @@ module pag_wstore_cfg
       .err_o  (state_err[3])
   );
 
+  // Restart on expiry is armed from reset, so that a hang needs no register
+  // write to be recovered
   pag_tmr_reg #(
       .WIDTH      (1),
-      .RESET_VALUE(1'b0),
+      .RESET_VALUE(1'b1),
       .RAD_HARD   (RAD_HARD)
   ) u_restart_en (
       .clk    (clk),
