@@ -405,6 +405,17 @@ upset_unprotected.sims                  := poppy
 TOP_TESTS                               += upset_hang_recovery
 upset_hang_recovery.timeout             := 300
 
+# the same recovery from reset with no register write, and a held link
+# that restarts nothing
+TOP_TESTS                               += wdog_reset_recovery
+wdog_reset_recovery.timeout             := 900
+
+TOP_TESTS                               += wdog_reset_pausing_link
+wdog_reset_pausing_link.timeout         := 600
+
+TOP_TESTS                               += wdog_reset_link_held
+wdog_reset_link_held.timeout            := 600
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 

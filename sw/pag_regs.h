@@ -42,6 +42,15 @@
 #define PAG_FLUSH_TIMEOUT_MASK    0x0000FFFFu
 #define PAG_WDOG_LIMIT_MASK       0x00FFFFFFu
 
+/* reset values; the watchdog restart is armed from reset */
+#define PAG_CTRL_RESET            PAG_CTRL_WDOG_RESTART_EN
+#define PAG_IDLE_TIMEOUT_RESET    0x00004000u
+#define PAG_FLUSH_TIMEOUT_RESET   0x00000800u
+#define PAG_WDOG_LIMIT_RESET      0x00010000u
+
+/* a lower limit can restart the block in legal operation */
+#define PAG_WDOG_LIMIT_MIN        700u
+
 /* ---------------------------------------------------------------------------
  * Frame configuration, shadow and active
  * ------------------------------------------------------------------------- */

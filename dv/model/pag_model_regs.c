@@ -43,6 +43,11 @@ static const header_value header_values[] = {
   {"IDLE_TIMEOUT_MASK",       PAG_IDLE_TIMEOUT_MASK},
   {"FLUSH_TIMEOUT_MASK",      PAG_FLUSH_TIMEOUT_MASK},
   {"WDOG_LIMIT_MASK",         PAG_WDOG_LIMIT_MASK},
+  {"CTRL_RESET",              PAG_CTRL_RESET},
+  {"IDLE_TIMEOUT_RESET",      PAG_IDLE_TIMEOUT_RESET},
+  {"FLUSH_TIMEOUT_RESET",     PAG_FLUSH_TIMEOUT_RESET},
+  {"WDOG_LIMIT_RESET",        PAG_WDOG_LIMIT_RESET},
+  {"WDOG_LIMIT_MIN",          PAG_WDOG_LIMIT_MIN},
 
   // frame configuration
   {"SH_ROI",                  PAG_SH_ROI},

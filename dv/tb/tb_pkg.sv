@@ -157,7 +157,7 @@ package tb_pkg;
     table_out.delete();
     table_out.push_back('{A_ID,              "ID",              ACC_RO,  32'h5041_4145, 32'hFFFF_FFFF});
     table_out.push_back('{A_VERSION,         "VERSION",         ACC_RO,  version,       32'hFFFF_0003});
-    table_out.push_back('{A_CTRL,            "CTRL",            ACC_RW,  32'h0,         32'h0000_0001});
+    table_out.push_back('{A_CTRL,            "CTRL",            ACC_RW,  32'h0000_0001, 32'h0000_0001});
     table_out.push_back('{A_COMMAND,         "COMMAND",         ACC_W1S, 32'h0,         32'h0000_0003});
     table_out.push_back('{A_STATUS,          "STATUS",          ACC_RO,  32'h0,         32'h0FFF_000F});
     table_out.push_back('{A_BANK_COUNT,      "BANK_COUNT",      ACC_RO,  32'h0,         32'h0000_0F0F});

@@ -381,8 +381,8 @@ endtask
 // Core stall
 // ----------------------------------------------------------------------------
 // The coder's credit to the sequencer is forced low, so no record is
-// admitted while the input waits and the link is ready. The run of such
-// cycles is counted here as the watchdog counts it.
+// admitted while the input waits. The run of such cycles is counted here as
+// the watchdog counts it: a cycle with the link not ready holds the run.
 localparam int WDOG_TEST_LIMIT = 400;
 localparam int WDOG_LATENCY    = 4;    // expiry to irq, registered stages
 
@@ -394,8 +394,8 @@ longint irq_rise         = -1;
 bit     irq_last         = 1'b0;
 
 always @(posedge clk) begin
-  if (stall_forced && s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0 && m_axis_tready === 1'b1) begin
-    stall_run++;
+  if (stall_forced && s_axis_tvalid === 1'b1 && s_axis_tready === 1'b0) begin
+    if (m_axis_tready === 1'b1) stall_run++;
     if (stall_run == stall_limit && stall_reached < 0) stall_reached = cycle;
   end else begin
     stall_run = 0;
@@ -629,8 +629,8 @@ endtask
 // watchdog_link_held
 // ----------------------------------------------------------------------------
 // The link is held while a full-ROI INTRA frame fills the output buffer, so
-// the core and then the input stall. The watchdog counts only while the link
-// is ready, so it must not expire however long the input waits.
+// the core and then the input stall. The watchdog holds its count while the
+// link is not ready, so it must not expire however long the input waits.
 task automatic test_watchdog_link_held();
   int run;
   int waited;

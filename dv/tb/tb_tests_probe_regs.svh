@@ -1311,8 +1311,8 @@ task automatic test_probe_restart_reset_state();
   scaled_set(8'h5C, set_a);
   renamed_default_set(8'h3D, set_b);
 
-  // own values everywhere
-  reg_write(A_CTRL, 32'h1);
+  // own values everywhere, CTRL cleared since its reset value is 1
+  reg_write(A_CTRL, 32'h0);
   reg_write(A_IDLE_TIMEOUT, 32'h0000_3A5C);
   reg_write(A_FLUSH_TIMEOUT, 32'h0000_0050);
   flush_cycles = 'h50;

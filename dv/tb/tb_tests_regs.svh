@@ -38,7 +38,11 @@ endfunction
 function automatic void header_check(input reg_desc_t table_rows[$]);
   string log_names[$];
   int    log_codes[$];
-  foreach (table_rows[i]) header_expect(table_rows[i].name, table_rows[i].addr);
+  foreach (table_rows[i]) begin
+    header_expect(table_rows[i].name, table_rows[i].addr);
+    if (table_rows[i].addr inside {A_CTRL, A_IDLE_TIMEOUT, A_FLUSH_TIMEOUT, A_WDOG_LIMIT})
+      header_expect({table_rows[i].name, "_RESET"}, table_rows[i].reset);
+  end
   header_expect("SH_W_CRC", A_SH_W_CRC);
   header_expect("ACT_W_CRC", A_ACT_W_CRC);
   header_expect("SH_WEIGHT(0)", A_SH_WEIGHT);
@@ -94,6 +98,7 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("IDLE_TIMEOUT_MASK", 32'h00FF_FFFF);
   header_expect("FLUSH_TIMEOUT_MASK", 32'h0000_FFFF);
   header_expect("WDOG_LIMIT_MASK", 32'h00FF_FFFF);
+  header_expect("WDOG_LIMIT_MIN", 700);
   header_expect("CODING_E", 32'h3);
   header_expect("W_SHIFT(0x87654321,2)", 32'h3);
   header_expect("W_SHIFT(0x87654321,15)", 32'h8);

@@ -289,7 +289,7 @@ module tb_mon;
     logic     [ 6:0] byte0;
     log_req_t        requests      [       $];
     log_req_t        winner;
-    bit              stalled;
+    bit              waiting;
     logic     [31:0] unused_data;
     logic            err;
 
@@ -403,18 +403,20 @@ module tb_mon;
     end
     m_irq = |(m_status & m_mask);
 
-    // watchdog
+    // watchdog: a waiting cycle counts with the link ready and holds the
+    // count without it, and every other cycle clears it
     if (m_wdog_expire) expiries_seen++;
-    stalled = s_axis_tvalid && !s_axis_tready && m_axis_tready && !seq_mon_admit &&
-              (misc_cfg.wdog_limit != 0);
-    if (stalled && !m_wdog_fired && m_wdog_count + 1 >= longint'(misc_cfg.wdog_limit)) begin
+    waiting = s_axis_tvalid && !s_axis_tready && !seq_mon_admit && (misc_cfg.wdog_limit != 0);
+    if (waiting && m_axis_tready && !m_wdog_fired &&
+        m_wdog_count + 1 >= longint'(misc_cfg.wdog_limit)) begin
       m_wdog_expire = 1'b1;
       m_wdog_fired  = 1'b1;
       m_wdog_count  = 0;
     end else begin
       m_wdog_expire = 1'b0;
-      m_wdog_fired  = stalled && m_wdog_fired;
-      m_wdog_count  = (stalled && !m_wdog_fired) ? m_wdog_count + 1 : 0;
+      m_wdog_fired  = waiting && m_wdog_fired;
+      if (!waiting || m_wdog_fired) m_wdog_count = 0;
+      else if (m_axis_tready) m_wdog_count++;
     end
   endfunction
 
@@ -577,7 +579,7 @@ module tb_mon;
       case (which)
         0: u_mon.u_irq_mask.g_tmr.copy0_q[2] = !u_mon.u_irq_mask.g_tmr.copy0_q[2];
         1: u_mon.u_irq_status.g_tmr.copy1_q[5] = !u_mon.u_irq_status.g_tmr.copy1_q[5];
-        2: u_mon.u_wdog.u_count.g_tmr.copy2_q[0] = !u_mon.u_wdog.u_count.g_tmr.copy2_q[0];
+        2: u_mon.u_wdog.u_state.g_tmr.copy2_q[0] = !u_mon.u_wdog.u_state.g_tmr.copy2_q[0];
         default: u_mon.u_log.u_status.g_tmr.copy0_q[5] = !u_mon.u_log.u_status.g_tmr.copy0_q[5];
       endcase
     endtask
@@ -587,7 +589,7 @@ module tb_mon;
       if (which == 0) begin
         u_mon.u_irq_mask.g_parity.parity_q = !u_mon.u_irq_mask.g_parity.parity_q;
       end else begin
-        u_mon.u_wdog.u_count.g_parity.parity_q = !u_mon.u_wdog.u_count.g_parity.parity_q;
+        u_mon.u_wdog.u_state.g_parity.parity_q = !u_mon.u_wdog.u_state.g_parity.parity_q;
       end
     endtask
   end
@@ -1035,7 +1037,8 @@ module tb_mon;
     expect_equal("IRQ_STATUS at end of irq test", longint'(data), 0);
   endtask
 
-  // Stalled cycles count up to the limit, any other cycle starts again
+  // Stalled cycles count up to the limit, and the link not ready holds the
+  // count. Any other cycle starts again.
   task automatic stall(input bit on);
     s_axis_tvalid = on;
     s_axis_tready = !on;
@@ -1074,7 +1077,8 @@ module tb_mon;
     expect_read("LOG[0] watchdog", log_addr(0, 0), {CodeWatchdog, 24'd0});
     reg_write(AddrIrqStatus, 32'h7F);
 
-    // each broken condition starts the count again
+    // each broken condition starts the count again, and a cycle with the
+    // link not ready holds it
     for (int cause = 0; cause < 4; cause++) begin
       stall(1'b1);
       repeat (4) tick();
@@ -1086,12 +1090,43 @@ module tb_mon;
       endcase
       tick();
       stall(1'b1);
-      expect_restart_after($sformatf("count restarted by condition %0d", cause), 4, 1'b1);
+      if (cause == 2) expect_restart_after("count held by the link", 0, 1'b1);
+      else expect_restart_after($sformatf("count restarted by condition %0d", cause), 4, 1'b1);
       stall(1'b0);
       tick();
     end
     tick();
     expect_read("WATCHDOG_EXPIRIES after restarts", counter_addr(CntWatchdog), 32'd5);
+
+    // a link that pauses every other cycle cannot hide the stall, which
+    // expires after five cycles with the link ready
+    stall(1'b1);
+    for (int i = 1; i <= 8; i++) begin
+      m_axis_tready = (i % 2 == 1);
+      tick();
+      expect_equal($sformatf("pausing link, restart in cycle %0d", i), longint'(mon_seq_wdog_restart), 0);
+    end
+    m_axis_tready = 1'b1;
+    tick();
+    expect_equal("pausing link, restart at the limit", longint'(mon_seq_wdog_restart), 1);
+    stall(1'b0);
+    tick();
+
+    // a held link adds nothing, however long it is held
+    stall(1'b1);
+    repeat (4) tick();
+    m_axis_tready = 1'b0;
+    repeat (200) begin
+      tick();
+      expect_equal("held link, restart", longint'(mon_seq_wdog_restart), 0);
+    end
+    m_axis_tready = 1'b1;
+    tick();
+    expect_equal("held link released, restart at the limit", longint'(mon_seq_wdog_restart), 1);
+    stall(1'b0);
+    tick();
+    tick();
+    expect_read("WATCHDOG_EXPIRIES with the link pausing", counter_addr(CntWatchdog), 32'd7);
 
     // no restart request when it is not enabled
     misc_cfg.wdog_restart_en = 1'b0;
@@ -1099,7 +1134,7 @@ module tb_mon;
     expect_restart_after("restart disabled", 4, 1'b0);
     stall(1'b0);
     idle_cycles(2);
-    expect_read("WATCHDOG_EXPIRIES restart disabled", counter_addr(CntWatchdog), 32'd6);
+    expect_read("WATCHDOG_EXPIRIES restart disabled", counter_addr(CntWatchdog), 32'd8);
 
     // a limit of 0 disables the watchdog
     misc_cfg.wdog_limit      = 24'd0;
@@ -1111,7 +1146,7 @@ module tb_mon;
     end
     stall(1'b0);
     reg_read(counter_addr(CntWatchdog), data, err);
-    expect_equal("WATCHDOG_EXPIRIES limit 0", longint'(data), 6);
+    expect_equal("WATCHDOG_EXPIRIES limit 0", longint'(data), 8);
 
     // a limit of 1 expires on the first stalled cycle, once per stall
     misc_cfg.wdog_limit = 24'd1;
@@ -1127,8 +1162,9 @@ module tb_mon;
     tick();
     expect_equal("restart after limit 1", longint'(mon_seq_wdog_restart), 0);
     reg_read(counter_addr(CntWatchdog), data, err);
-    expect_equal("WATCHDOG_EXPIRIES limit 1", longint'(data), 6 + 1);
-    misc_cfg.wdog_limit = WDOG_LIMIT_RESET;
+    expect_equal("WATCHDOG_EXPIRIES limit 1", longint'(data), 8 + 1);
+    misc_cfg.wdog_limit      = WDOG_LIMIT_RESET;
+    misc_cfg.wdog_restart_en = 1'b1;
     reg_write(AddrIrqStatus, 32'h7F);
   endtask
 
@@ -1325,9 +1361,11 @@ module tb_mon;
     end
 
     // watchdog inputs
-    if (stall_mode == 1) begin
+    if (stall_mode != 0) begin
       stall(!chance(15));
       seq_mon_admit = chance(5);
+      // a link that pauses now and then holds the count
+      if (stall_mode == 2 && chance(300)) m_axis_tready = 1'b0;
     end else begin
       if (chance(100)) s_axis_tvalid = !s_axis_tvalid;
       if (chance(100)) s_axis_tready = !s_axis_tready;
@@ -1363,7 +1401,7 @@ module tb_mon;
     int n;
     for (int i = 0; i < RandomCycles; i++) begin
       if (i % 1000 == 0) begin
-        stall_mode   = $urandom_range(1);
+        stall_mode   = $urandom_range(2);
         event_rate   = int'($urandom_range(60, 5));
         limit_choice = $urandom_range(5);
         case (limit_choice)
@@ -1415,7 +1453,7 @@ module tb_mon;
         idle_timeout: IDLE_TIMEOUT_RESET,
         flush_timeout: FLUSH_TIMEOUT_RESET,
         wdog_limit: WDOG_LIMIT_RESET,
-        wdog_restart_en: 1'b0
+        wdog_restart_en: 1'b1
     };
     frame_number = 32'h0000_0001;
     s_axis_tvalid = 1'b0;

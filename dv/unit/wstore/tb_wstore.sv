@@ -31,7 +31,7 @@ module tb_wstore;
   localparam reset_entry_t ResetTable[29] = '{
       '{12'h000, 32'h5041_4145},
       '{12'h004, Version},
-      '{12'h008, 32'h0000_0000},
+      '{12'h008, 32'h0000_0001},
       '{12'h00C, 32'h0000_0000},
       '{12'h010, 32'h0000_0000},
       '{12'h014, 32'h0000_0000},
@@ -414,7 +414,7 @@ module tb_wstore;
       check_reg(REG_ACT_WEIGHT_BASE + 12'(4 * word), default_weight[word]);
     end
     if (misc_cfg.idle_timeout !== 24'h00_4000 || misc_cfg.flush_timeout !== 16'h0800 ||
-        misc_cfg.wdog_limit !== 24'h01_0000 || misc_cfg.wdog_restart_en !== 1'b0) begin
+        misc_cfg.wdog_limit !== 24'h01_0000 || misc_cfg.wdog_restart_en !== 1'b1) begin
       fail("misc configuration reset values");
     end
     if (hdr_cfg.bank !== 1'b0 || hdr_cfg.set_id !== '0 || hdr_cfg.cfg.roi_w_blocks !== 6'd32 ||
@@ -457,14 +457,17 @@ module tb_wstore;
     check_reg(REG_IDLE_TIMEOUT + 12'h001, 32'h0022_CC44);
     write_reg(REG_FLUSH_TIMEOUT, 32'hFFFF_0040);
     write_reg(REG_WDOG_LIMIT, 32'hFF12_3456);
-    write_reg(REG_CTRL, 32'hFFFF_FFFF);
-    check_reg(REG_CTRL, 32'h0000_0001);
+    write_reg(REG_CTRL, 32'hFFFF_FFFE);
+    check_reg(REG_CTRL, 32'h0000_0000);
     check_reg(REG_FLUSH_TIMEOUT, 32'h0000_0040);
     check_reg(REG_WDOG_LIMIT, 32'h0012_3456);
     if (misc_cfg.idle_timeout !== 24'h22_CC44 || misc_cfg.flush_timeout !== 16'h0040 ||
-        misc_cfg.wdog_limit !== 24'h12_3456 || misc_cfg.wdog_restart_en !== 1'b1) begin
+        misc_cfg.wdog_limit !== 24'h12_3456 || misc_cfg.wdog_restart_en !== 1'b0) begin
       fail("misc configuration after writes");
     end
+    write_reg(REG_CTRL, 32'hFFFF_FFFF);
+    check_reg(REG_CTRL, 32'h0000_0001);
+    if (misc_cfg.wdog_restart_en !== 1'b1) fail("CTRL.WDOG_RESTART_EN after a write of 1");
 
     // SH_ROI checks the merged value
     foreach (BadRoi[index]) write_reg(REG_SH_ROI, BadRoi[index], 1'b1);
