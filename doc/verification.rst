@@ -185,6 +185,22 @@ upset_hang_recovery            one upset on each carrier of a frame end or a
                                input resumes, RESTARTS, frames exact from the
                                restart on (section 8.6, design-review
                                findings 34 to 37)
+wdog_reset_recovery            no register write after reset, 36 full-ROI
+                               frames, the end record of a frame turned into
+                               a missing slice: one expiry after WDOG_LIMIT
+                               (65,536) to 65,544 counted cycles of the
+                               stall, restart, next header within 1,400
+                               cycles, every frame exact from the restart
+                               and from the refresh period plus one frame
+                               after the upset on, no legal stall above 700
+wdog_reset_pausing_link        the same upset with the link ready in 75 % of
+                               cycles at random: expiry after WDOG_LIMIT
+                               cycles with the link ready, frames exact from
+                               the restart on
+wdog_reset_link_held           no register write after reset, the link held
+                               for three times WDOG_LIMIT with the input
+                               waiting: no expiry, no restart, every frame
+                               exact
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
 poison_flip_rh0                poison map bit flipped between frames: parity
@@ -757,15 +773,13 @@ Each known issue is listed with its reason in the following table. The
 requirement that an upset corrupts decoded output for at most the refresh
 period plus one frame and that nothing hangs is met by the product build
 (LATENT=1, RAD_HARD=1) for an upset of one flip-flop or one RAM word, the
-upset that the requirements' campaign injects, with CTRL.WDOG_RESTART_EN set
-(its reset value is 0, so software sets it). Two rows are outside that: a
+upset that the requirements' campaign injects, with the register values
+of reset, which arm the watchdog restart. One row is outside that: a
 single-event transient in combinational logic that the three copies of a
 register share, which the local triplication of the requirements does not
-cover and of which one case corrupts data (the coder's admission timer), and
-the hang that a lost frame end causes while CTRL.WDOG_RESTART_EN is clear.
-One row is a known hang of the product build even with the bit set: a
-zeroed frame-end segment length followed by a restart (design review finding
-40). Where another item concerns upsets, the row says why its effect stays
+cover and of which one case corrupts data (the coder's admission timer).
+One row is a known hang of the product build: a zeroed frame-end segment
+length followed by a restart (design review finding 40). Where another item concerns upsets, the row says why its effect stays
 within the requirement or which build it is confined to.
 
 .. list-table::
@@ -865,11 +879,17 @@ within the requirement or which build it is confined to.
        that window the next header retires the frame. The fix, padding every
        segment that carries a frame end, is not made.
    * - Hang recovery needs CTRL.WDOG_RESTART_EN
-     - A frame end or a column release lost to an upset in a single-copy
-       pipeline register stalls the input until a restart. The watchdog
-       starts it only when CTRL.WDOG_RESTART_EN is set, and the bit is 0
-       after reset (interface specification, section 11). With the bit
-       clear, software must write COMMAND.RESTART.
+     - Closed. CTRL.WDOG_RESTART_EN now resets to 1 and WDOG_LIMIT to
+       65,536 cycles, 93 times the longest stall that legal operation
+       counts (interface specification, section 11.1), and cycles of
+       output backpressure hold the watchdog count rather than clear it.
+       A frame end lost to an upset in a single-copy pipeline register is
+       recovered by the watchdog restart with no register write after reset,
+       with the link always ready (``wdog_reset_recovery``) and pausing at
+       random (``wdog_reset_pausing_link``), and a link held for three times
+       WDOG_LIMIT restarts nothing (``wdog_reset_link_held``). Software that
+       clears the bit or writes WDOG_LIMIT to 0 must write COMMAND.RESTART
+       itself.
    * - Coder admission timer read as 0 early
      - A transient in the output voter or next-state logic of the coder's
        admission timer, at a value with one bit set, loads 0 into all

@@ -32,11 +32,13 @@ the next frame header, stops the input until `rst_n`.
 Apart from that case, the product build (LATENT=1, RAD_HARD=1) meets the
 requirement that an upset corrupts decoded output for at most the refresh
 period plus one frame and that nothing hangs, for an upset of one flip-flop
-or one RAM word, the upset that the requirements' campaign injects, on one
-condition of use: software sets CTRL.WDOG_RESTART_EN, whose reset value is 0,
-so that the watchdog restarts the block after an upset that loses a frame
-end or a column release (`upset_hang_recovery`). With the bit clear,
-software restarts the block when the watchdog interrupt comes.
+or one RAM word, the upset that the requirements' campaign injects. The
+watchdog restart is armed from reset (CTRL.WDOG_RESTART_EN resets to 1 and
+WDOG_LIMIT to 65,536 cycles, above every legal stall), so the watchdog
+restarts the block after an upset that loses a frame end or a column
+release with no register write (`upset_hang_recovery`,
+`wdog_reset_recovery`). Software that clears the bit restarts the block
+itself when the watchdog interrupt comes.
 
 The other limits, each in the known-issues list of `doc/verification.rst`
 with its reason:
