@@ -416,6 +416,9 @@ wdog_reset_pausing_link.timeout         := 600
 TOP_TESTS                               += wdog_reset_link_held
 wdog_reset_link_held.timeout            := 600
 
+TOP_TESTS                               += wdog_reset_noise_link
+wdog_reset_noise_link.timeout           := 600
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 

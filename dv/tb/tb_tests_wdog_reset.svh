@@ -18,7 +18,8 @@ localparam int WRESET_LINK_HOLD = 3 * WRESET_LIMIT;
 typedef enum int {
   WRESET_RECOVERY,   // frame end lost, link always ready
   WRESET_PAUSING,    // frame end lost, link pausing at random
-  WRESET_LINK_HELD   // no upset, link held for three limits
+  WRESET_LINK_HELD,  // no upset, link held for three limits
+  WRESET_NOISE       // no upset, noise frames, link ready in half the cycles
 } wreset_case_e;
 
 bit     wreset_watch     = 1'b0;
@@ -105,7 +106,7 @@ task automatic wreset_run(input wreset_case_e which, input int frames);
   int     clean_from;
   bit     upset;
 
-  upset = (which != WRESET_LINK_HELD);
+  upset = (which inside {WRESET_RECOVERY, WRESET_PAUSING});
   reset_dut();
   flush_cycles     = WRESET_FLUSH;
   wreset_writes    = 0;
@@ -120,8 +121,8 @@ task automatic wreset_run(input wreset_case_e which, input int frames);
   wreset_sent      = 1'b0;
   wreset_watch     = 1'b1;
   u_sink.mode      = READY_ALWAYS;
-  if (which == WRESET_PAUSING) begin
-    u_sink.ready_percent = 75;
+  if (which inside {WRESET_PAUSING, WRESET_NOISE}) begin
+    u_sink.ready_percent = (which == WRESET_NOISE) ? 50 : 75;
     u_sink.mode          = READY_RANDOM;
   end
   start     = cycle;
@@ -132,7 +133,8 @@ task automatic wreset_run(input wreset_case_e which, input int frames);
     begin
       fork
         begin
-          send_workload(PM_WL_BEAMLINE, 0, frames, WRESET_ROI, WRESET_ROI);
+          send_workload((which == WRESET_NOISE) ? PM_WL_NOISE : PM_WL_BEAMLINE, 0, frames, WRESET_ROI,
+                        WRESET_ROI);
           wreset_sent = 1'b1;
         end
         if (upset) begin
@@ -144,7 +146,7 @@ task automatic wreset_run(input wreset_case_e which, input int frames);
 
         // the link held while frame 1 fills the output buffer and the
         // input waits behind it
-        if (!upset) begin
+        if (which == WRESET_LINK_HELD) begin
           longint waited;
           wait (headers_accepted >= 2);
           u_sink.mode = READY_HOLD;
@@ -183,9 +185,9 @@ task automatic wreset_run(input wreset_case_e which, input int frames);
         $sformatf("a legal stall counted %0d cycles, above the bound of %0d", wreset_peak, WRESET_BOUND));
 
   if (!upset) begin
-    check_value("RESTARTS behind the held link", restarts, 0);
-    check_value("WATCHDOG_EXPIRIES behind the held link", expiries, 0);
-    check(wrong.size() == 0, $sformatf("frames %p wrong behind the held link", wrong));
+    check_value("RESTARTS without an upset", restarts, 0);
+    check_value("WATCHDOG_EXPIRIES without an upset", expiries, 0);
+    check(wrong.size() == 0, $sformatf("frames %p wrong without an upset", wrong));
     check_frames_decoded(frames);
     check_sequence(0);
     u_source.abort = 1'b0;
@@ -234,12 +236,15 @@ task automatic wreset_run(input wreset_case_e which, input int frames);
 endtask
 
 // ----------------------------------------------------------------------------
-// wdog_reset_recovery, wdog_reset_pausing_link, wdog_reset_link_held
+// wdog_reset_recovery, wdog_reset_pausing_link, wdog_reset_link_held,
+// wdog_reset_noise_link
 // ----------------------------------------------------------------------------
 // From reset with no register write. A frame end lost to an upset stalls
 // the input after three more headers, and the watchdog restarts the block
 // with its reset settings, with the link always ready or pausing at random.
-// A link held for three times WDOG_LIMIT restarts nothing.
+// A link held for three times WDOG_LIMIT restarts nothing, and neither do
+// noise frames coded all INTRA behind a link ready in half the cycles, the
+// heaviest load on the coder drain.
 task automatic test_wdog_reset(input wreset_case_e which);
   if (!RAD_HARD) begin
     fail("the frame-end upset needs the RAD_HARD build");
@@ -248,6 +253,7 @@ task automatic test_wdog_reset(input wreset_case_e which);
   case (which)
     WRESET_RECOVERY: wreset_run(which, WRESET_REFRESH + 4);
     WRESET_PAUSING:  wreset_run(which, 8);
+    WRESET_NOISE:    wreset_run(which, 3);
     default:         wreset_run(which, 4);
   endcase
 endtask
@@ -261,6 +267,7 @@ task automatic run_tests_wdog_reset(output bit found);
     "wdog_reset_recovery":     fork test_wdog_reset(WRESET_RECOVERY); join
     "wdog_reset_pausing_link": fork test_wdog_reset(WRESET_PAUSING); join
     "wdog_reset_link_held":    fork test_wdog_reset(WRESET_LINK_HELD); join
+    "wdog_reset_noise_link":   fork test_wdog_reset(WRESET_NOISE); join
     default: found = 1'b0;
   endcase
 endtask

@@ -21,7 +21,11 @@ module pag_mon_assert
     input logic        [ LOG_ENTRIES-1:0]                log_entry_we,
     input logic        [       IRQ_W-1:0]                irq_status_q,
     input logic        [       IRQ_W-1:0]                irq_mask_q,
-    input logic                                          wdog_expire
+    input logic                                          wdog_expire,
+    input logic                                          s_axis_tvalid,
+    input logic                                          s_axis_tready,
+    input logic                                          m_axis_tready,
+    input logic                                          seq_mon_admit
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -85,6 +89,12 @@ module pag_mon_assert
   a_restart_when_enabled :
   assert property (@(posedge clk) disable iff (in_reset)
     mon_seq_wdog_restart |-> wdog_expire && wstore_mon_misc_cfg.wdog_restart_en);
+
+  // an expiry follows a counted cycle, never one held by the link
+  a_expiry_after_counted_cycle :
+  assert property (@(posedge clk) disable iff (in_reset) wdog_expire |-> $past(
+      s_axis_tvalid && !s_axis_tready && m_axis_tready && !seq_mon_admit
+  ));
 
   a_expiry_sets_status :
   assert property (@(posedge clk) disable iff (in_reset) wdog_expire |=> irq_status_q[IRQ_WATCHDOG]);
