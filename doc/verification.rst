@@ -201,6 +201,10 @@ wdog_reset_link_held           no register write after reset, the link held
                                for three times WDOG_LIMIT with the input
                                waiting: no expiry, no restart, every frame
                                exact
+wdog_reset_noise_link          no register write after reset, three noise
+                               frames coded all INTRA with the link ready in
+                               half the cycles: no expiry, no restart, every
+                               frame exact, no counted stall above 700
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
 poison_flip_rh0                poison map bit flipped between frames: parity
