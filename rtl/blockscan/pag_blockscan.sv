@@ -76,12 +76,30 @@ module pag_blockscan
       .check_o(write_check)
   );
 
+  // A line for a column the core has not read yet, which only a transient on
+  // the parser's view of the column can send, is refused. The check votes
+  // the three copies of the column state, so that no single transient writes
+  // over a line still waiting to be read.
+  logic [2:0]               write_free;
+  logic                     write_allowed;
+  logic [2:0][ColFreeW-1:0] col_free_state;
+
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      write_free[copy] = col_free_state[copy][{ingest_blockscan_wr_half, ingest_blockscan_wr_col}];
+    end
+  end
+
+  assign write_allowed = ingest_blockscan_wr_valid
+      && ((write_free[0] && write_free[1]) || (write_free[0] && write_free[2])
+          || (write_free[1] && write_free[2]));
+
   // Register the word so the macro inputs come from flops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lb_we_q <= 1'b0;
     end else begin
-      lb_we_q <= ingest_blockscan_wr_valid;
+      lb_we_q <= write_allowed;
     end
   end
 
@@ -265,38 +283,46 @@ module pag_blockscan
   // Column state
   // ==========================================================================
   logic [NUM_HALVES-1:0][MAX_BLOCKS-1:0] col_free_q;
-  logic [NUM_HALVES-1:0][MAX_BLOCKS-1:0] col_free_d;
+  logic [           2:0][  ColFreeW-1:0] col_free_next;
   logic                                  col_free_en;
   logic                                  col_free_tmr_error;
 
-  // A release by the parser wins over a read in the same half
+  // A release by the parser wins over a read in the same half. Each copy
+  // steps from its own feedback voter, so that a transient in one step
+  // reaches one copy only.
+  assign col_free_en = read_done || ingest_blockscan_slice_done || seq_blockscan_flush;
+
   always_comb begin
-    col_free_d  = col_free_q;
-    col_free_en = read_done || ingest_blockscan_slice_done || seq_blockscan_flush;
-    if (read_done) begin
-      if (slot_q.last) begin
-        col_free_d[read_half] = '1;
-      end else begin
-        col_free_d[read_half][slot_q.bcol] = 1'b1;
+    for (int copy = 0; copy < 3; copy++) begin
+      logic [NUM_HALVES-1:0][MAX_BLOCKS-1:0] next;
+      next = col_free_state[copy];
+      if (read_done) begin
+        if (slot_q.last) begin
+          next[read_half] = '1;
+        end else begin
+          next[read_half][slot_q.bcol] = 1'b1;
+        end
       end
-    end
-    if (ingest_blockscan_slice_done) begin
-      col_free_d[ingest_blockscan_slice_half] = '0;
-    end
-    if (seq_blockscan_flush) begin
-      col_free_d = '1;
+      if (ingest_blockscan_slice_done) begin
+        next[ingest_blockscan_slice_half] = '0;
+      end
+      if (seq_blockscan_flush) begin
+        next = '1;
+      end
+      col_free_next[copy] = next;
     end
   end
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (ColFreeW),
       .RESET_VALUE('1),
       .RAD_HARD   (RAD_HARD)
   ) u_col_free_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (col_free_en),
-      .d_i    (col_free_d),
+      .en_i   ({3{col_free_en}}),
+      .d_i    (col_free_next),
+      .state_o(col_free_state),
       .q_o    (col_free_q),
       .err_o  (col_free_tmr_error)
   );

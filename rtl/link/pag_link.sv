@@ -32,13 +32,22 @@ module pag_link
   localparam logic [OCC_W-1:0] BufferWords = OCC_W'(OB_DEPTH);
 
   // write side
-  logic        [    OB_ADDR_W-1:0]               wr_ptr_q;
-  logic                                          wr_active;
-  logic        [        OCC_W-1:0]               occupancy_q;
-  logic        [        OCC_W-1:0]               occupancy_d;
-  logic        [        OCC_W-1:0]               space_q;
-  logic                                          count_en;
-  logic        [              2:0]               count_err;
+  logic        [    OB_ADDR_W-1:0]                  wr_ptr_q;
+  logic        [              2:0][  OB_ADDR_W-1:0] wr_ptr_state;
+  logic        [              2:0][  OB_ADDR_W-1:0] wr_ptr_next;
+  logic        [        OCC_W-1:0]                  occupancy_q;
+  logic        [              2:0][      OCC_W-1:0] occupancy_state;
+  logic        [              2:0][      OCC_W-1:0] occupancy_next;
+  logic        [        OCC_W-1:0]                  space_q;
+  logic        [              2:0][      OCC_W-1:0] space_state;
+  logic        [              2:0][      OCC_W-1:0] space_next;
+  logic        [              2:0][            2:0] wr_taken_copy;
+  logic        [              2:0]                  read_copy;
+  logic        [              2:0]                  wr_en_copy;
+  logic        [              2:0]                  count_en_copy;
+  logic        [              2:0]                  wr_taken;
+  logic                                             wr_active;
+  logic        [              2:0]                  count_err;
 
   // banks
   logic        [    NUM_BANKS-1:0][RamWidth-1:0] bank_rdata;
@@ -61,49 +70,73 @@ module pag_link
   link_evt_t                                     pack_evt;
   log_req_t                                      pack_log;
   logic                                          pack_tmr_error;
+  logic                                          pack_fifo_write;
+  logic        [     FIFO_PTR_W:0]               pack_fifo_count;
 
   // ==========================================================================
   // Write pointer and occupancy
   // ==========================================================================
-  assign wr_active   = (bcode_link_wr.count != '0);
-  assign count_en    = wr_active || pack_ram_rd_en;
-  assign occupancy_d = occupancy_q + OCC_W'(bcode_link_wr.count) - OCC_W'(pack_ram_rd_en);
+  // Each copy takes at most its own space, so a write count above the room
+  // (a transient on the coder's count) is cut to the room and the words
+  // beyond it are refused. Every copy steps from its own feedback voter,
+  // so that a transient in one step reaches one copy only.
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      wr_taken_copy[copy] = (OCC_W'(bcode_link_wr.count) <= space_state[copy]) ? bcode_link_wr.count
+          : 3'(space_state[copy]);
+      read_copy[copy] = pack_ram_rd_en && (occupancy_state[copy] != '0);
+      wr_en_copy[copy] = (wr_taken_copy[copy] != '0);
+      count_en_copy[copy] = wr_en_copy[copy] || read_copy[copy];
+      wr_ptr_next[copy] = wr_ptr_state[copy] + OB_ADDR_W'(wr_taken_copy[copy]);
+      occupancy_next[copy] = occupancy_state[copy] + OCC_W'(wr_taken_copy[copy])
+          - OCC_W'(read_copy[copy]);
+      space_next[copy] = BufferWords - occupancy_next[copy];
+    end
+  end
 
-  pag_tmr_reg #(
+  // words written to the banks, voted from the copies
+  assign wr_taken = (wr_taken_copy[0] & wr_taken_copy[1]) | (wr_taken_copy[0] & wr_taken_copy[2])
+      | (wr_taken_copy[1] & wr_taken_copy[2]);
+  assign wr_active = (wr_taken != '0);
+
+  pag_tmr_loop #(
       .WIDTH      (OB_ADDR_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_wr_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (wr_active),
-      .d_i    (wr_ptr_q + OB_ADDR_W'(bcode_link_wr.count)),
+      .en_i   (wr_en_copy),
+      .d_i    (wr_ptr_next),
+      .state_o(wr_ptr_state),
       .q_o    (wr_ptr_q),
       .err_o  (count_err[0])
   );
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (OCC_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_occupancy (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (count_en),
-      .d_i    (occupancy_d),
+      .en_i   (count_en_copy),
+      .d_i    (occupancy_next),
+      .state_o(occupancy_state),
       .q_o    (occupancy_q),
       .err_o  (count_err[1])
   );
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (OCC_W),
       .RESET_VALUE(BufferWords),
       .RAD_HARD   (RAD_HARD)
   ) u_space (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (count_en),
-      .d_i    (BufferWords - occupancy_d),
+      .en_i   (count_en_copy),
+      .d_i    (space_next),
+      .state_o(space_state),
       .q_o    (space_q),
       .err_o  (count_err[2])
   );
@@ -125,7 +158,7 @@ module pag_link
     logic                   read_en;
 
     assign port       = BANK_SEL_W'(bank) - wr_ptr_q[BANK_SEL_W-1:0];
-    assign write_en   = (3'(port) < bcode_link_wr.count);
+    assign write_en   = (3'(port) < wr_taken);
     assign write_addr = BANK_ADDR_W'((wr_ptr_q + OB_ADDR_W'(port)) >> BANK_SEL_W);
     assign write_data = bcode_link_wr.word[port];
     assign read_en    = pack_ram_rd_en && (pack_ram_rd_addr[BANK_SEL_W-1:0] == BANK_SEL_W'(bank));
@@ -182,7 +215,7 @@ module pag_link
   ) u_offset (
       .clk                    (clk),
       .rst_tmr_n              (rst_tmr_n),
-      .bcode_link_wr_count    (bcode_link_wr.count),
+      .link_offset_taken      (wr_taken_copy),
       .bcode_link_wr_hdr_start(bcode_link_wr.hdr_start),
       .pack_offset_close      (pack_offset_close),
       .pack_offset_pop        (pack_offset_pop),
@@ -221,7 +254,9 @@ module pag_link
       .ram_pack_rd_ded          (ram_pack_rd_ded),
       .pack_evt                 (pack_evt),
       .pack_log                 (pack_log),
-      .pack_tmr_error           (pack_tmr_error)
+      .pack_tmr_error           (pack_tmr_error),
+      .pack_fifo_write          (pack_fifo_write),
+      .pack_fifo_count          (pack_fifo_count)
   );
 
   // ==========================================================================
@@ -237,6 +272,10 @@ module pag_link
       link_mon_log           <= pack_log;
     end
   end
+
+  // the word FIFO state is seen only by the checker
+  logic unused_pack_fifo;
+  assign unused_pack_fifo = ^{pack_fifo_write, pack_fifo_count};
 
   // Only the flush timeout is used here
   logic unused_misc_cfg;

@@ -20,7 +20,10 @@ module pag_link_assert
     input logic                       offset_pack_full,
     input logic   [PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
     input logic                       pack_offset_close,
-    input logic                       pack_offset_pop
+    input logic                       pack_offset_pop,
+    input logic   [              2:0] wr_taken,
+    input logic                       pack_fifo_write,
+    input logic   [     FIFO_PTR_W:0] pack_fifo_count
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -174,6 +177,23 @@ module pag_link_assert
   a_space_plus_occupancy :
   assert property (@(posedge clk) disable iff (in_reset)
     (link_bcode_space + link_core_occupancy) == OCC_W'(OB_DEPTH));
+
+  // Never written full. Words past the space are refused, and the banks take
+  // only the words that the write side counted.
+  a_buffer_not_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (wr_taken != '0) |-> (OCC_W'(wr_taken) <= link_bcode_space))
+  else $error("link: output buffer written past its space");
+
+  a_refused_only_past_space :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (wr_taken != bcode_link_wr.count) |-> (OCC_W'(wr_taken) == link_bcode_space))
+  else $error("link: words refused below the space");
+
+  a_word_fifo_not_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+    pack_fifo_write |-> (pack_fifo_count < (FIFO_PTR_W + 1)'(FIFO_DEPTH)))
+  else $error("link: packet word FIFO written full");
 
   a_read_not_empty :
   assert property (@(posedge clk) disable iff (in_reset) pack_ram_rd_en |-> link_core_occupancy != '0);

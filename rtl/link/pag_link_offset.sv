@@ -10,7 +10,7 @@ module pag_link_offset
 ) (
     input  logic                            clk,
     input  logic        [              2:0] rst_tmr_n,
-    input  logic        [              2:0] bcode_link_wr_count,
+    input  logic        [              2:0][2:0] link_offset_taken,
     input  logic        [  OB_WR_PORTS-1:0] bcode_link_wr_hdr_start,
     input  logic                            pack_offset_close,
     input  logic                            pack_offset_pop,
@@ -25,128 +25,157 @@ module pag_link_offset
   localparam logic [PositionWidth-1:0] PayloadWords = PositionWidth'(PAYLOAD_WORDS);
   localparam hdr_offset_t NoHeader = '{none: 1'b1, index: '0};
 
-  logic        [PAYLOAD_LEN_W-1:0]                    fill_count_q;
-  logic        [PAYLOAD_LEN_W-1:0]                    fill_count_d;
-  hdr_offset_t                                        fill_hdr_q;
-  hdr_offset_t                                        fill_hdr_d;
-  logic                                               fill_en;
-  logic        [PositionWidth-1:0]                    base_count;
-  hdr_offset_t                                        base_hdr;
-  logic        [PositionWidth-1:0]                    total_count;
-  logic        [  OB_WR_PORTS-1:0][PositionWidth-1:0] position;
-  logic        [  OB_WR_PORTS-1:0]                    in_current;
-  logic        [  OB_WR_PORTS-1:0]                    in_next;
-  hdr_offset_t                                        current_hdr;
-  hdr_offset_t                                        next_hdr;
-  logic                                               packet_complete;
+  typedef struct packed {
+    logic [PAYLOAD_LEN_W-1:0] count;
+    hdr_offset_t              hdr;
+  } fill_t;
 
-  logic        [     RING_PTR_W:0]                    ring_wr_ptr_q;
-  logic        [     RING_PTR_W:0]                    ring_rd_ptr_q;
-  hdr_offset_t [   RING_DEPTH-1:0]                    ring_entry_q;
-  logic        [   RING_DEPTH-1:0]                    ring_entry_err;
-  logic        [              3:0]                    pointer_err;
+  typedef struct packed {
+    fill_t       fill;
+    logic        complete;
+    hdr_offset_t current_hdr;
+  } step_t;
+
+  localparam fill_t FillReset = '{count: '0, hdr: NoHeader};
+
+  fill_t                                    fill_q;
+  logic        [            2:0][$bits(fill_t)-1:0] fill_state;
+  logic        [            2:0][$bits(fill_t)-1:0] fill_next;
+  logic        [            2:0]                    fill_en;
+  logic        [            2:0]                    complete_copy;
+  logic        [            2:0]                    pop_copy;
+  logic        [            2:0][     RING_PTR_W:0] ring_wr_next;
+  logic        [            2:0][     RING_PTR_W:0] ring_wr_state;
+  logic        [            2:0][     RING_PTR_W:0] ring_rd_next;
+  logic        [            2:0][     RING_PTR_W:0] ring_rd_state;
+  logic        [            2:0]                    taken;
+  step_t                                            step;
+  hdr_offset_t [            2:0]                    copy_hdr;
+  logic                                             unused_step;
+  logic                                             packet_complete;
+
+  logic        [     RING_PTR_W:0]                  ring_wr_ptr_q;
+  logic        [     RING_PTR_W:0]                  ring_rd_ptr_q;
+  hdr_offset_t [   RING_DEPTH-1:0]                  ring_entry_q;
+  logic        [   RING_DEPTH-1:0]                  ring_entry_err;
+  logic        [              2:0]                  pointer_err;
 
   // --------------------------------------------------------------------------
   // Word positions in the packet being filled
   // --------------------------------------------------------------------------
   // A partial packet closed in this cycle takes only the words of earlier
   // cycles, so this cycle's words open the next packet.
-  assign base_count  = pack_offset_close ? '0 : PositionWidth'(fill_count_q);
-  assign base_hdr    = pack_offset_close ? NoHeader : fill_hdr_q;
-  assign total_count = base_count + PositionWidth'(bcode_link_wr_count);
+  function automatic step_t fill_step(input fill_t fill, input logic [2:0] count,
+                                      input logic [OB_WR_PORTS-1:0] hdr_start, input logic close);
+    logic [PositionWidth-1:0] base_count;
+    hdr_offset_t              base_hdr;
+    logic [PositionWidth-1:0] total_count;
+    logic [PositionWidth-1:0] position;
+    logic                     in_current;
+    logic                     in_next;
+    hdr_offset_t              next_hdr;
+    step_t                    result;
 
-  always_comb begin
-    for (int port = 0; port < OB_WR_PORTS; port++) begin
-      position[port]   = base_count + PositionWidth'(port);
-      in_current[port] = (3'(port) < bcode_link_wr_count) && (position[port] < PayloadWords);
-      in_next[port]    = (3'(port) < bcode_link_wr_count) && (position[port] >= PayloadWords);
-    end
-  end
+    base_count  = close ? '0 : PositionWidth'(fill.count);
+    base_hdr    = close ? NoHeader : fill.hdr;
+    total_count = base_count + PositionWidth'(count);
 
-  // First header word, lowest port first
-  always_comb begin
-    current_hdr = base_hdr;
-    next_hdr    = NoHeader;
+    // first header word, lowest port first
+    result.current_hdr = base_hdr;
+    next_hdr           = NoHeader;
     for (int port = OB_WR_PORTS - 1; port >= 0; port--) begin
-      if (base_hdr.none && in_current[port] && bcode_link_wr_hdr_start[port]) begin
-        current_hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position[port])};
+      position   = base_count + PositionWidth'(port);
+      in_current = (3'(port) < count) && (position < PayloadWords);
+      in_next    = (3'(port) < count) && (position >= PayloadWords);
+      if (base_hdr.none && in_current && hdr_start[port]) begin
+        result.current_hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position)};
       end
-      if (in_next[port] && bcode_link_wr_hdr_start[port]) begin
-        next_hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position[port] - PayloadWords)};
+      if (in_next && hdr_start[port]) begin
+        next_hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position - PayloadWords)};
       end
     end
-  end
 
-  assign packet_complete = (total_count >= PayloadWords);
-
-  always_comb begin
-    if (packet_complete) begin
-      fill_count_d = PAYLOAD_LEN_W'(total_count - PayloadWords);
-      fill_hdr_d   = next_hdr;
+    result.complete = (total_count >= PayloadWords);
+    if (result.complete) begin
+      result.fill = '{count: PAYLOAD_LEN_W'(total_count - PayloadWords), hdr: next_hdr};
     end else begin
-      fill_count_d = PAYLOAD_LEN_W'(total_count);
-      fill_hdr_d   = current_hdr;
+      result.fill = '{count: PAYLOAD_LEN_W'(total_count), hdr: result.current_hdr};
     end
-  end
-
-  assign fill_en = pack_offset_close || (bcode_link_wr_count != '0);
+    return result;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Fill state
   // --------------------------------------------------------------------------
-  pag_tmr_reg #(
-      .WIDTH      (PAYLOAD_LEN_W),
-      .RESET_VALUE('0),
-      .RAD_HARD   (RAD_HARD)
-  ) u_fill_count (
-      .clk    (clk),
-      .rst_n_i(rst_tmr_n),
-      .en_i   (fill_en),
-      .d_i    (fill_count_d),
-      .q_o    (fill_count_q),
-      .err_o  (pointer_err[0])
-  );
+  // Each copy counts the words that its own copy of the write side took and
+  // steps from its own feedback voter, so that a transient reaches one copy
+  // only. The ring entry is data and is written from the voted fill.
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      step_t copy_step;
+      copy_step           = fill_step(fill_t'(fill_state[copy]), link_offset_taken[copy],
+                                      bcode_link_wr_hdr_start, pack_offset_close);
+      fill_next[copy]     = copy_step.fill;
+      complete_copy[copy] = copy_step.complete;
+      copy_hdr[copy]      = copy_step.current_hdr;
+      fill_en[copy]       = pack_offset_close || (link_offset_taken[copy] != '0);
+      pop_copy[copy]      = pack_offset_pop;
+      ring_wr_next[copy]  = ring_wr_state[copy] + 1'b1;
+      ring_rd_next[copy]  = ring_rd_state[copy] + 1'b1;
+    end
+  end
 
-  pag_tmr_reg #(
-      .WIDTH      ($bits(hdr_offset_t)),
-      .RESET_VALUE(NoHeader),
+  assign taken = (link_offset_taken[0] & link_offset_taken[1])
+      | (link_offset_taken[0] & link_offset_taken[2]) | (link_offset_taken[1] & link_offset_taken[2]);
+  assign step = fill_step(fill_q, taken, bcode_link_wr_hdr_start, pack_offset_close);
+  assign packet_complete = step.complete;
+
+  // the voted step gives only the ring entry and its write
+  assign unused_step = ^{step.fill, copy_hdr};
+
+  pag_tmr_loop #(
+      .WIDTH      ($bits(fill_t)),
+      .RESET_VALUE(FillReset),
       .RAD_HARD   (RAD_HARD)
-  ) u_fill_hdr (
+  ) u_fill (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (fill_en),
-      .d_i    (fill_hdr_d),
-      .q_o    (fill_hdr_q),
-      .err_o  (pointer_err[1])
+      .d_i    (fill_next),
+      .state_o(fill_state),
+      .q_o    (fill_q),
+      .err_o  (pointer_err[0])
   );
 
   // --------------------------------------------------------------------------
   // Ring of complete packets
   // --------------------------------------------------------------------------
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (RING_PTR_W + 1),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_ring_wr_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (packet_complete),
-      .d_i    (ring_wr_ptr_q + 1'b1),
+      .en_i   (complete_copy),
+      .d_i    (ring_wr_next),
+      .state_o(ring_wr_state),
       .q_o    (ring_wr_ptr_q),
-      .err_o  (pointer_err[2])
+      .err_o  (pointer_err[1])
   );
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (RING_PTR_W + 1),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_ring_rd_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (pack_offset_pop),
-      .d_i    (ring_rd_ptr_q + 1'b1),
+      .en_i   (pop_copy),
+      .d_i    (ring_rd_next),
+      .state_o(ring_rd_state),
       .q_o    (ring_rd_ptr_q),
-      .err_o  (pointer_err[3])
+      .err_o  (pointer_err[2])
   );
 
   for (genvar entry = 0; entry < RING_DEPTH; entry++) begin : g_ring
@@ -158,7 +187,7 @@ module pag_link_offset
         .clk    (clk),
         .rst_n_i(rst_tmr_n),
         .en_i   (packet_complete && (ring_wr_ptr_q[RING_PTR_W-1:0] == RING_PTR_W'(entry))),
-        .d_i    (current_hdr),
+        .d_i    (step.current_hdr),
         .q_o    (ring_entry_q[entry]),
         .err_o  (ring_entry_err[entry])
     );
@@ -169,8 +198,8 @@ module pag_link_offset
   // --------------------------------------------------------------------------
   assign offset_pack_full       = (ring_wr_ptr_q != ring_rd_ptr_q);
   assign offset_pack_full_hdr   = ring_entry_q[ring_rd_ptr_q[RING_PTR_W-1:0]];
-  assign offset_pack_fill_count = fill_count_q;
-  assign offset_pack_fill_hdr   = fill_hdr_q;
+  assign offset_pack_fill_count = fill_q.count;
+  assign offset_pack_fill_hdr   = fill_q.hdr;
   assign offset_tmr_error       = (|pointer_err) || (|ring_entry_err);
 
 endmodule

@@ -35,7 +35,10 @@ module pag_link_pack
     // events, not registered
     output link_evt_t                         pack_evt,
     output log_req_t                          pack_log,
-    output logic                              pack_tmr_error
+    output logic                              pack_tmr_error,
+    // state for the checker
+    output logic                              pack_fifo_write,
+    output logic        [       FIFO_PTR_W:0] pack_fifo_count
 );
 
   localparam logic [WORD_INDEX_W-1:0] IndexSync = WORD_INDEX_W'(WORD_SYNC);
@@ -55,7 +58,6 @@ module pag_link_pack
   // control state
   logic                              port_open_q;
   gen_state_t                        gen_q;
-  gen_state_t                        gen_d;
   logic        [               15:0] seq_q;
   logic        [      OB_ADDR_W-1:0] rd_ptr_q;
   logic        [FLUSH_TIMEOUT_W-1:0] quiet_q;
@@ -63,6 +65,18 @@ module pag_link_pack
   logic        [       FIFO_PTR_W:0] fifo_wr_ptr_q;
   logic        [       FIFO_PTR_W:0] fifo_rd_ptr_q;
   logic        [                6:0] state_err;
+  logic        [                2:0][$bits(gen_state_t)-1:0] gen_state;
+  logic        [                2:0][$bits(gen_state_t)-1:0] gen_next;
+  logic        [                2:0][               15:0] seq_state;
+  logic        [                2:0][               15:0] seq_next;
+  logic        [                2:0][      OB_ADDR_W-1:0] rd_ptr_state;
+  logic        [                2:0][      OB_ADDR_W-1:0] rd_ptr_next;
+  logic        [                2:0][       FIFO_PTR_W:0] fifo_wr_state;
+  logic        [                2:0][       FIFO_PTR_W:0] fifo_wr_next;
+  logic        [                2:0]                      fifo_wr_en;
+  logic        [                2:0][       FIFO_PTR_W:0] fifo_rd_state;
+  logic        [                2:0][       FIFO_PTR_W:0] fifo_rd_next;
+  logic        [                2:0]                      fifo_rd_en;
 
   // generator
   logic        [       FIFO_PTR_W:0] fifo_count;
@@ -104,6 +118,7 @@ module pag_link_pack
   // word FIFO and output register
   fifo_entry_t [     FIFO_DEPTH-1:0] fifo_q;
   fifo_entry_t                       fifo_head;
+  logic                              fifo_write;
   logic                              accept;
   logic        [         WORD_W-1:0] out_data_q;
   logic                              out_last_q;
@@ -144,35 +159,46 @@ module pag_link_pack
   assign pack_offset_pop = start_full;
   assign pack_offset_close = start_partial;
 
-  always_comb begin
-    gen_d = gen_q;
-    if (issue) begin
-      gen_d.index = gen_q.index + 1'b1;
-      if (last_word) begin
-        gen_d = GenIdle;
+  // Every copy of the generator steps from its own feedback voter
+  function automatic gen_state_t gen_step(input gen_state_t gen, input logic step,
+                                          input logic full, input hdr_offset_t full_hdr,
+                                          input logic partial,
+                                          input logic [PAYLOAD_LEN_W-1:0] fill_count,
+                                          input hdr_offset_t fill_hdr);
+    gen_state_t next;
+    next = gen;
+    if (step) begin
+      next.index = gen.index + 1'b1;
+      if (gen.index == IndexCrc) begin
+        next = GenIdle;
       end
     end
-    if (start_full) begin
-      gen_d = '{busy: 1'b1, index: '0, length: FullLength, hdr: offset_pack_full_hdr};
-    end else if (start_partial) begin
-      gen_d = '{
-          busy: 1'b1,
-          index: '0,
-          length: offset_pack_fill_count,
-          hdr: offset_pack_fill_hdr
-      };
+    if (full) begin
+      next = '{busy: 1'b1, index: '0, length: FullLength, hdr: full_hdr};
+    end else if (partial) begin
+      next = '{busy: 1'b1, index: '0, length: fill_count, hdr: fill_hdr};
+    end
+    return next;
+  endfunction
+
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      gen_next[copy] = gen_step(gen_state_t'(gen_state[copy]), issue, start_full,
+                                offset_pack_full_hdr, start_partial, offset_pack_fill_count,
+                                offset_pack_fill_hdr);
     end
   end
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      ($bits(gen_state_t)),
       .RESET_VALUE(GenIdle),
       .RAD_HARD   (RAD_HARD)
   ) u_gen (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (issue || decide),
-      .d_i    (gen_d),
+      .en_i   ({3{issue || decide}}),
+      .d_i    (gen_next),
+      .state_o(gen_state),
       .q_o    (gen_q),
       .err_o  (state_err[1])
   );
@@ -222,28 +248,38 @@ module pag_link_pack
   assign pack_ram_rd_en   = payload_read;
   assign pack_ram_rd_addr = rd_ptr_q;
 
-  pag_tmr_reg #(
+  // Sequence number and read pointer, per copy
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      seq_next[copy]    = seq_state[copy] + 1'b1;
+      rd_ptr_next[copy] = rd_ptr_state[copy] + 1'b1;
+    end
+  end
+
+  pag_tmr_loop #(
       .WIDTH      (16),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_seq (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (issue && (gen_q.index == IndexSync)),
-      .d_i    (seq_q + 1'b1),
+      .en_i   ({3{issue && (gen_q.index == IndexSync)}}),
+      .d_i    (seq_next),
+      .state_o(seq_state),
       .q_o    (seq_q),
       .err_o  (state_err[3])
   );
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (OB_ADDR_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_rd_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (payload_read),
-      .d_i    (rd_ptr_q + 1'b1),
+      .en_i   ({3{payload_read}}),
+      .d_i    (rd_ptr_next),
+      .state_o(rd_ptr_state),
       .q_o    (rd_ptr_q),
       .err_o  (state_err[4])
   );
@@ -330,36 +366,54 @@ module pag_link_pack
   // ==========================================================================
   // Word FIFO
   // ==========================================================================
+  // A word that reaches a full FIFO is refused, which only a transient on
+  // the issue decision can cause. Each copy checks its own pointers, and the
+  // entry is written on the vote of the three checks.
+  always_comb begin
+    for (int copy = 0; copy < 3; copy++) begin
+      fifo_wr_en[copy]   = g1_valid_q
+          && ((fifo_wr_state[copy] - fifo_rd_state[copy]) < (FIFO_PTR_W + 1)'(FIFO_DEPTH));
+      fifo_rd_en[copy]   = accept && (fifo_wr_state[copy] != fifo_rd_state[copy]);
+      fifo_wr_next[copy] = fifo_wr_state[copy] + 1'b1;
+      fifo_rd_next[copy] = fifo_rd_state[copy] + 1'b1;
+    end
+  end
+
+  assign fifo_write = (fifo_wr_en[0] && fifo_wr_en[1]) || (fifo_wr_en[0] && fifo_wr_en[2])
+      || (fifo_wr_en[1] && fifo_wr_en[2]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_q <= '0;
-    end else if (g1_valid_q) begin
+    end else if (fifo_write) begin
       fifo_q[fifo_wr_ptr_q[FIFO_PTR_W-1:0]] <= '{last: g1_last_q, data: g1_word};
     end
   end
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (FIFO_PTR_W + 1),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_fifo_wr_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (g1_valid_q),
-      .d_i    (fifo_wr_ptr_q + 1'b1),
+      .en_i   (fifo_wr_en),
+      .d_i    (fifo_wr_next),
+      .state_o(fifo_wr_state),
       .q_o    (fifo_wr_ptr_q),
       .err_o  (state_err[5])
   );
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (FIFO_PTR_W + 1),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_fifo_rd_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (accept && !fifo_empty),
-      .d_i    (fifo_rd_ptr_q + 1'b1),
+      .en_i   (fifo_rd_en),
+      .d_i    (fifo_rd_next),
+      .state_o(fifo_rd_state),
       .q_o    (fifo_rd_ptr_q),
       .err_o  (state_err[6])
   );
@@ -403,6 +457,8 @@ module pag_link_pack
 
   assign pack_log = '{valid: g1_ded, code: LOG_OB_UNCORR, detail: 24'(g1_addr_q)};
 
-  assign pack_tmr_error = |state_err;
+  assign pack_tmr_error  = |state_err;
+  assign pack_fifo_write = fifo_write;
+  assign pack_fifo_count = fifo_count;
 
 endmodule
