@@ -598,3 +598,36 @@ The findings are listed in the following table.
        voter, on the port to the link, is outside this.
      - None in simulation. ``make formal-bcode_pack`` and
        ``make formal-bcode_progress`` pass on the new registers.
+   * - 60
+     - The link's write pointer, occupancy and space, the packetizer's read
+       pointer, word FIFO pointers, generator and sequence number, and the
+       packet ring's fill count and pointers were ``pag_tmr_reg`` registers
+       loaded from their own output voter. A transient there, or one on the
+       packer's write count with the output buffer full, loads a wrong value
+       into every copy. A count of 4 with no space wrote four words over
+       unsent ones and left the occupancy above 2,048 for good.
+     - high
+     - Fixed. Each of them is a ``pag_tmr_loop`` register whose copies step
+       from their own feedback voters. Each copy of the write side takes at
+       most its own space, the banks write the vote of the three, and the
+       words past the space are refused (interface section 11). A read of
+       an empty buffer does not lower the occupancy, and a full word FIFO
+       refuses its write. The checker asserts that neither is written full.
+     - ``link_guard_count`` (packer write count set to 4 in all copies for
+       one cycle with the buffer full): 4 words refused, all 40 frames
+       decode exactly. On the RTL before the fix, 4 words were written with
+       no space and frames 0 and 18 to 21 were wrong or lost.
+   * - 61
+     - The slice queue pointers of ``pag_ingest`` and the column state of
+       the line buffer were loaded from their own output voters, and the
+       queue and the line buffer took any write. A transient on the queue
+       count in the parser pushed into a full queue and left the count
+       above eight for good, and one on the column state let a line
+       overwrite one not yet read.
+     - high
+     - Fixed. Both are ``pag_tmr_loop`` registers stepped per copy. Each
+       queue copy refuses a push when it is full and a pop when it is
+       empty, and the entry is written on the vote. A line is written only
+       when two of the three copies show its column free.
+     - None at the top level. ``make formal-ingest_queue`` passes, and
+       ``upset_hang_recovery`` strikes the queue entries.

@@ -717,6 +717,9 @@ reference word, 2 bits              poison bit set, block forced INTRA,
 output-buffer word, 1 bit           corrected, counted, IRQ bit 6
 output-buffer word, 2 bits          packet sent with inverted CRC, counted,
                                     logged, IRQ bit 1
+output-buffer write past the space  words past the space refused, stream
+                                    corrupt up to the next header, not
+                                    counted
 coder FIFO word, 1 bit              corrected, counted, IRQ bit 6
 coder FIFO word, 2 bits             line coded with each value clamped to
                                     its mode's range, row owes an INTRA
@@ -740,6 +743,26 @@ and changes no output bit.
 Until the refresh of its row, a block coded from an uncorrectable FIFO word
 differs between the receiver's copy and the on-chip reference. The refresh is
 in the next frame that delivers the row (section 8.3).
+
+The coder writes the output buffer only up to the space that the link
+reports. A write count above the space, which only a transient on the
+coder's write count can give, is cut to the space. The words past it are not
+written, and the write pointer and the occupancy do not count them, so no
+unsent word is overwritten and the occupancy stays exact. The stream then
+lacks up to four words. The packet that holds the gap is sent with a good
+CRC, so a receiver finds the gap only by a code that does not parse or by a
+header that is not where it should be. It then skips to the header that the
+offset field of a later packet points to (section 9.1), and decoded output is
+corrupt for at most the refresh period plus one frame. No counter or log code
+of section 12 covers a refused word, so it is neither counted nor logged.
+
+The slice queue of ``pag_ingest``, the line buffer of ``pag_blockscan`` and
+the packet word FIFO of ``pag_link`` refuse a write in the same way when they
+are full, which only a transient can cause. A refused slice event is lost,
+and a lost frame end is recovered as described below. A refused line leaves
+the block's earlier line in its place until the row's next refresh, and a
+refused packet word makes the packet one word short, so a receiver drops it
+as lost.
 
 Every unit with state that outlives a slice reports its voter mismatches, or
 its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no

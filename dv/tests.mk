@@ -405,6 +405,13 @@ upset_unprotected.sims                  := poppy
 TOP_TESTS                               += upset_hang_recovery
 upset_hang_recovery.timeout             := 300
 
+# the packer's write count struck above the space of a full output buffer;
+# the strike deposits on register copies, which only the team's simulator
+# does in this testbench
+TOP_TESTS                               += link_guard_count
+link_guard_count.sims                   := poppy
+link_guard_count.timeout                := 300
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 
