@@ -32,46 +32,46 @@ module pag_link
   localparam logic [OCC_W-1:0] BufferWords = OCC_W'(OB_DEPTH);
 
   // write side
-  logic        [    OB_ADDR_W-1:0]                  wr_ptr_q;
-  logic        [              2:0][  OB_ADDR_W-1:0] wr_ptr_state;
-  logic        [              2:0][  OB_ADDR_W-1:0] wr_ptr_next;
-  logic        [        OCC_W-1:0]                  occupancy_q;
-  logic        [              2:0][      OCC_W-1:0] occupancy_state;
-  logic        [              2:0][      OCC_W-1:0] occupancy_next;
-  logic        [        OCC_W-1:0]                  space_q;
-  logic        [              2:0][      OCC_W-1:0] space_state;
-  logic        [              2:0][      OCC_W-1:0] space_next;
-  logic        [              2:0][            2:0] wr_taken_copy;
-  logic        [              2:0]                  read_copy;
-  logic        [              2:0]                  wr_en_copy;
-  logic        [              2:0]                  count_en_copy;
-  logic        [              2:0]                  wr_taken;
-  logic                                             wr_active;
-  logic        [              2:0]                  count_err;
+  logic        [    OB_ADDR_W-1:0]                wr_ptr_q;
+  logic        [              2:0][OB_ADDR_W-1:0] wr_ptr_state;
+  logic        [              2:0][OB_ADDR_W-1:0] wr_ptr_next;
+  logic        [        OCC_W-1:0]                occupancy_q;
+  logic        [              2:0][    OCC_W-1:0] occupancy_state;
+  logic        [              2:0][    OCC_W-1:0] occupancy_next;
+  logic        [        OCC_W-1:0]                space_q;
+  logic        [              2:0][    OCC_W-1:0] space_state;
+  logic        [              2:0][    OCC_W-1:0] space_next;
+  logic        [              2:0][          2:0] wr_taken_copy;
+  logic        [              2:0]                read_copy;
+  logic        [              2:0]                wr_en_copy;
+  logic        [              2:0]                count_en_copy;
+  logic        [              2:0]                wr_taken;
+  logic                                           wr_active;
+  logic        [              2:0]                count_err;
 
   // banks
-  logic        [    NUM_BANKS-1:0][RamWidth-1:0] bank_rdata;
-  logic        [   BANK_SEL_W-1:0]               rd_bank_q;
-  logic        [     RamWidth-1:0]               rd_word;
+  logic        [    NUM_BANKS-1:0][ RamWidth-1:0] bank_rdata;
+  logic        [   BANK_SEL_W-1:0]                rd_bank_q;
+  logic        [     RamWidth-1:0]                rd_word;
 
   // packetizer
-  logic                                          pack_ram_rd_en;
-  logic        [    OB_ADDR_W-1:0]               pack_ram_rd_addr;
-  logic        [       WORD_W-1:0]               ram_pack_rd_data;
-  logic                                          ram_pack_rd_sec;
-  logic                                          ram_pack_rd_ded;
-  logic                                          offset_pack_full;
-  hdr_offset_t                                   offset_pack_full_hdr;
-  logic        [PAYLOAD_LEN_W-1:0]               offset_pack_fill_count;
-  hdr_offset_t                                   offset_pack_fill_hdr;
-  logic                                          pack_offset_close;
-  logic                                          pack_offset_pop;
-  logic                                          offset_tmr_error;
-  link_evt_t                                     pack_evt;
-  log_req_t                                      pack_log;
-  logic                                          pack_tmr_error;
-  logic                                          pack_fifo_write;
-  logic        [     FIFO_PTR_W:0]               pack_fifo_count;
+  logic                                           pack_ram_rd_en;
+  logic        [    OB_ADDR_W-1:0]                pack_ram_rd_addr;
+  logic        [       WORD_W-1:0]                ram_pack_rd_data;
+  logic                                           ram_pack_rd_sec;
+  logic                                           ram_pack_rd_ded;
+  logic                                           offset_pack_full;
+  hdr_offset_t                                    offset_pack_full_hdr;
+  logic        [PAYLOAD_LEN_W-1:0]                offset_pack_fill_count;
+  hdr_offset_t                                    offset_pack_fill_hdr;
+  logic                                           pack_offset_close;
+  logic                                           pack_offset_pop;
+  logic                                           offset_tmr_error;
+  link_evt_t                                      pack_evt;
+  log_req_t                                       pack_log;
+  logic                                           pack_tmr_error;
+  logic                                           pack_fifo_write;
+  logic        [     FIFO_PTR_W:0]                pack_fifo_count;
 
   // ==========================================================================
   // Write pointer and occupancy

@@ -8,17 +8,17 @@ module pag_link_offset
 #(
     parameter bit RAD_HARD = 1'b1
 ) (
-    input  logic                            clk,
-    input  logic        [              2:0] rst_tmr_n,
+    input  logic                                 clk,
+    input  logic        [              2:0]      rst_tmr_n,
     input  logic        [              2:0][2:0] link_offset_taken,
-    input  logic        [  OB_WR_PORTS-1:0] bcode_link_wr_hdr_start,
-    input  logic                            pack_offset_close,
-    input  logic                            pack_offset_pop,
-    output logic                            offset_pack_full,
-    output hdr_offset_t                     offset_pack_full_hdr,
-    output logic        [PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
-    output hdr_offset_t                     offset_pack_fill_hdr,
-    output logic                            offset_tmr_error
+    input  logic        [  OB_WR_PORTS-1:0]      bcode_link_wr_hdr_start,
+    input  logic                                 pack_offset_close,
+    input  logic                                 pack_offset_pop,
+    output logic                                 offset_pack_full,
+    output hdr_offset_t                          offset_pack_full_hdr,
+    output logic        [PAYLOAD_LEN_W-1:0]      offset_pack_fill_count,
+    output hdr_offset_t                          offset_pack_fill_hdr,
+    output logic                                 offset_tmr_error
 );
 
   localparam int PositionWidth = PAYLOAD_LEN_W + 1;
@@ -38,27 +38,27 @@ module pag_link_offset
 
   localparam fill_t FillReset = '{count: '0, hdr: NoHeader};
 
-  fill_t                                    fill_q;
-  logic        [            2:0][$bits(fill_t)-1:0] fill_state;
-  logic        [            2:0][$bits(fill_t)-1:0] fill_next;
-  logic        [            2:0]                    fill_en;
-  logic        [            2:0]                    complete_copy;
-  logic        [            2:0]                    pop_copy;
-  logic        [            2:0][     RING_PTR_W:0] ring_wr_next;
-  logic        [            2:0][     RING_PTR_W:0] ring_wr_state;
-  logic        [            2:0][     RING_PTR_W:0] ring_rd_next;
-  logic        [            2:0][     RING_PTR_W:0] ring_rd_state;
-  logic        [            2:0]                    taken;
-  step_t                                            step;
-  hdr_offset_t [            2:0]                    copy_hdr;
-  logic                                             unused_step;
-  logic                                             packet_complete;
+  fill_t                                           fill_q;
+  logic        [           2:0][$bits(fill_t)-1:0] fill_state;
+  logic        [           2:0][$bits(fill_t)-1:0] fill_next;
+  logic        [           2:0]                    fill_en;
+  logic        [           2:0]                    complete_copy;
+  logic        [           2:0]                    pop_copy;
+  logic        [           2:0][     RING_PTR_W:0] ring_wr_next;
+  logic        [           2:0][     RING_PTR_W:0] ring_wr_state;
+  logic        [           2:0][     RING_PTR_W:0] ring_rd_next;
+  logic        [           2:0][     RING_PTR_W:0] ring_rd_state;
+  logic        [           2:0]                    taken;
+  step_t                                           step;
+  hdr_offset_t [           2:0]                    copy_hdr;
+  logic                                            unused_step;
+  logic                                            packet_complete;
 
-  logic        [     RING_PTR_W:0]                  ring_wr_ptr_q;
-  logic        [     RING_PTR_W:0]                  ring_rd_ptr_q;
-  hdr_offset_t [   RING_DEPTH-1:0]                  ring_entry_q;
-  logic        [   RING_DEPTH-1:0]                  ring_entry_err;
-  logic        [              2:0]                  pointer_err;
+  logic        [  RING_PTR_W:0]                    ring_wr_ptr_q;
+  logic        [  RING_PTR_W:0]                    ring_rd_ptr_q;
+  hdr_offset_t [RING_DEPTH-1:0]                    ring_entry_q;
+  logic        [RING_DEPTH-1:0]                    ring_entry_err;
+  logic        [           2:0]                    pointer_err;
 
   // --------------------------------------------------------------------------
   // Word positions in the packet being filled
@@ -67,18 +67,18 @@ module pag_link_offset
   // cycles, so this cycle's words open the next packet.
   function automatic step_t fill_step(input fill_t fill, input logic [2:0] count,
                                       input logic [OB_WR_PORTS-1:0] hdr_start, input logic close);
-    logic [PositionWidth-1:0] base_count;
-    hdr_offset_t              base_hdr;
-    logic [PositionWidth-1:0] total_count;
-    logic [PositionWidth-1:0] position;
-    logic                     in_current;
-    logic                     in_next;
-    hdr_offset_t              next_hdr;
-    step_t                    result;
+    logic        [PositionWidth-1:0] base_count;
+    hdr_offset_t                     base_hdr;
+    logic        [PositionWidth-1:0] total_count;
+    logic        [PositionWidth-1:0] position;
+    logic                            in_current;
+    logic                            in_next;
+    hdr_offset_t                     next_hdr;
+    step_t                           result;
 
-    base_count  = close ? '0 : PositionWidth'(fill.count);
-    base_hdr    = close ? NoHeader : fill.hdr;
-    total_count = base_count + PositionWidth'(count);
+    base_count         = close ? '0 : PositionWidth'(fill.count);
+    base_hdr           = close ? NoHeader : fill.hdr;
+    total_count        = base_count + PositionWidth'(count);
 
     // first header word, lowest port first
     result.current_hdr = base_hdr;
@@ -113,15 +113,19 @@ module pag_link_offset
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
       step_t copy_step;
-      copy_step           = fill_step(fill_t'(fill_state[copy]), link_offset_taken[copy],
-                                      bcode_link_wr_hdr_start, pack_offset_close);
-      fill_next[copy]     = copy_step.fill;
+      copy_step = fill_step(
+        fill_t'(fill_state[copy]),
+        link_offset_taken[copy],
+        bcode_link_wr_hdr_start,
+        pack_offset_close
+      );
+      fill_next[copy] = copy_step.fill;
       complete_copy[copy] = copy_step.complete;
-      copy_hdr[copy]      = copy_step.current_hdr;
-      fill_en[copy]       = pack_offset_close || (link_offset_taken[copy] != '0);
-      pop_copy[copy]      = pack_offset_pop;
-      ring_wr_next[copy]  = ring_wr_state[copy] + 1'b1;
-      ring_rd_next[copy]  = ring_rd_state[copy] + 1'b1;
+      copy_hdr[copy] = copy_step.current_hdr;
+      fill_en[copy] = pack_offset_close || (link_offset_taken[copy] != '0);
+      pop_copy[copy] = pack_offset_pop;
+      ring_wr_next[copy] = ring_wr_state[copy] + 1'b1;
+      ring_rd_next[copy] = ring_rd_state[copy] + 1'b1;
     end
   end
 

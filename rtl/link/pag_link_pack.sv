@@ -56,73 +56,73 @@ module pag_link_pack
   };
 
   // control state
-  logic                              port_open_q;
-  gen_state_t                        gen_q;
-  logic        [               15:0] seq_q;
-  logic        [      OB_ADDR_W-1:0] rd_ptr_q;
-  logic        [FLUSH_TIMEOUT_W-1:0] quiet_q;
-  logic        [FLUSH_TIMEOUT_W-1:0] quiet_d;
-  logic        [       FIFO_PTR_W:0] fifo_wr_ptr_q;
-  logic        [       FIFO_PTR_W:0] fifo_rd_ptr_q;
-  logic        [                6:0] state_err;
+  logic                                                      port_open_q;
+  gen_state_t                                                gen_q;
+  logic        [               15:0]                         seq_q;
+  logic        [      OB_ADDR_W-1:0]                         rd_ptr_q;
+  logic        [FLUSH_TIMEOUT_W-1:0]                         quiet_q;
+  logic        [FLUSH_TIMEOUT_W-1:0]                         quiet_d;
+  logic        [       FIFO_PTR_W:0]                         fifo_wr_ptr_q;
+  logic        [       FIFO_PTR_W:0]                         fifo_rd_ptr_q;
+  logic        [                6:0]                         state_err;
   logic        [                2:0][$bits(gen_state_t)-1:0] gen_state;
   logic        [                2:0][$bits(gen_state_t)-1:0] gen_next;
-  logic        [                2:0][               15:0] seq_state;
-  logic        [                2:0][               15:0] seq_next;
-  logic        [                2:0][      OB_ADDR_W-1:0] rd_ptr_state;
-  logic        [                2:0][      OB_ADDR_W-1:0] rd_ptr_next;
-  logic        [                2:0][       FIFO_PTR_W:0] fifo_wr_state;
-  logic        [                2:0][       FIFO_PTR_W:0] fifo_wr_next;
-  logic        [                2:0]                      fifo_wr_en;
-  logic        [                2:0][       FIFO_PTR_W:0] fifo_rd_state;
-  logic        [                2:0][       FIFO_PTR_W:0] fifo_rd_next;
-  logic        [                2:0]                      fifo_rd_en;
+  logic        [                2:0][                  15:0] seq_state;
+  logic        [                2:0][                  15:0] seq_next;
+  logic        [                2:0][         OB_ADDR_W-1:0] rd_ptr_state;
+  logic        [                2:0][         OB_ADDR_W-1:0] rd_ptr_next;
+  logic        [                2:0][          FIFO_PTR_W:0] fifo_wr_state;
+  logic        [                2:0][          FIFO_PTR_W:0] fifo_wr_next;
+  logic        [                2:0]                         fifo_wr_en;
+  logic        [                2:0][          FIFO_PTR_W:0] fifo_rd_state;
+  logic        [                2:0][          FIFO_PTR_W:0] fifo_rd_next;
+  logic        [                2:0]                         fifo_rd_en;
 
   // generator
-  logic        [       FIFO_PTR_W:0] fifo_count;
-  logic                              fifo_empty;
-  logic                              issue;
-  logic        [   WORD_INDEX_W-1:0] payload_pos;
-  logic                              payload_read;
-  logic                              last_word;
-  logic                              decide;
-  logic                              quiet_expired;
-  logic                              start_full;
-  logic                              start_partial;
-  logic        [         WORD_W-1:0] fixed_word;
-  word_kind_e                        kind;
+  logic        [       FIFO_PTR_W:0]                         fifo_count;
+  logic                                                      fifo_empty;
+  logic                                                      issue;
+  logic        [   WORD_INDEX_W-1:0]                         payload_pos;
+  logic                                                      payload_read;
+  logic                                                      last_word;
+  logic                                                      decide;
+  logic                                                      quiet_expired;
+  logic                                                      start_full;
+  logic                                                      start_partial;
+  logic        [         WORD_W-1:0]                         fixed_word;
+  word_kind_e                                                kind;
 
   // word stage
-  logic                              g1_valid_q;
-  word_kind_e                        g1_kind_q;
-  logic                              g1_first_q;
-  logic                              g1_last_q;
-  logic        [         WORD_W-1:0] g1_fixed_q;
-  logic        [      OB_ADDR_W-1:0] g1_addr_q;
-  logic        [         WORD_W-1:0] g1_word;
-  logic                              g1_sec;
-  logic                              g1_ded;
+  logic                                                      g1_valid_q;
+  word_kind_e                                                g1_kind_q;
+  logic                                                      g1_first_q;
+  logic                                                      g1_last_q;
+  logic        [         WORD_W-1:0]                         g1_fixed_q;
+  logic        [      OB_ADDR_W-1:0]                         g1_addr_q;
+  logic        [         WORD_W-1:0]                         g1_word;
+  logic                                                      g1_sec;
+  logic                                                      g1_ded;
 
   // CRC stage
-  logic                              g2_valid_q;
-  logic                              g2_first_q;
-  logic                              g2_ded_q;
-  logic        [         WORD_W-1:0] g2_word_q;
-  logic        [               31:0] crc_q;
-  logic        [               31:0] crc_base;
-  logic        [               31:0] crc_next;
-  logic        [               31:0] crc_current;
-  logic                              bad_q;
-  logic                              bad_current;
+  logic                                                      g2_valid_q;
+  logic                                                      g2_first_q;
+  logic                                                      g2_ded_q;
+  logic        [         WORD_W-1:0]                         g2_word_q;
+  logic        [               31:0]                         crc_q;
+  logic        [               31:0]                         crc_base;
+  logic        [               31:0]                         crc_next;
+  logic        [               31:0]                         crc_current;
+  logic                                                      bad_q;
+  logic                                                      bad_current;
 
   // word FIFO and output register
-  fifo_entry_t [     FIFO_DEPTH-1:0] fifo_q;
-  fifo_entry_t                       fifo_head;
-  logic                              fifo_write;
-  logic                              accept;
-  logic        [         WORD_W-1:0] out_data_q;
-  logic                              out_last_q;
-  logic                              out_idle_q;
+  fifo_entry_t [     FIFO_DEPTH-1:0]                         fifo_q;
+  fifo_entry_t                                               fifo_head;
+  logic                                                      fifo_write;
+  logic                                                      accept;
+  logic        [         WORD_W-1:0]                         out_data_q;
+  logic                                                      out_last_q;
+  logic                                                      out_idle_q;
 
   // ==========================================================================
   // Port open
@@ -160,11 +160,9 @@ module pag_link_pack
   assign pack_offset_close = start_partial;
 
   // Every copy of the generator steps from its own feedback voter
-  function automatic gen_state_t gen_step(input gen_state_t gen, input logic step,
-                                          input logic full, input hdr_offset_t full_hdr,
-                                          input logic partial,
-                                          input logic [PAYLOAD_LEN_W-1:0] fill_count,
-                                          input hdr_offset_t fill_hdr);
+  function automatic gen_state_t gen_step(
+      input gen_state_t gen, input logic step, input logic full, input hdr_offset_t full_hdr,
+      input logic partial, input logic [PAYLOAD_LEN_W-1:0] fill_count, input hdr_offset_t fill_hdr);
     gen_state_t next;
     next = gen;
     if (step) begin
@@ -183,9 +181,15 @@ module pag_link_pack
 
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
-      gen_next[copy] = gen_step(gen_state_t'(gen_state[copy]), issue, start_full,
-                                offset_pack_full_hdr, start_partial, offset_pack_fill_count,
-                                offset_pack_fill_hdr);
+      gen_next[copy] = gen_step(
+        gen_state_t'(gen_state[copy]),
+        issue,
+        start_full,
+        offset_pack_full_hdr,
+        start_partial,
+        offset_pack_fill_count,
+        offset_pack_fill_hdr
+      );
     end
   end
 
@@ -373,7 +377,7 @@ module pag_link_pack
     for (int copy = 0; copy < 3; copy++) begin
       fifo_wr_en[copy]   = g1_valid_q
           && ((fifo_wr_state[copy] - fifo_rd_state[copy]) < (FIFO_PTR_W + 1)'(FIFO_DEPTH));
-      fifo_rd_en[copy]   = accept && (fifo_wr_state[copy] != fifo_rd_state[copy]);
+      fifo_rd_en[copy] = accept && (fifo_wr_state[copy] != fifo_rd_state[copy]);
       fifo_wr_next[copy] = fifo_wr_state[copy] + 1'b1;
       fifo_rd_next[copy] = fifo_rd_state[copy] + 1'b1;
     end
@@ -457,7 +461,7 @@ module pag_link_pack
 
   assign pack_log = '{valid: g1_ded, code: LOG_OB_UNCORR, detail: 24'(g1_addr_q)};
 
-  assign pack_tmr_error  = |state_err;
+  assign pack_tmr_error = |state_err;
   assign pack_fifo_write = fifo_write;
   assign pack_fifo_count = fifo_count;
 
