@@ -419,6 +419,13 @@ wdog_reset_link_held.timeout            := 600
 TOP_TESTS                               += wdog_reset_noise_link
 wdog_reset_noise_link.timeout           := 600
 
+# the packer's write count struck above the space of a full output buffer;
+# the strike deposits on register copies, which only the team's simulator
+# does in this testbench
+TOP_TESTS                               += link_guard_count
+link_guard_count.sims                   := poppy
+link_guard_count.timeout                := 300
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 
