@@ -46,6 +46,7 @@ module pag_bcode
   value_line_t                      fifo_words_line;
   logic                             fifo_line_corrected;
   logic                             fifo_line_uncorrectable;
+  logic                             fifo_refused;
   logic        [         PTR_W-1:0] fifo_used;
   logic        [       COUNT_W-1:0] fifo_outstanding;
   logic                             fifo_quiet;
@@ -91,6 +92,7 @@ module pag_bcode
       .fifo_words_line        (fifo_words_line),
       .fifo_line_corrected    (fifo_line_corrected),
       .fifo_line_uncorrectable(fifo_line_uncorrectable),
+      .fifo_refused           (fifo_refused),
       .fifo_used              (fifo_used),
       .fifo_outstanding       (fifo_outstanding),
       .fifo_quiet             (fifo_quiet),
@@ -212,15 +214,40 @@ module pag_bcode
     end
   end
 
+  // A refused record is reported as a coder FIFO error with no failed
+  // line. Records are a slot apart, so one waiting report is enough, and it
+  // yields to a report or count of a failed line in the same cycle.
+  logic                refused_pending_q;
+  logic [BCOORD_W-1:0] refused_brow_q;
+  logic [BCOORD_W-1:0] refused_bcol_q;
+  logic                refused_report;
+
+  assign refused_report = refused_pending_q && !block_failed && !line_uncorrectable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_pending_q <= 1'b0;
+      refused_brow_q    <= '0;
+      refused_bcol_q    <= '0;
+    end else if (fifo_refused) begin
+      refused_pending_q <= 1'b1;
+      refused_brow_q    <= mode_bcode_hdr.brow;
+      refused_bcol_q    <= mode_bcode_hdr.bcol;
+    end else if (refused_report) begin
+      refused_pending_q <= 1'b0;
+    end
+  end
+
   // Drained when no record is between admission and push, the FIFO is empty
-  // by its pointers and no line is being checked, so that a report on any
-  // popped block has already been made. The credit count is left out,
-  // because an upset can leave it wrong for as long as records keep coming.
+  // by its pointers and no line or refusal is waiting for its report, so
+  // that a report on any earlier record has already been made. The credit
+  // count is left out, because an upset can leave it wrong for as long as
+  // records keep coming.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bcode_seq_drained <= 1'b0;
     end else begin
-      bcode_seq_drained <= fifo_quiet && fifo_walk_empty && !check_valid_q;
+      bcode_seq_drained <= fifo_quiet && fifo_walk_empty && !check_valid_q && !refused_pending_q;
     end
   end
 
@@ -276,13 +303,22 @@ module pag_bcode
     end else begin
       tmr_error_q        <= fifo_tmr_error || walk_tmr_error || pack_tmr_error || tail_tmr_error;
       cf_corrected_q     <= line_corrected;
-      cf_uncorrectable_q <= line_uncorrectable;
-      bcode_mon_log      <= '{
-          valid: block_failed,
-          code: LOG_CF_UNCORR,
-          detail: 24'({failed_lines, check_bcol_q, check_brow_q})
-      };
-      bcode_seq_owe      <= '{valid: block_failed, brow: check_brow_q};
+      cf_uncorrectable_q <= line_uncorrectable || refused_report;
+      if (block_failed) begin
+        bcode_mon_log <= '{
+            valid: 1'b1,
+            code: LOG_CF_UNCORR,
+            detail: 24'({failed_lines, check_bcol_q, check_brow_q})
+        };
+        bcode_seq_owe <= '{valid: 1'b1, brow: check_brow_q};
+      end else begin
+        bcode_mon_log <= '{
+            valid: refused_report,
+            code: LOG_CF_UNCORR,
+            detail: 24'({BLK_DIM'(0), refused_bcol_q, refused_brow_q})
+        };
+        bcode_seq_owe <= '{valid: refused_report, brow: refused_brow_q};
+      end
     end
   end
 

@@ -27,6 +27,7 @@ module pag_bcode_assert
     input logic                          walk_fifo_read,
     input logic                          fifo_line_corrected,
     input logic                          fifo_line_uncorrectable,
+    input logic                          fifo_refused,
     input bcode_evt_t                    bcode_mon_evt,
     input log_req_t                      bcode_mon_log,
     input owe_req_t                      bcode_seq_owe,
@@ -108,6 +109,37 @@ module pag_bcode_assert
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q && fifo_quiet && $past(fifo_quiet) |-> PTR_W'(fifo_outstanding) == fifo_used)
   else $error("outstanding count differs from the FIFO occupancy with the pipeline empty");
+
+  // Write side. A record that meets a full FIFO is refused, so no header
+  // and no value line is ever written over a queued record. Lines after
+  // the header's cycle belong to the newest record, since records are a
+  // slot apart.
+  logic [SLOT_W-1:0] newest_slot;
+
+  assign newest_slot = SLOT_W'(u_fifo.write_ptr_q) - SLOT_W'(1);
+
+  a_fifo_never_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+      mode_bcode_hdr_valid && !fifo_refused |-> fifo_used < PTR_W'(CODER_FIFO))
+  else $error("coder FIFO written while full");
+
+  a_fifo_refused_only_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fifo_refused |-> mode_bcode_hdr_valid && fifo_used >= PTR_W'(CODER_FIFO))
+  else $error("coder FIFO refused a record with room");
+
+  a_fifo_line_own_slot :
+  assert property (@(posedge clk) disable iff (in_reset)
+      u_fifo.line_write |->
+      (mode_bcode_hdr_valid && !fifo_refused && u_fifo.line_write_addr[LINE_ADDR_W-1-:SLOT_W]
+       == SLOT_W'(u_fifo.write_ptr_q)) ||
+      (!mode_bcode_hdr_valid && u_fifo.line_slot_q == newest_slot))
+  else $error("coder FIFO value line written over a queued record");
+
+  a_fifo_refused_lines_dropped :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fifo_refused && mode_bcode_hdr.kind == REC_BLOCK |-> !u_fifo.line_write [* BLK_DIM])
+  else $error("value line of a refused block written");
 
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (in_reset) walk_fifo_pop |-> !fifo_walk_empty)
@@ -455,7 +487,8 @@ module pag_bcode_assert
 
   a_report_after_last_line :
   assert property (@(posedge clk) disable iff (in_reset)
-      bcode_seq_owe.valid |-> $past(walk_fifo_read && walk_fifo_pop, 2))
+      bcode_seq_owe.valid && (bcode_mon_log.detail[2*BCOORD_W+:BLK_DIM] != '0)
+      |-> $past(walk_fifo_read && walk_fifo_pop, 2))
   else $error("coder FIFO report not two cycles after a block's last line");
 
   a_check_flags_apart :

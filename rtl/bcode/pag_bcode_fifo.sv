@@ -27,7 +27,8 @@ module pag_bcode_fifo
     output value_line_t                  fifo_words_line,
     output logic                         fifo_line_corrected,
     output logic                         fifo_line_uncorrectable,
-    // state for the checker
+    // refused push, and state for the checker
+    output logic                         fifo_refused,
     output logic        [     PTR_W-1:0] fifo_used,
     output logic        [   COUNT_W-1:0] fifo_outstanding,
     output logic                         fifo_quiet,
@@ -40,115 +41,160 @@ module pag_bcode_fifo
   // ==========================================================================
   // Pointers and credit
   // ==========================================================================
-  logic [     PTR_W-1:0] write_ptr_q;
-  logic [     PTR_W-1:0] write_ptr_d;
-  logic [     PTR_W-1:0] read_ptr_q;
-  logic [     PTR_W-1:0] read_ptr_d;
-  logic [   COUNT_W-1:0] outstanding_q;
-  logic [   COUNT_W-1:0] outstanding_d;
-  logic                  credit_q;
-  logic                  credit_d;
-  logic [    SLOT_W-1:0] line_slot_q;
-  logic [    SLOT_W-1:0] line_slot_d;
-  logic [LINE_IDX_W-1:0] line_index_q;
-  logic [LINE_IDX_W-1:0] line_index_d;
-  logic [   QUIET_W-1:0] quiet_q;
-  logic [   QUIET_W-1:0] quiet_d;
-  logic                  push;
-  logic                  block_push;
-  logic [           3:0] tmr_errors;
-  logic [CODER_FIFO-1:0] hdr_errors;
+  // Pointers, credit count and admission timer keep a next-state logic per
+  // copy, each fed by its own copy's feedback voter, so that a transient in
+  // one voter or adder reaches one copy only. The credit reload of copy c
+  // reads the timer and pointers of copy c.
+  logic [           2:0][2*PTR_W-1:0] ptr_state;
+  logic [           2:0][2*PTR_W-1:0] ptr_next;
+  logic [           2:0][  COUNT_W:0] credit_state;
+  logic [           2:0][  COUNT_W:0] credit_next;
+  logic [           2:0][QUIET_W-1:0] quiet_state;
+  logic [           2:0][QUIET_W-1:0] quiet_next;
+  logic [     PTR_W-1:0]              write_ptr_q;
+  logic [     PTR_W-1:0]              read_ptr_q;
+  logic [   COUNT_W-1:0]              outstanding_q;
+  logic                               credit_q;
+  logic [   QUIET_W-1:0]              quiet_q;
+  logic                               block_hdr;
+  logic                               fifo_full;
+  logic                               push;
+  logic                               block_push;
+  logic [           3:0]              tmr_errors;
+  logic [CODER_FIFO-1:0]              hdr_errors;
 
-  assign push        = mode_bcode_hdr_valid;
-  assign block_push  = mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_BLOCK);
-  assign write_ptr_d = write_ptr_q + PTR_W'(push);
-  assign read_ptr_d  = read_ptr_q + PTR_W'(walk_fifo_pop);
+  // A record that meets a full FIFO is refused and reported, never written.
+  // Credit keeps this from happening unless a fault let a record in.
+  assign fifo_full    = (write_ptr_q - read_ptr_q) >= PTR_W'(CODER_FIFO);
+  assign block_hdr    = mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_BLOCK);
+  assign push         = mode_bcode_hdr_valid && !fifo_full;
+  assign block_push   = block_hdr && !fifo_full;
+  assign fifo_refused = mode_bcode_hdr_valid && fifo_full;
 
-  // Cycles left until every admitted record has been pushed. The timer
-  // counts down on its own, so an upset in it delays the drained flag by at
-  // most DRAIN_QUIET cycles and never holds it low.
-  assign quiet_d = seq_admit ? QUIET_W'(DRAIN_QUIET)
-                 : (quiet_q != '0) ? quiet_q - QUIET_W'(1) : '0;
-  assign fifo_quiet = (quiet_q == '0) && !seq_admit;
+  for (genvar copy = 0; copy < 3; copy++) begin : g_next
+    logic [  PTR_W-1:0] write_ptr;
+    logic [  PTR_W-1:0] read_ptr;
+    logic [  PTR_W-1:0] read_ptr_d;
+    logic [COUNT_W-1:0] outstanding;
+    logic [COUNT_W-1:0] outstanding_d;
+    logic [QUIET_W-1:0] quiet;
 
-  // Admitted and not yet popped. With no record between admission and push
-  // the count is rebuilt from the pointers, so that a wrong count lasts only
-  // until the pipeline next empties.
-  always_comb begin
-    outstanding_d = outstanding_q;
-    if (quiet_q == '0) begin
-      outstanding_d = COUNT_W'(write_ptr_q - read_ptr_d) + COUNT_W'(seq_admit);
-    end else if (seq_admit && !walk_fifo_pop) begin
-      outstanding_d = outstanding_q + COUNT_W'(1);
-    end else if (!seq_admit && walk_fifo_pop) begin
-      outstanding_d = outstanding_q - COUNT_W'(1);
+    assign write_ptr   = ptr_state[copy][2*PTR_W-1:PTR_W];
+    assign read_ptr    = ptr_state[copy][PTR_W-1:0];
+    assign read_ptr_d  = read_ptr + PTR_W'(walk_fifo_pop);
+    assign outstanding = credit_state[copy][COUNT_W:1];
+    assign quiet       = quiet_state[copy];
+
+    assign ptr_next[copy] = {write_ptr + PTR_W'(push), read_ptr_d};
+
+    // Cycles left until every admitted record has been pushed. The timer
+    // counts down on its own, so an upset in it delays the drained flag by
+    // at most DRAIN_QUIET cycles and never holds it low.
+    assign quiet_next[copy] = seq_admit ? QUIET_W'(DRAIN_QUIET)
+                            : (quiet != '0) ? quiet - QUIET_W'(1) : '0;
+
+    // Admitted and not yet popped. With no record between admission and
+    // push the count is rebuilt from the pointers, so that a wrong count
+    // lasts only until the pipeline next empties. A refused record stays
+    // counted, which brings a count left too low back up.
+    always_comb begin
+      outstanding_d = outstanding;
+      if (quiet == '0) begin
+        outstanding_d = COUNT_W'(write_ptr - read_ptr_d) + COUNT_W'(seq_admit);
+      end else if (seq_admit && !walk_fifo_pop) begin
+        outstanding_d = outstanding + COUNT_W'(1);
+      end else if (!seq_admit && walk_fifo_pop) begin
+        outstanding_d = outstanding - COUNT_W'(1);
+      end
     end
+
+    assign credit_next[copy] = {outstanding_d, outstanding_d < COUNT_W'(CODER_FIFO)};
   end
 
-  assign credit_d = outstanding_d < COUNT_W'(CODER_FIFO);
-
-  // lines of a block follow its header, line 0 in the header's cycle
-  always_comb begin
-    line_slot_d  = line_slot_q;
-    line_index_d = line_index_q;
-    if (block_push) begin
-      line_slot_d  = write_ptr_q[SLOT_W-1:0];
-      line_index_d = LINE_IDX_W'(mode_bcode_line_valid);
-    end else if (mode_bcode_line_valid) begin
-      line_index_d = line_index_q + LINE_IDX_W'(1);
-    end
-  end
-
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (2 * PTR_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_ptr_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (push || walk_fifo_pop),
-      .d_i    ({write_ptr_d, read_ptr_d}),
+      .en_i   ({3{push || walk_fifo_pop}}),
+      .d_i    (ptr_next),
+      .state_o(ptr_state),
       .q_o    ({write_ptr_q, read_ptr_q}),
       .err_o  (tmr_errors[0])
   );
 
   // credit resets low and opens in the first cycle after reset
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (COUNT_W + 1),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_credit_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (1'b1),
-      .d_i    ({outstanding_d, credit_d}),
+      .en_i   (3'b111),
+      .d_i    (credit_next),
+      .state_o(credit_state),
       .q_o    ({outstanding_q, credit_q}),
       .err_o  (tmr_errors[1])
   );
 
-  pag_tmr_reg #(
+  pag_tmr_loop #(
       .WIDTH      (QUIET_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_quiet_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (1'b1),
-      .d_i    (quiet_d),
+      .en_i   (3'b111),
+      .d_i    (quiet_next),
+      .state_o(quiet_state),
       .q_o    (quiet_q),
       .err_o  (tmr_errors[3])
   );
 
+  assign fifo_quiet = (quiet_q == '0) && !seq_admit;
+
+  // ==========================================================================
+  // Value line slot
+  // ==========================================================================
+  // Lines of a block follow its header, line 0 in the header's cycle. The
+  // lines of a refused block are dropped, because its slot belongs to the
+  // oldest queued record.
+  logic [    SLOT_W-1:0] line_slot_q;
+  logic [    SLOT_W-1:0] line_slot_d;
+  logic [LINE_IDX_W-1:0] line_index_q;
+  logic [LINE_IDX_W-1:0] line_index_d;
+  logic                  line_drop_q;
+  logic                  line_drop_d;
+  logic                  line_write;
+
+  always_comb begin
+    line_slot_d  = line_slot_q;
+    line_index_d = line_index_q;
+    line_drop_d  = line_drop_q;
+    if (block_hdr) begin
+      line_slot_d  = write_ptr_q[SLOT_W-1:0];
+      line_index_d = LINE_IDX_W'(mode_bcode_line_valid);
+      line_drop_d  = fifo_full;
+    end else if (mode_bcode_line_valid) begin
+      line_index_d = line_index_q + LINE_IDX_W'(1);
+    end
+  end
+
+  assign line_write = mode_bcode_line_valid && !(block_hdr ? fifo_full : line_drop_q);
+
   pag_tmr_reg #(
-      .WIDTH      (SLOT_W + LINE_IDX_W),
+      .WIDTH      (SLOT_W + LINE_IDX_W + 1),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_line_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   (block_push || mode_bcode_line_valid),
-      .d_i    ({line_slot_d, line_index_d}),
-      .q_o    ({line_slot_q, line_index_q}),
+      .en_i   (block_hdr || mode_bcode_line_valid),
+      .d_i    ({line_slot_d, line_index_d, line_drop_d}),
+      .q_o    ({line_slot_q, line_index_q, line_drop_q}),
       .err_o  (tmr_errors[2])
   );
 
@@ -163,9 +209,31 @@ module pag_bcode_fifo
   // ==========================================================================
   // Headers are triplicated as well, because an upset in the kind of a
   // queued end record would lose the end word and never retire the frame.
+  // A refused block that ends its slice moves the slice end to the newest
+  // queued block of the slice, so that the walker still closes the skip run
+  // and pads the slice. That block waits seven records behind the head.
   sym_hdr_t [CODER_FIFO-1:0] hdr_slot_q;
+  logic     [    SLOT_W-1:0] newest_slot;
+  sym_hdr_t                  newest_hdr;
+  sym_hdr_t                  newest_closed;
+  logic                      close_newest;
+
+  assign newest_slot   = write_ptr_q[SLOT_W-1:0] - SLOT_W'(1);
+  assign newest_hdr    = hdr_slot_q[newest_slot];
+  assign close_newest  = fifo_refused && (mode_bcode_hdr.kind == REC_BLOCK) && mode_bcode_hdr.last
+                      && (newest_hdr.kind == REC_BLOCK) && !newest_hdr.last;
+
+  always_comb begin
+    newest_closed      = newest_hdr;
+    newest_closed.last = 1'b1;
+  end
 
   for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_hdr
+    logic slot_write;
+
+    assign slot_write = (push && (write_ptr_q[SLOT_W-1:0] == SLOT_W'(slot)))
+        || (close_newest && (newest_slot == SLOT_W'(slot)));
+
     pag_tmr_reg #(
         .WIDTH      ($bits(sym_hdr_t)),
         .RESET_VALUE('0),
@@ -173,8 +241,8 @@ module pag_bcode_fifo
     ) u_hdr_reg (
         .clk    (clk),
         .rst_n_i(rst_tmr_n),
-        .en_i   (push && (write_ptr_q[SLOT_W-1:0] == SLOT_W'(slot))),
-        .d_i    (mode_bcode_hdr),
+        .en_i   (slot_write),
+        .d_i    (close_newest ? newest_closed : mode_bcode_hdr),
         .q_o    (hdr_slot_q[slot]),
         .err_o  (hdr_errors[slot])
     );
@@ -212,7 +280,7 @@ module pag_bcode_fifo
       .WIDTH(StoreW)
   ) u_line_ram (
       .clk    (clk),
-      .we_i   (mode_bcode_line_valid),
+      .we_i   (line_write),
       .waddr_i(line_write_addr),
       .wdata_i({line_write_check, line_write_data}),
       .re_i   (walk_fifo_read),
