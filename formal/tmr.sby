@@ -7,10 +7,17 @@
 # equal again. Task feedback: with the feedback voter of copy 1 cut free, the
 # output and copies 0 and 2 still hold or take the written value. The cut is
 # made before prep, whose sharing would merge the four voters into one.
+# Task loop: pag_tmr_loop, whose copies compute their own next state, takes
+# the next state of its output in every copy and never passes one wrong copy
+# to the output. Task loop_feedback: with the feedback voter of copy 1 cut
+# free, so that copy 1's next-state logic reads any value, the output and
+# copies 0 and 2 still take the next state of the output.
 
 [tasks]
 vote
 feedback
+loop
+loop_feedback
 
 [options]
 mode prove
@@ -24,9 +31,18 @@ feedback: read_slang -DFORMAL -DFREE_FEEDBACK1 -f rtl/common/pag_common.f formal
 feedback: hierarchy -top tmr_env
 feedback: flatten
 feedback: cutpoint w:u_reg.g_tmr.feedback1
-prep -top tmr_env
+loop: read_slang -DFORMAL -f rtl/common/pag_common.f rtl/common/pag_tmr_loop_assert.sv formal/tmr_loop_env.sv --top tmr_loop_env
+loop_feedback: read_slang -DFORMAL -DFREE_FEEDBACK1 -f rtl/common/pag_common.f formal/tmr_loop_env.sv --top tmr_loop_env
+loop_feedback: hierarchy -top tmr_loop_env
+loop_feedback: flatten
+loop_feedback: cutpoint w:u_reg.g_tmr.feedback1
+vote: prep -top tmr_env
+feedback: prep -top tmr_env
+loop: prep -top tmr_loop_env
+loop_feedback: prep -top tmr_loop_env
 async2sync
 
 [files]
 rtl
 formal/tmr_env.sv formal/tmr_env.sv
+formal/tmr_loop_env.sv formal/tmr_loop_env.sv

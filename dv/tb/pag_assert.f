@@ -10,4 +10,5 @@ rtl/mon/pag_mon_assert.sv
 rtl/enc/pag_enc_assert.sv
 rtl/dec/pag_dec_assert.sv
 rtl/common/pag_tmr_assert.sv
+rtl/common/pag_tmr_loop_assert.sv
 dv/tb/pag_binds.sv

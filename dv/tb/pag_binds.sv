@@ -25,6 +25,11 @@ bind pag_tmr_reg pag_tmr_assert #(
     .WIDTH   (WIDTH),
     .RAD_HARD(RAD_HARD)
 ) u_assert (.*);
+
+bind pag_tmr_loop pag_tmr_loop_assert #(
+    .WIDTH   (WIDTH),
+    .RAD_HARD(RAD_HARD)
+) u_assert (.*);
 `endif
 
 `endif
