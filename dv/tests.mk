@@ -405,6 +405,11 @@ upset_unprotected.sims                  := poppy
 TOP_TESTS                               += upset_hang_recovery
 upset_hang_recovery.timeout             := 300
 
+# design review finding 37: the admission timer zeroed in every copy with
+# records in flight and the link held
+TOP_TESTS                               += cf_timer_zero
+cf_timer_zero.timeout                   := 600
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 

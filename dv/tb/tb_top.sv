@@ -763,6 +763,7 @@ module tb_top
 `ifndef PAG_NETLIST
   `include "tb_tests_upset.svh"
   `include "tb_tests_upset_hang.svh"
+  `include "tb_tests_fifo.svh"
   `include "tb_tests_monitor.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_probe_stream.svh"
@@ -817,6 +818,7 @@ module tb_top
 `ifndef PAG_NETLIST
         if (!found) run_tests_upset(found);
         if (!found) run_tests_upset_hang(found);
+        if (!found) run_tests_fifo(found);
         if (!found) run_tests_monitor(found);
         if (!found) run_tests_cover(found);
         if (!found) run_tests_probe_stream(found);

@@ -1,0 +1,215 @@
+// ============================================================================
+// tb_tests_fifo.svh : coder FIFO against a lost credit
+// ============================================================================
+
+localparam int FIFO_FRAMES    = 24;
+localparam int FIFO_ROI       = 128;
+localparam int FIFO_REFRESH   = FIFO_ROI / 8;  // frames, one block row each
+localparam int FIFO_WDOG      = 2000;
+localparam int FIFO_HOLD_FULL  = 2000;   // cycles with the FIFO full before the link resumes
+localparam int FIFO_HOLD_LIMIT = 60_000;
+localparam int FIFO_RUN_LIMIT = 200_000;
+
+// Copies of the admission timer, in the RAD_HARD build alone. Both branches
+// declare the same block, so that the call elaborates in either build.
+if (RAD_HARD) begin : g_fifo_copies
+  task automatic timer_zero();
+    u_dut.u_bcode.u_fifo.u_quiet_reg.g_tmr.copy0_q = '0;
+    u_dut.u_bcode.u_fifo.u_quiet_reg.g_tmr.copy1_q = '0;
+    u_dut.u_bcode.u_fifo.u_quiet_reg.g_tmr.copy2_q = '0;
+  endtask
+end else begin : g_fifo_copies
+  task automatic timer_zero();
+    fail("no copies to strike in this build");
+  endtask
+end
+
+int     fifo_frame       = -1;
+int     fifo_resume      = -1;
+longint fifo_struck      = -1;
+longint fifo_headers     = 0;
+bit     fifo_sender_done = 1'b0;
+bit     fifo_watch       = 1'b0;
+int     fifo_most        = 0;
+int     fifo_refusals    = 0;
+int     fifo_in_flight   = 0;
+int     fifo_full_cycles = 0;
+
+// Records the coder FIFO holds, by its pointers, and the records it refused
+always @(posedge clk) begin
+  if (fifo_watch && rst_n === 1'b1) begin
+    if (int'(u_dut.u_bcode.fifo_used) > fifo_most) fifo_most = int'(u_dut.u_bcode.fifo_used);
+    if (u_dut.u_bcode.mode_bcode_hdr_valid === 1'b1 && u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO)
+      fifo_refusals++;
+  end
+end
+
+// The deposit of the review: the link is held from the third header on, and
+// one cycle after an admission the three copies of the admission timer are
+// set to 0 while records are between admission and push. The checks that the
+// deposit itself breaks (count against occupancy, no record against a full
+// FIFO) are turned off. The write-side checks stay on.
+task automatic fifo_strike();
+  int full_cycles;
+  wait (headers_accepted >= fifo_headers + 3);
+  u_sink.mode = READY_HOLD;
+  do next_cycle();
+  while (!(u_dut.u_bcode.seq_core_rec.valid === 1'b1 && u_dut.u_bcode.fifo_used < 3));
+  next_cycle();
+  $assertoff(0, u_dut.u_bcode.u_assert.a_fifo_no_overflow);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_fifo_within_outstanding);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_outstanding_bound);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_quiet_count);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_push_within_quiet);
+  fifo_in_flight = int'(u_dut.u_bcode.fifo_outstanding) - int'(u_dut.u_bcode.fifo_used);
+  g_fifo_copies.timer_zero();
+  fifo_frame  = int'(headers_accepted - fifo_headers) - 1;
+  fifo_struck = cycle;
+  full_cycles = 0;
+  for (int held = 0; held < FIFO_HOLD_LIMIT && full_cycles < FIFO_HOLD_FULL; held++) begin
+    next_cycle();
+    if (u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO) full_cycles++;
+  end
+  fifo_full_cycles = full_cycles;
+  u_sink.mode = READY_ALWAYS;
+endtask
+
+// The model learns of a watchdog restart when the input is held for it
+task automatic fifo_watch_restart();
+  @(posedge clk iff u_dut.u_seq.seq_ingest_hold === 1'b1);
+  note_watchdog_restart();
+  @(posedge clk iff u_dut.u_seq.discard === 1'b1);
+  @(posedge clk iff (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd1));
+  fifo_resume = int'(s_axis_tdata[31:0]);
+endtask
+
+// Frames the model did not decode or found wrong, by the frame number its
+// error text begins with. An error that names no frame is charged to the
+// frame named last before it.
+function automatic void fifo_wrong_frames(output int wrong[$]);
+  int frame_number;
+  int last_frame;
+  bit seen[int];
+  last_frame = (fifo_frame > 0) ? fifo_frame - 1 : 0;
+  for (int n = 0; n < pm_errors(); n++) begin
+    string text;
+    text = pm_error_text(n);
+    if (text.len() > 6 && text.substr(0, 5) == "frame " && $sscanf(text.substr(6, text.len() - 1), "%d",
+                                                                 frame_number) == 1 &&
+        frame_number >= 0 && frame_number < FIFO_FRAMES) begin
+      last_frame = frame_number;
+    end
+    seen[last_frame] = 1'b1;
+  end
+  for (int f = 0; f < FIFO_FRAMES; f++) if (pm_frame_decoded(f) != 1) seen[f] = 1'b1;
+  wrong.delete();
+  foreach (seen[f]) wrong.push_back(f);
+  wrong.sort();
+endfunction
+
+// ----------------------------------------------------------------------------
+// cf_timer_zero
+// ----------------------------------------------------------------------------
+// Design review finding 37 at 128 x 128 with the watchdog restart enabled.
+// The coder FIFO must never hold more than eight records, every record it
+// refuses is counted and logged as a coder FIFO error with no failed line,
+// and every frame from the refresh period plus one frame after the strike
+// on, or from the first frame after a watchdog restart, decodes exactly.
+task automatic test_cf_timer_zero();
+  longint start;
+  longint restarts;
+  longint expiries;
+  longint uncorrectable;
+  int     wrong[$];
+  int     clean_from;
+  int     logged;
+  bit     [31:0] status;
+  bit     [31:0] word0;
+
+  if (!RAD_HARD) begin
+    fail("the timer copies need the RAD_HARD build");
+    return;
+  end
+  max_cycles = cycle + longint'(FIFO_RUN_LIMIT) + 40_000;
+  setup(FIFO_ROI, FIFO_ROI);
+  reg_write(A_WDOG_LIMIT, 32'(FIFO_WDOG));
+  reg_write(A_CTRL, 32'h1);
+  u_sink.mode      = READY_ALWAYS;
+  fifo_headers     = headers_accepted;
+  fifo_sender_done = 1'b0;
+  fifo_most        = 0;
+  fifo_refusals    = 0;
+  fifo_watch       = 1'b1;
+  start            = cycle;
+
+  fork
+    begin
+      fork
+        begin
+          send_workload(PM_WL_BEAMLINE, 0, FIFO_FRAMES, FIFO_ROI, FIFO_ROI);
+          fifo_sender_done = 1'b1;
+        end
+        fifo_strike();
+        fifo_watch_restart();
+      join_none
+      while (!(fifo_sender_done && pm_frame_decoded(FIFO_FRAMES - 1) == 1) && cycle - start < FIFO_RUN_LIMIT)
+        next_cycle();
+      check(fifo_sender_done, $sformatf("input still stalled after %0d cycles, %0d headers of %0d accepted",
+                                        cycle - start, headers_accepted - fifo_headers, FIFO_FRAMES));
+      u_source.abort = 1'b1;
+      wait (fifo_sender_done);
+      drain(-1);
+      disable fork;
+    end
+  join
+  fifo_watch = 1'b0;
+
+  read_counter(C_RESTARTS, restarts);
+  read_counter(C_WATCHDOG_EXPIRIES, expiries);
+  read_counter(C_CF_UNCORRECTABLE, uncorrectable);
+  fifo_wrong_frames(wrong);
+  if (fifo_resume >= 0) clean_from = fifo_resume;
+  else clean_from = fifo_frame + FIFO_REFRESH + 1;
+  $display("cf_timer_zero: struck at cycle %0d in frame %0d with %0d records in flight, FIFO full for %0d cycles of the hold, held at most %0d, %0d refused, CF_UNCORRECTABLE %0d, RESTARTS %0d, clean from frame %0d, frames wrong or lost %p, %0d decoded",
+           fifo_struck - start, fifo_frame, fifo_in_flight, fifo_full_cycles, fifo_most, fifo_refusals, uncorrectable,
+           restarts, clean_from, wrong, pm_frames_decoded());
+
+  check(fifo_struck >= 0, "timer never struck");
+  check(fifo_full_cycles >= FIFO_HOLD_FULL, "the coder FIFO did not fill while the link was held");
+  check(fifo_most <= pag_pkg::CODER_FIFO, $sformatf("coder FIFO held %0d records", fifo_most));
+  check_value("coder FIFO errors counted", uncorrectable, fifo_refusals);
+  check_value("watchdog restarts against expiries", restarts, expiries);
+  check(clean_from <= FIFO_FRAMES - 2, $sformatf("recovery from frame %0d, too late to check", clean_from));
+  if (wrong.size() != 0 && wrong[wrong.size()-1] >= clean_from)
+    fail($sformatf("frame %0d wrong or lost, expected clean from frame %0d", wrong[wrong.size()-1], clean_from));
+
+  // refused records are logged with code 0x0D and an empty line mask
+  reg_read(A_LOG_STATUS, status);
+  logged = 0;
+  for (int entry = 0; entry < int'(status[4:0]) && entry < 16; entry++) begin
+    reg_read(A_LOG + 12'(8 * entry), word0);
+    if (word0[31:24] == LOG_CF_UNCORR) begin
+      check(word0[17:10] == 8'h00, $sformatf("log entry %0d of a refused record has line mask %02h",
+                                             entry, word0[17:10]));
+      logged++;
+    end
+  end
+  if (!status[8]) check_value("refused records logged", logged, fifo_refusals);
+  for (int n = 0; n < pm_errors() && n < 6; n++) $display("  model: %s", pm_error_text(n));
+
+  // leave a clean model and the checkers on for the end-of-test checks
+  reset_dut();
+  $asserton(0);
+  u_sink.model_rejects = 0;
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+task automatic run_tests_fifo(output bit found);
+  found = 1'b1;
+  case (base_name)
+    "cf_timer_zero": fork test_cf_timer_zero(); join
+    default: found = 1'b0;
+  endcase
+endtask
