@@ -410,6 +410,11 @@ upset_hang_recovery.timeout             := 300
 TOP_TESTS                               += cf_timer_zero
 cf_timer_zero.timeout                   := 600
 
+# a one-cycle credit transient lets one record of each kind meet the full
+# coder FIFO
+TOP_TESTS                               += cf_credit_transient
+cf_credit_transient.timeout             := 900
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 

@@ -86,7 +86,7 @@ endtask
 // Frames the model did not decode or found wrong, by the frame number its
 // error text begins with. An error that names no frame is charged to the
 // frame named last before it.
-function automatic void fifo_wrong_frames(output int wrong[$]);
+function automatic void fifo_wrong_frames(input int frames, output int wrong[$]);
   int frame_number;
   int last_frame;
   bit seen[int];
@@ -96,12 +96,12 @@ function automatic void fifo_wrong_frames(output int wrong[$]);
     text = pm_error_text(n);
     if (text.len() > 6 && text.substr(0, 5) == "frame " && $sscanf(text.substr(6, text.len() - 1), "%d",
                                                                  frame_number) == 1 &&
-        frame_number >= 0 && frame_number < FIFO_FRAMES) begin
+        frame_number >= 0 && frame_number < frames) begin
       last_frame = frame_number;
     end
     seen[last_frame] = 1'b1;
   end
-  for (int f = 0; f < FIFO_FRAMES; f++) if (pm_frame_decoded(f) != 1) seen[f] = 1'b1;
+  for (int f = 0; f < frames; f++) if (pm_frame_decoded(f) != 1) seen[f] = 1'b1;
   wrong.delete();
   foreach (seen[f]) wrong.push_back(f);
   wrong.sort();
@@ -167,7 +167,7 @@ task automatic test_cf_timer_zero();
   read_counter(C_RESTARTS, restarts);
   read_counter(C_WATCHDOG_EXPIRIES, expiries);
   read_counter(C_CF_UNCORRECTABLE, uncorrectable);
-  fifo_wrong_frames(wrong);
+  fifo_wrong_frames(FIFO_FRAMES, wrong);
   if (fifo_resume >= 0) clean_from = fifo_resume;
   else clean_from = fifo_frame + FIFO_REFRESH + 1;
   $display("cf_timer_zero: struck at cycle %0d in frame %0d with %0d records in flight, FIFO full for %0d cycles of the hold, held at most %0d, %0d refused, CF_UNCORRECTABLE %0d, RESTARTS %0d, clean from frame %0d, frames wrong or lost %p, %0d decoded",
@@ -204,12 +204,250 @@ task automatic test_cf_timer_zero();
 endtask
 
 // ----------------------------------------------------------------------------
+// cf_credit_transient
+// ----------------------------------------------------------------------------
+// A transient in the output voter of the coder's credit, one cycle long,
+// with the link held and the coder FIFO full. The link is let go for one
+// admission at a time until the sequencer's next record is of the point's
+// kind, and credit is then forced high in the cycle of its slot, so that the
+// record reaches the full FIFO. The record must be refused and reported,
+// the FIFO must never hold more than eight records, and the output must be
+// exact again within the refresh period plus one frame, or from the first
+// frame after the watchdog restart that a lost frame end needs.
+localparam int CREDIT_ROI       = 128;
+localparam int CREDIT_FRAMES_MAX = 64;
+localparam int CREDIT_REFRESH   = CREDIT_ROI / 8;
+localparam int CREDIT_RUN_LIMIT = 600_000;
+localparam int CREDIT_STEPS     = 2000;
+
+typedef enum int {
+  CREDIT_FRAME_START,
+  CREDIT_FRAME_END,
+  CREDIT_FIRST_BLOCK,
+  CREDIT_LAST_BLOCK,
+  CREDIT_POINTS
+} credit_point_e;
+
+localparam string CREDIT_NAMES[CREDIT_POINTS] = '{
+    "frame start", "frame end", "first block of a slice", "last block of a slice"
+};
+
+// A lost frame end needs the watchdog restart
+localparam bit CREDIT_RESTART[CREDIT_POINTS] = '{1'b0, 1'b1, 1'b0, 1'b0};
+
+int credit_point  = 0;
+int credit_frames = 0;
+
+function automatic bit credit_candidate_is(input int point);
+  pag_pkg::rec_t candidate;
+  candidate = u_dut.u_seq.candidate;
+  if (u_dut.u_seq.candidate_valid !== 1'b1) return 1'b0;
+  case (point)
+    CREDIT_FRAME_START: return candidate.kind == pag_pkg::REC_FRAME_START;
+    CREDIT_FRAME_END:   return candidate.kind == pag_pkg::REC_FRAME_END;
+    CREDIT_FIRST_BLOCK: return candidate.kind == pag_pkg::REC_BLOCK && candidate.first;
+    CREDIT_LAST_BLOCK:  return candidate.kind == pag_pkg::REC_BLOCK && candidate.last && !candidate.first;
+    default:            return 1'b0;
+  endcase
+endfunction
+
+// The FIFO is full and the sequencer waits for credit
+function automatic bit credit_stuck();
+  return u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO && u_dut.bcode_seq_credit === 1'b0;
+endfunction
+
+// Admits the sequencer's next record on a forced credit, one slot at a time
+// until it is issued. The coder's own credit must be high.
+task automatic credit_admit_one();
+  int slots;
+  slots = 0;
+  while (u_dut.u_bcode.seq_core_rec.valid !== 1'b1 && slots < 64) begin
+    while (u_dut.u_seq.slot_edge !== 1'b1) next_cycle();
+    force u_dut.bcode_seq_credit = 1'b1;
+    next_cycle();
+    force u_dut.bcode_seq_credit = 1'b0;
+    slots++;
+  end
+  if (slots >= 64) fail("no record issued in 64 slots on a forced credit");
+endtask
+
+task automatic credit_strike();
+  int steps;
+  int waited;
+  wait (headers_accepted >= fifo_headers + 3);
+
+  // the link is held until the coder FIFO is full and credit is withdrawn
+  u_sink.mode = READY_HOLD;
+  waited = 0;
+  while (!credit_stuck() && waited < FIFO_HOLD_LIMIT) begin
+    next_cycle();
+    waited++;
+  end
+  if (!credit_stuck()) begin
+    fail("the coder FIFO did not fill while the link was held");
+    u_sink.mode = READY_ALWAYS;
+    return;
+  end
+
+  // From here credit is forced, so records pass one at a time. The forced
+  // credit breaks the coder's handshake checks, which stay off. Its
+  // write-side checks stay on.
+  $assertoff(0, u_dut.u_bcode.u_assert.a_admit_with_credit);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_credit_matches_count);
+  force u_dut.bcode_seq_credit = 1'b0;
+  steps = 0;
+  forever begin
+    // every admitted record pushed
+    wait_cycles(2 * pag_pkg::SLOT_CYCLES + 40);
+    if (u_dut.u_bcode.fifo_used < pag_pkg::CODER_FIFO) begin
+      credit_admit_one();
+      continue;
+    end
+    if (credit_candidate_is(credit_point)) break;
+    steps++;
+    if (steps > CREDIT_STEPS) begin
+      fail($sformatf("no %s reached the sequencer in %0d steps", CREDIT_NAMES[credit_point], steps));
+      release u_dut.bcode_seq_credit;
+      u_sink.mode = READY_ALWAYS;
+      return;
+    end
+    // the link takes one word at a time until the coder takes a record
+    while (u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO) begin
+      u_sink.mode = READY_ALWAYS;
+      next_cycle();
+      u_sink.mode = READY_HOLD;
+      wait_cycles(4);
+    end
+  end
+
+  // one cycle of credit in the record's slot, with the FIFO full
+  $assertoff(0, u_dut.u_bcode.u_assert.a_fifo_no_overflow);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_fifo_within_outstanding);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_outstanding_bound);
+  $assertoff(0, u_dut.u_bcode.u_assert.a_quiet_count);
+  while (u_dut.u_seq.slot_edge !== 1'b1) next_cycle();
+  force u_dut.bcode_seq_credit = 1'b1;
+  next_cycle();
+  force u_dut.bcode_seq_credit = 1'b0;
+  if (u_dut.u_bcode.seq_core_rec.valid !== 1'b1) fail("no record issued on the forced credit");
+  fifo_frame  = int'(headers_accepted - fifo_headers) - 1;
+  fifo_struck = cycle;
+
+  // held until the record has met the full FIFO
+  wait_cycles(2 * pag_pkg::SLOT_CYCLES + 40);
+  release u_dut.bcode_seq_credit;
+  u_sink.mode = READY_ALWAYS;
+endtask
+
+task automatic credit_run(input int point);
+  longint start;
+  longint restarts;
+  longint expiries;
+  longint uncorrectable_before;
+  longint uncorrectable;
+  int     wrong[$];
+  int     clean_from;
+  string  verdict;
+
+  setup(CREDIT_ROI, CREDIT_ROI);
+  reg_write(A_WDOG_LIMIT, 32'(FIFO_WDOG));
+  reg_write(A_CTRL, 32'h1);
+  u_sink.mode      = READY_ALWAYS;
+  credit_point     = point;
+  fifo_frame       = -1;
+  fifo_resume      = -1;
+  fifo_struck      = -1;
+  fifo_headers     = headers_accepted;
+  fifo_sender_done = 1'b0;
+  fifo_most        = 0;
+  fifo_refusals    = 0;
+  fifo_watch       = 1'b1;
+  start            = cycle;
+
+  fork
+    begin
+      fork
+        // frames go on until the refresh period plus three frames after the strike
+        begin
+          credit_frames = 0;
+          while (credit_frames < CREDIT_FRAMES_MAX
+                 && (fifo_struck < 0 || credit_frames < fifo_frame + CREDIT_REFRESH + 4)) begin
+            send_workload(PM_WL_BEAMLINE, credit_frames, 1, CREDIT_ROI, CREDIT_ROI);
+            credit_frames++;
+          end
+          fifo_sender_done = 1'b1;
+        end
+        credit_strike();
+        fifo_watch_restart();
+      join_none
+      while (!(fifo_sender_done && pm_frame_decoded(credit_frames - 1) == 1)
+             && cycle - start < CREDIT_RUN_LIMIT)
+        next_cycle();
+      check(fifo_sender_done, $sformatf("%s: input still stalled after %0d cycles, %0d headers of %0d accepted",
+                                        CREDIT_NAMES[point], cycle - start, headers_accepted - fifo_headers,
+                                        credit_frames));
+      u_source.abort = 1'b1;
+      wait (fifo_sender_done);
+      drain(-1);
+      disable fork;
+    end
+  join
+  fifo_watch = 1'b0;
+
+  read_counter(C_RESTARTS, restarts);
+  read_counter(C_WATCHDOG_EXPIRIES, expiries);
+  read_counter(C_CF_UNCORRECTABLE, uncorrectable);
+  fifo_wrong_frames(credit_frames, wrong);
+  if (fifo_resume >= 0) clean_from = fifo_resume;
+  else clean_from = fifo_frame + CREDIT_REFRESH + 1;
+
+  verdict = "";
+  if (fifo_struck < 0) verdict = "never struck";
+  else if (fifo_most > pag_pkg::CODER_FIFO) verdict = $sformatf("coder FIFO held %0d records", fifo_most);
+  else if (fifo_refusals != 1) verdict = $sformatf("%0d records refused, expected 1", fifo_refusals);
+  else if (uncorrectable != 1) verdict = $sformatf("CF_UNCORRECTABLE %0d, expected 1", uncorrectable);
+  else if (CREDIT_RESTART[point] && restarts != 1) verdict = $sformatf("RESTARTS %0d, expected 1", restarts);
+  else if (!CREDIT_RESTART[point] && restarts != 0) verdict = $sformatf("RESTARTS %0d, expected 0", restarts);
+  else if (restarts != expiries) verdict = $sformatf("RESTARTS %0d but %0d watchdog expiries", restarts, expiries);
+  else if (clean_from > credit_frames - 2) verdict = $sformatf("recovery from frame %0d, too late to check", clean_from);
+  else if (wrong.size() != 0 && wrong[wrong.size()-1] >= clean_from)
+    verdict = $sformatf("frame %0d wrong or lost, expected clean from frame %0d", wrong[wrong.size()-1], clean_from);
+  $display("credit point %0d (%s): struck at cycle %0d in frame %0d, FIFO held at most %0d, %0d refused, CF_UNCORRECTABLE %0d, RESTARTS %0d, clean from frame %0d, frames wrong or lost %p, %0d decoded%s",
+           point, CREDIT_NAMES[point], fifo_struck - start, fifo_frame, fifo_most, fifo_refusals,
+           uncorrectable, restarts, clean_from, wrong, pm_frames_decoded(),
+           (verdict == "") ? "" : {": ", verdict});
+  if (verdict != "") begin
+    fail($sformatf("credit point %0d (%s): %s", point, CREDIT_NAMES[point], verdict));
+    for (int n = 0; n < pm_errors() && n < 4; n++) $display("  model: %s", pm_error_text(n));
+  end
+  u_source.abort = 1'b0;
+  $asserton(0);
+endtask
+
+// +credit_point=N runs one point alone
+task automatic test_cf_credit_transient();
+  int only;
+  if (!$value$plusargs("credit_point=%d", only)) only = -1;
+  max_cycles = cycle + longint'(CREDIT_POINTS) * (CREDIT_RUN_LIMIT + 20_000);
+  for (int point = 0; point < CREDIT_POINTS; point++) begin
+    if (only >= 0 && point != only) continue;
+    credit_run(point);
+  end
+
+  // leave a clean model and the checkers on for the end-of-test checks
+  reset_dut();
+  $asserton(0);
+  u_sink.model_rejects = 0;
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_fifo(output bit found);
   found = 1'b1;
   case (base_name)
-    "cf_timer_zero": fork test_cf_timer_zero(); join
+    "cf_timer_zero":       fork test_cf_timer_zero(); join
+    "cf_credit_transient": fork test_cf_credit_transient(); join
     default: found = 1'b0;
   endcase
 endtask
