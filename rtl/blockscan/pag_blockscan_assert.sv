@@ -65,4 +65,54 @@ module pag_blockscan_assert
   assert property (@(posedge clk) disable iff (in_reset || seq_blockscan_flush)
     ingest_blockscan_slice_done |-> !(read_done && (read_half == ingest_blockscan_slice_half)));
 
+  // Write side. A column of a half is complete from the release of its
+  // slice until the core has read its block, eight cycles after the block's
+  // record, and the parser never writes a complete column. The state is
+  // kept here from the records and the parser's writes, apart from the
+  // unit's read slot and free map.
+  logic [NUM_HALVES-1:0][MAX_BLOCKS-1:0] written_q;
+  logic [NUM_HALVES-1:0][MAX_BLOCKS-1:0] complete_q;
+  logic [   BLK_DIM-1:0]                 read_valid_q;
+  logic [   BLK_DIM-1:0]                 read_half_q;
+  logic [   BLK_DIM-1:0][  BCOORD_W-1:0] read_col_q;
+  logic                                  rec_block;
+
+  assign rec_block = seq_core_rec.valid && (seq_core_rec.kind == REC_BLOCK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q    <= '0;
+      complete_q   <= '0;
+      read_valid_q <= '0;
+      read_half_q  <= '0;
+      read_col_q   <= '0;
+    end else begin
+      read_valid_q <= {read_valid_q[BLK_DIM-2:0], rec_block};
+      read_half_q  <= {read_half_q[BLK_DIM-2:0], seq_core_rec.half};
+      read_col_q   <= {read_col_q[BLK_DIM-2:0], seq_core_rec.bcol};
+      if (seq_blockscan_flush) begin
+        written_q  <= '0;
+        complete_q <= '0;
+      end else begin
+        if (ingest_blockscan_wr_valid) begin
+          written_q[ingest_blockscan_wr_half][ingest_blockscan_wr_col] <= 1'b1;
+        end
+        if (ingest_blockscan_slice_done) begin
+          written_q[ingest_blockscan_slice_half] <= '0;
+          complete_q[ingest_blockscan_slice_half] <= written_q[ingest_blockscan_slice_half]
+              | (ingest_blockscan_wr_valid && (ingest_blockscan_wr_half == ingest_blockscan_slice_half)
+                 ? (MAX_BLOCKS'(1) << ingest_blockscan_wr_col) : '0);
+        end
+        if (read_valid_q[BLK_DIM-1]) begin
+          complete_q[read_half_q[BLK_DIM-1]][read_col_q[BLK_DIM-1]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_line_buffer_never_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+    ingest_blockscan_wr_valid |-> !complete_q[ingest_blockscan_wr_half][ingest_blockscan_wr_col])
+  else $error("blockscan: line-buffer column written before the core read it");
+
 endmodule

@@ -138,6 +138,13 @@ module pag_ingest_assert
   assert property (@(posedge clk) disable iff (in_reset)
     ingest_seq_evt_valid |-> (ingest_seq_evt == model_q[model_read_q[QueueIndexW-1:0]]));
 
+  // Write side. An entry is written only while the model queue, which
+  // counts pushes and pops apart from the queue's own pointers, has room.
+  a_queue_never_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (|u_queue.entry_write) |-> ((model_write_q - model_read_q) < QUEUE_PTR_W'(SLICE_QUEUE)))
+  else $error("ingest: slice queue written while full");
+
   // Line buffer
   a_write_free :
   assert property (@(posedge clk) disable iff (in_reset)
