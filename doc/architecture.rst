@@ -146,40 +146,44 @@ the report is seen. In a frame of eight or more block rows the first block of
 the row in the next frame is at least the tenth record after the failing
 block. After a frame of fewer rows, the sequencer holds the next frame-start
 record until ``pag_bcode`` signals that it is drained. The drained flag is
-registered from three conditions: no record admitted in the last
-DRAIN_QUIET (32) cycles, so none is between admission and its push at A+31,
-equal FIFO pointers, and no value line in the check stage. A frame start
-issued in cycle c then follows every report made up to cycle c-1. The flag
-rises 34 cycles after the last admission at the earliest, the same cycle
-that a credit count of zero would give. The credit count is not used,
-because its register has its enable tied to 1 (section 6) and a transient
-in its next-state logic or output voter leaves it wrong in all three copies,
-or in the single copy of RAD_HARD=0. The admission timer counts down to 0
-by itself, so an upset in it delays the flag by at most 64 cycles. The
-sequencer keeps one state bit for this, set when it issues the start of a
-frame of fewer than eight rows. A restart leaves the bit as it is, because
-the discarded frame start no longer waits and the next one waits only for
-the coder to empty.
+registered from four conditions: no record admitted in the last DRAIN_QUIET
+(32) cycles, so none is between admission and its push at A+31, equal FIFO
+pointers, no value line in the check stage and no report of a refused record
+waiting (below). A frame start issued in cycle c then follows every report
+made up to cycle c-1. The flag rises 34 cycles after the last admission at
+the earliest, the same cycle that a credit count of zero would give. The
+credit count is not used, because a transient in its output voter reaches
+the sequencer, and in RAD_HARD=0 an upset leaves its single copy wrong. The
+admission timer counts down to 0 by itself, so an upset in it delays the
+flag by at most 64 cycles. The sequencer keeps one state bit for this, set
+when it issues the start of a frame of fewer than eight rows. A restart
+leaves the bit as it is, because the discarded frame start no longer waits
+and the next one waits only for the coder to empty.
 
-While the timer is 0 the credit count is loaded with the FIFO occupancy from
-the pointers, so that a wrong count lasts only until the pipeline next
-empties. Before, a count left one too high withdrew one of the eight credits
-until ``rst_n``. The bound checker asserts that no header is pushed while
-the timer is 0 and that the count equals the occupancy from the second quiet
-cycle on.
+The FIFO pointers, the credit count and the admission timer are held in
+``pag_tmr_loop``, whose copies each compute their next value from their own
+feedback voter. Copy c of the count is rebuilt from copy c of the pointers
+while copy c of the timer reads 0. A transient in one voter or in one copy's
+next-state logic then corrupts that copy only, and the next vote repairs it.
+While the timer is 0 the count is loaded with the FIFO occupancy, so that a
+wrong count lasts only until the pipeline next empties. The bound checker
+asserts that no header is pushed while the timer is 0 and that the count
+equals the occupancy from the second quiet cycle on.
 
-The reload trusts the timer alone. A transient in the timer's output voter,
-or in its next-state logic, at a value of 32, 16, 8, 4, 2 or 1 loads 0 into
-all three copies while up to five records are between admission and push.
-The reload then drops them from the count, and credit exceeds the FIFO by as
-many. With back-to-back slices the timer does not reach 0 again, so the
-count stays low, and when the output buffer next fills, more than eight
-records are pushed. Queued records are overwritten, and the stream and the
-on-chip reference differ until the rows are refreshed. This repeats at every
-fill until the pipeline next empties, and an overwritten frame end stalls
-the input until a watchdog restart. Only a second indication of an empty
-pipeline with voters of its own, or a next-state logic for each copy, would
-cover this.
+A transient in the output voter of the count can still show credit for one
+cycle with eight records outstanding, and a fault in the sequencer can issue
+a record without credit. Such a record meets a full FIFO and is refused. Its
+header and value lines are not written, and it is reported like an
+uncorrectable value line, with an empty line mask (interface section 11).
+When it was the last block of its slice, the newest queued block of the
+slice, seven records behind the head, gets its last flag, so that the walker
+still closes the skip run and pads the slice. The refused record stays in
+the count, which corrects a count left too low, and the next rebuild removes
+it. Its report waits in a register while a line report takes the same
+cycle, and the drained flag stays low while it waits. The bound checker
+asserts that a header or value line is never written into a full FIFO or
+over a queued record.
+
 Credit, the report and the drained flag are the only paths from the coder
 back to the sequencer.
 

@@ -722,6 +722,9 @@ coder FIFO word, 2 bits             line coded with each value clamped to
                                     its mode's range, row owes an INTRA
                                     refresh (section 8.3), counted, logged,
                                     IRQ bit 1
+coder FIFO full at a push           record refused, row owes an INTRA
+                                    refresh (section 8.3), counted, logged,
+                                    IRQ bit 1
 triplicated bit upset               voted out and rewritten, counted
                                     (TMR_CORRECTIONS), IRQ bit 6
 watchdog expiry                     counted, logged, IRQ bit 2, restart when
@@ -740,6 +743,43 @@ and changes no output bit.
 Until the refresh of its row, a block coded from an uncorrectable FIFO word
 differs between the receiver's copy and the on-chip reference. The refresh is
 in the next frame that delivers the row (section 8.3).
+
+The coder grants credit for no more records than its FIFO holds, so a record
+meets a full FIFO only after an upset or a transient has let it in. Such a
+record is refused. It is not written, the records already queued are kept,
+and the refusal is handled as an uncorrectable coder FIFO word: CF_UNCORRECTABLE
+counts one, the log takes code 0x0D with the record's block row and column and
+a line mask of 0, IRQ bit 1 is set, and the record's block row owes an INTRA
+refresh from two cycles after the refused push. Frame start and frame end
+records carry block row 0. The stream then differs from a complete one as
+listed in the following table.
+
+=================== =========================================================
+Record refused      Stream and reference
+=================== =========================================================
+block               The block is missing from its slice. When it was the
+                    slice's last block, the newest queued block of the slice
+                    ends the slice instead, with its skip run closed and the
+                    slice padded. When it was the first, the slice's other
+                    blocks follow the previous slice without a slice header.
+                    The receiver loses the row from that point to the next
+                    slice header, and the row is refreshed in the next frame
+                    that delivers it.
+missing slice       The header-only slice is missing. The reference is
+                    unchanged.
+frame start         The frame header is missing, so the receiver cannot place
+                    the frame's slices. Every row of the frame differs from
+                    the on-chip reference until its next refresh, within the
+                    refresh period.
+frame end           The end-of-frame word is missing and the frame does not
+                    retire. The input stalls and is recovered by the watchdog
+                    restart as for a lost frame end (below).
+=================== =========================================================
+
+In each case the decoded output is wrong for at most the refresh period plus
+one frame, provided CTRL.WDOG_RESTART_EN is set for a refused frame end.
+A refused record stays in the coder's credit count until the coder next
+empties, so it withholds one credit until then.
 
 Every unit with state that outlives a slice reports its voter mismatches, or
 its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no
