@@ -444,15 +444,24 @@ The findings are listed in the following table.
        issue on a voter that reaches all copies says such a transient is
        contained by this reload.
      - medium
-     - Not fixed. A transient in combinational logic shared by the three
-       copies is outside the hardening model, which covers upsets of
-       flip-flops and RAM words; the known issue and microarchitecture
-       section 3.3 now state its effect.
-     - Deposit run at 128 x 128 with the link held: the three timer copies
-       set to 0 one cycle after an admission, the coder FIFO then held 10
-       records, 9 model mismatches and the on-chip reference differed from
-       the decoder's. The same run without the deposit held at most 8 and
-       was clean. No test in the suite.
+     - Fixed. The pointers, the credit count and the admission timer are
+       ``pag_tmr_loop`` registers whose copies compute their next value
+       from their own feedback voter, so the reload of each copy reads the
+       timer and pointers of that copy (microarchitecture section 3.3). A
+       record that still meets a full FIFO, after a transient in the
+       count's output voter or a fault in the sequencer, is refused and
+       handled as a coder FIFO error (interface section 11). The checker of
+       every FIFO of the block asserts that it is never written full.
+     - ``cf_timer_zero``: the deposit of the finding at 128 x 128, the link
+       held until the FIFO had been full for 2,000 cycles. The FIFO held at
+       most 8 records, 2 were refused, counted and logged, frames 6 and 7
+       decoded wrong and every later frame exactly.
+       ``cf_credit_transient``: credit forced high for one slot with the
+       FIFO full and the next record a frame start, a frame end, a slice's
+       first or its last block. Each was refused, at most two frames
+       decoded wrong, and the frame end was recovered by the watchdog
+       restart. With the fix reverted both tests saw 9 or 10 records and
+       failed. ``formal-tmr`` tasks ``loop`` and ``loop_feedback``.
    * - 38
      - The hardening rule protects control state that outlives a slice, but
        findings 34 to 36 come from state that carries a single per-frame

@@ -871,18 +871,21 @@ within the requirement or which build it is confined to.
        after reset (interface specification, section 11). With the bit
        clear, software must write COMMAND.RESTART.
    * - Coder admission timer read as 0 early
-     - A transient in the output voter or next-state logic of the coder's
-       admission timer, at a value with one bit set, loads 0 into all
-       copies with up to five records between admission and push. The
-       credit reload then drops them, credit exceeds the coder FIFO by as
-       many until the pipeline empties, and when the output buffer fills
-       the FIFO overflows. The stream and the on-chip reference differ until
-       the rows are refreshed, and an overwritten frame end stalls the input
-       until a watchdog restart (design-review finding 37, microarchitecture
-       section 3.3). A deposit of 0 into the three timer copies at a
-       128 x 128 ROI with the link held gave 10 records in the eight-record
-       FIFO and 9 model mismatches. This is a data corruption of the product
-       build by one transient, not by one flip-flop upset. No test covers it.
+     - Fixed in the timer itself: the coder's FIFO pointers, credit count
+       and admission timer compute each copy's next value from that copy's
+       feedback voter, so a transient there reaches one copy (design review
+       finding 37, microarchitecture section 3.3). The row stays because a
+       transient in the credit count's output voter, or a fault in the
+       sequencer, can still issue a record that meets a full coder FIFO.
+       The record is refused and handled as a coder FIFO error, and the
+       decoded output is wrong for at most the refresh period plus one
+       frame (interface section 11). A refused frame end stalls the input
+       until a watchdog restart, as any lost frame end does, so the bound
+       holds with CTRL.WDOG_RESTART_EN set. ``cf_timer_zero`` repeats the
+       deposit of the finding into all three timer copies, and
+       ``cf_credit_transient`` refuses a frame start, a frame end, a first
+       and a last block. In both the FIFO held at most 8 records and at
+       most two frames decoded wrong.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
