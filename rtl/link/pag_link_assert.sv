@@ -197,6 +197,14 @@ module pag_link_assert
       ((held_words_q + (OCC_W + 1)'(bcode_link_wr.count)) <= (OCC_W + 1)'(OB_DEPTH)))
   else $error("link: output buffer written while full");
 
+  // The first-header ring takes one entry per complete packet and gives it
+  // back at the packet's start
+  a_ring_never_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+    u_offset.packet_complete |->
+      ((u_offset.ring_wr_ptr_q - u_offset.ring_rd_ptr_q) < (RING_PTR_W + 1)'(RING_DEPTH)))
+  else $error("link: first-header ring written while full");
+
   // ==========================================================================
   // Packet start
   // ==========================================================================

@@ -68,6 +68,11 @@ module pag_mon_assert
   assert property (@(posedge clk) disable iff (in_reset)
     log_status.overflow |-> log_status.count == LOG_COUNT_W'(LOG_ENTRIES));
 
+  a_log_never_written_full :
+  assert property (@(posedge clk) disable iff (in_reset)
+    log_entry_we != '0 |-> log_status.count < LOG_COUNT_W'(LOG_ENTRIES))
+  else $error("mon: error log written while full");
+
   a_log_write_at_count :
   assert property (@(posedge clk) disable iff (in_reset)
     log_entry_we != '0 |-> log_entry_we == (LOG_ENTRIES'(1) << log_status.count[LOG_INDEX_W-1:0]) &&
