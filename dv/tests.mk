@@ -426,6 +426,16 @@ TOP_TESTS                               += link_guard_count
 link_guard_count.sims                   := poppy
 link_guard_count.timeout                := 300
 
+# design review finding 37: the admission timer zeroed in every copy with
+# records in flight and the link held
+TOP_TESTS                               += cf_timer_zero
+cf_timer_zero.timeout                   := 600
+
+# a one-cycle credit transient lets one record of each kind meet the full
+# coder FIFO
+TOP_TESTS                               += cf_credit_transient
+cf_credit_transient.timeout             := 900
+
 TOP_TESTS                               += watchdog_restart
 watchdog_restart.timeout                := 120
 

@@ -765,6 +765,7 @@ module tb_top
   `include "tb_tests_upset_hang.svh"
   `include "tb_tests_wdog_reset.svh"
   `include "tb_tests_link_guard.svh"
+  `include "tb_tests_fifo.svh"
   `include "tb_tests_monitor.svh"
   `include "tb_tests_cover.svh"
   `include "tb_tests_probe_stream.svh"
@@ -821,6 +822,7 @@ module tb_top
         if (!found) run_tests_upset_hang(found);
         if (!found) run_tests_wdog_reset(found);
         if (!found) run_tests_link_guard(found);
+        if (!found) run_tests_fifo(found);
         if (!found) run_tests_monitor(found);
         if (!found) run_tests_cover(found);
         if (!found) run_tests_probe_stream(found);
