@@ -575,6 +575,24 @@ probe_extreme_blocks.timeout            := 180
 TOP_TESTS                               += probe_idle_random
 probe_idle_random.timeout               := 120
 
+TOP_TESTS                               += probe_reset_values
+probe_reset_values.timeout              := 120
+
+TOP_TESTS                               += probe_restart_phases
+probe_restart_phases.timeout            := 900
+
+TOP_TESTS                               += probe_backpressure_long
+probe_backpressure_long.timeout         := 600
+
+TOP_TESTS                               += probe_backpressure_flicker
+probe_backpressure_flicker.timeout      := 600
+
+TOP_TESTS                               += probe_wdog_zero_limit
+probe_wdog_zero_limit.timeout           := 600
+
+TOP_TESTS                               += probe_wdog_reset_restart
+probe_wdog_reset_restart.timeout        := 300
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

@@ -767,6 +767,7 @@ module tb_top
   `include "tb_tests_cover.svh"
   `include "tb_tests_probe_stream.svh"
   `include "tb_tests_probe_regs.svh"
+  `include "tb_tests_probe_release.svh"
 `endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
@@ -821,6 +822,7 @@ module tb_top
         if (!found) run_tests_cover(found);
         if (!found) run_tests_probe_stream(found);
         if (!found) run_tests_probe_regs(found);
+        if (!found) run_tests_probe_release(found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
