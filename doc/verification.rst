@@ -347,6 +347,36 @@ probe_irq_w1c_meet             W1C of IRQ_STATUS.WATCHDOG one cycle before,
 probe_flush_occupancy          FLUSH_TIMEOUT 0 holds a partial packet, STATUS
                                shows its words, and a timeout sends them with
                                that payload length
+probe_reset_values             an APB read of CTRL held through ``rst_n``
+                               completes at edge 4 and reads 0x1, then every
+                               register, counter, log word, weight word and
+                               set CRC reads its reset value
+probe_restart_phases           restart written around a frame end with the
+                               link free or held: in the last rows, from 2
+                               cycles before to 2,048 after the trailer's
+                               edge, after the end word left, from 2 before
+                               to 6 after the next header's edge and in that
+                               frame's rows, at 64 x 32, 8 x 8 and 256 x 16
+                               (noise): each restart completes, the input
+                               takes every queued beat, and the first frame
+                               after each restart is all INTRA with cause
+                               bit 9 and exact
+probe_backpressure_long        link held two to three times the reset
+                               WDOG_LIMIT before a header, in the last rows
+                               of a noise frame, at a trailer and after a
+                               header, with the input pushing: no expiry, no
+                               restart, no cause bit 9, stream exact
+probe_backpressure_flicker     ready dropped for 1 to 8 cycles in every 16
+                               over 12 full-ROI frames: no restart, stream
+                               exact
+probe_wdog_zero_limit          input stalls with the link ready that expire
+                               a WDOG_LIMIT of 4 raise nothing at WDOG_LIMIT
+                               0 with restart enabled, nor does a core stall
+                               of twice the reset limit
+probe_wdog_reset_restart       no register written after reset: a core stall
+                               expires the reset WDOG_LIMIT, the watchdog
+                               restarts the block, and the next frame is all
+                               INTRA with cause bit 9 and exact
 ============================== =================================================
 
 Every ``probe_`` test is checked by the model word for word. Those that name

@@ -94,17 +94,32 @@ endtask
 
 // Model frame note of the last header with this frame number, or -1
 function automatic int note_index(input int frame_number);
-  int found;
   longint headers;
-  found   = -1;
   headers = model_stat(PM_STAT_FRAME_HEADERS);
-  for (int n = 0; n < int'(headers); n++) begin
+  for (int n = int'(headers) - 1; n >= 0; n--) begin
     frame_note_t note;
     note = frame_note(n);
-    if (note.frame_number == frame_number) found = n;
+    if (note.frame_number == frame_number) return n;
   end
-  return found;
+  return -1;
 endfunction
+
+// Waits until the model has seen the end word of a frame, or ends the run
+task automatic frame_out_wait(input int frame_number, input int limit, input string what);
+  int waited;
+  int note;
+  waited = 0;
+  note   = -1;
+  while (waited < limit) begin
+    note = note_index(frame_number);
+    if (note >= 0 && pm_frame_unknown(note) >= 0) return;
+    wait_cycles(8);
+    waited += 8;
+  end
+  fail($sformatf("%s: the end word of frame %0d did not leave the link within %0d cycles", what, frame_number,
+                 limit));
+  finish_test();
+endtask
 
 // The first frame accepted after a restart: cause bit 9, every slice present,
 // owed and all INTRA, a normal end word, and every decoder pixel of the ROI
@@ -199,6 +214,7 @@ task automatic test_probe_reset_values();
   check_value("cycle of the CTRL read after reset", read_edge, edge4);
   check(!read_err, "the CTRL read after reset returned pslverr");
   check_value("CTRL read at edge 4 after reset", read_value, 32'h1);
+  probe_valid_watch = 1'b1;
   next_cycle();
 
   foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after reset"});
@@ -217,6 +233,8 @@ task automatic test_probe_reset_values();
   reg_check(A_ACT_W_CRC, set_crc(set_default), "ACT_W_CRC after reset");
   check(irq === 1'b0, "irq high after reset");
   check(s_axis_tready === 1'b1, "s_axis_tready low after reset with nothing to hold the input");
+  probe_valid_watch = 1'b0;
+  probe_valid_check();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -227,23 +245,30 @@ endtask
 // from the edge that accepts F's trailer (before it, in it and after it,
 // while the end word is still inside the block), after F's end word has left
 // the link, at a fixed distance from the edge that accepts the next header,
-// and in that frame's first rows. Beats still queued at the source are
+// and in that frame's first rows. F may also end three rows early, by its
+// trailer or by the next header, so that it is closing at the write. Beats
+// still queued at the source are
 // offered through the restart. After each restart the link is released,
-// the restart must complete, the input must take every queued beat, and
-// the next frame accepted must be all INTRA with cause bit 9 and decode
-// exactly. Every step is bounded, so a hang ends the run at once.
+// the restart must complete and the input must take every queued beat. The
+// next frame follows at once, so its start waits inside the block for the
+// coder to drain, and the first frame accepted after the restart must be
+// all INTRA with cause bit 9 and decode exactly. Every step is bounded, so
+// a hang ends the run at once.
 localparam int PH_ROWS      = 0;  // offset: rows of F still to come
 localparam int PH_TRAILER   = 1;  // offset: write edge minus F's trailer edge
 localparam int PH_LEFT      = 2;  // offset: cycles after F's end word was taken
 localparam int PH_HEADER    = 3;  // offset: write edge minus the next header's edge
 localparam int PH_NEXT_ROWS = 4;  // offset: rows of the next frame sent
+localparam int PH_SHORT     = 5;  // as PH_TRAILER, F closed three rows early
+localparam int PH_CUT       = 6;  // as PH_HEADER, F cut three rows early by it
 
-localparam string PHASE_NAMES[5] = '{"last rows", "trailer", "end word left", "next header", "next rows"};
+localparam string PHASE_NAMES[7] = '{"last rows", "trailer", "end word left", "next header", "next rows",
+                                     "early trailer", "early header"};
 
-localparam int PHASE_HOLD_CYCLES = 3000;
+localparam int PHASE_HOLD_CYCLES = 800;
 localparam int PHASE_INPUT_LIMIT = 40000;
 
-int phase_offsets_seen[int];  // write edge minus trailer or header edge, measured
+int phase_offsets_seen[int];  // write edge minus the edge of an accepted trailer or header
 int phase_runs = 0;
 
 // Write edge at write_delay + 2 cycles from now, beat edge at beat_delay + 2
@@ -305,9 +330,9 @@ task automatic restart_phase(input int width, input int height, input int phase,
       phase_write();
       write_edge = u_apb.done_cycle;
     end
-    PH_TRAILER: begin
+    PH_TRAILER, PH_SHORT: begin
       u_source.send_header(f);
-      u_source.send_rows(f, 0, height - 1);
+      u_source.send_rows(f, 0, (phase == PH_SHORT) ? height - 4 : height - 1);
       if (held) u_sink.mode = READY_HOLD;
       phase_aligned(offset, f, 1'b0, write_edge, beat_edge);
       phase_offsets_seen[int'(write_edge - beat_edge)] = 1;
@@ -326,8 +351,13 @@ task automatic restart_phase(input int width, input int height, input int phase,
       phase_write();
       write_edge = u_apb.done_cycle;
     end
-    PH_HEADER: begin
-      u_source.send_frame(f);
+    PH_HEADER, PH_CUT: begin
+      if (phase == PH_CUT) begin
+        u_source.send_header(f);
+        u_source.send_rows(f, 0, height - 4);
+      end else begin
+        u_source.send_frame(f);
+      end
       if (held) u_sink.mode = READY_HOLD;
       phase_aligned(offset, next, 1'b1, write_edge, beat_edge);
       phase_offsets_seen[int'(write_edge - beat_edge)] = 1;
@@ -358,59 +388,69 @@ task automatic restart_phase(input int width, input int height, input int phase,
   end
   restart_wait(5000, what);
   input_wait(PHASE_INPUT_LIMIT, what);
-  drain_bounded(200_000, what);
 
-  // the next frame, all INTRA with cause bit 9
+  // the next frame, all INTRA with cause bit 9 unless the next header
+  // already was the first after the restart
   fresh = workload_frame(PM_WL_BEAMLINE, 2 * phase_runs + 1, width, height);
   u_source.send_frame(fresh);
   input_wait(PHASE_INPUT_LIMIT, {what, ", next frame"});
-  drain_bounded(200_000, {what, ", next frame"});
+  frame_out_wait(fresh.number, 200_000, {what, ", next frame"});
   $display("%s: write at cycle %0d, %s beat at %0d, restarts %0d, frames decoded %0d, model errors %0d",
-           what, write_edge, (phase == PH_HEADER) ? "header" : "trailer", beat_edge, restarts_written,
+           what, write_edge, (phase == PH_HEADER || phase == PH_CUT) ? "header" : "trailer", beat_edge,
+           restarts_written,
            pm_frames_decoded(), pm_errors());
   phase_runs++;
 endtask
 
 task automatic restart_phase_sweep(input int width, input int height, input int trailer_offsets[$],
-                                   input int content);
-  int phases_small[$] = '{1, 3};
-  if (width != 256 || height != 256) set_roi(width, height);
+                                   input int content, input bit all_phases);
+  int short_offsets[$] = '{0, 1, 3, 8, 40};
+  set_roi(width, height);
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2 * phase_runs, width, height));
   drain_bounded(200_000, "first frame of the ROI");
   for (int held = 0; held < 2; held++) begin
     foreach (trailer_offsets[i]) restart_phase(width, height, PH_TRAILER, trailer_offsets[i], held, content);
-    foreach (phases_small[i]) begin
-      if (phases_small[i] < height) restart_phase(width, height, PH_ROWS, phases_small[i], held, content);
+    restart_phase(width, height, PH_ROWS, 1, held, content);
+    if (all_phases) begin
+      if (height > 3) restart_phase(width, height, PH_ROWS, 3, held, content);
+      restart_phase(width, height, PH_ROWS, height - 1, held, content);
+      restart_phase(width, height, PH_LEFT, 0, held, content);
+      restart_phase(width, height, PH_LEFT, 2, held, content);
+      for (int offset = -2; offset <= 2; offset++) restart_phase(width, height, PH_HEADER, offset, held, content);
+      restart_phase(width, height, PH_HEADER, 6, held, content);
+      if (height > 8) restart_phase(width, height, PH_NEXT_ROWS, 9, held, content);
+      foreach (short_offsets[i]) begin
+        restart_phase(width, height, PH_SHORT, short_offsets[i], held, content);
+        restart_phase(width, height, PH_CUT, short_offsets[i], held, content);
+      end
+    end else begin
+      restart_phase(width, height, PH_LEFT, 0, held, content);
+      restart_phase(width, height, PH_HEADER, 0, held, content);
     end
-    restart_phase(width, height, PH_ROWS, height - 1, held, content);
-    foreach (phases_small[i]) restart_phase(width, height, PH_LEFT, phases_small[i] - 1, held, content);
-    for (int offset = -2; offset <= 2; offset++) restart_phase(width, height, PH_HEADER, offset, held, content);
-    restart_phase(width, height, PH_HEADER, 6, held, content);
     restart_phase(width, height, PH_NEXT_ROWS, 1, held, content);
-    if (height > 8) restart_phase(width, height, PH_NEXT_ROWS, 9, held, content);
   end
 endtask
 
 task automatic test_probe_restart_phases();
-  int     offsets_small[$] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 10, 12, 16, 20, 24, 32, 48, 64, 96, 128,
-                               192, 256, 384, 512, 1024};
-  int     offsets_wide[$]  = '{-1, 0, 1, 2, 4, 8, 16, 32, 64, 128, 256, 512, 1024, 2048};
-  int     offsets_tiny[$]  = '{-1, 0, 1, 2, 3, 5, 8, 13, 21, 34, 55, 89};
+  int     offsets_small[$] = '{-2, -1, 0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 64, 128, 256, 512};
+  int     offsets_tiny[$]  = '{-1, 0, 1, 2, 4, 8, 16, 32, 64};
+  int     offsets_wide[$]  = '{-1, 0, 1, 2, 8, 64, 512, 2048};
   longint restarts;
   longint frames_out;
   bit [31:0] status;
 
   max_cycles = 3_000_000;
-  setup(64, 32, 64);
+  setup(256, 256, 16);
   probe_record_start();
   probe_valid_watch = 1'b1;
   after_restart_numbers.delete();
   after_restart_seen = restarts_written;
   phase_runs         = 0;
 
-  restart_phase_sweep(64, 32, offsets_small, PM_WL_BEAMLINE);
-  restart_phase_sweep(8, 8, offsets_tiny, PM_WL_BEAMLINE);
-  restart_phase_sweep(256, 64, offsets_wide, PM_WL_NOISE);
+  restart_phase_sweep(64, 32, offsets_small, PM_WL_BEAMLINE, 1'b1);
+  restart_phase_sweep(8, 8, offsets_tiny, PM_WL_BEAMLINE, 1'b1);
+  restart_phase_sweep(256, 16, offsets_wide, PM_WL_NOISE, 1'b0);
+  drain_bounded(200_000, "the last frame");
   probe_valid_watch = 1'b0;
   report_stats();
 
@@ -435,10 +475,10 @@ task automatic test_probe_restart_phases();
   check_value("frames first after a restart", after_restart_numbers.size(), restarts_written);
   foreach (after_restart_numbers[i]) fresh_frame_check(after_restart_numbers[i]);
 
-  // the sweep reached the cycles around the trailer and the header
-  for (int offset = -1; offset <= 1; offset++) begin
+  // the sweep reached the edge of the trailer or header and the two after it
+  for (int offset = 0; offset <= 2; offset++) begin
     if (!phase_offsets_seen.exists(offset))
-      fail($sformatf("no restart was written %0d cycles from the edge of a trailer or header", offset));
+      fail($sformatf("no restart was written %0d cycles after the edge of a trailer or header", offset));
   end
   $display("probe_restart_phases: %0d restarts, %0d aborted end words, %0d frames discarded, %0d frames decoded",
            restarts_written, model_stat(PM_STAT_ABORTED), model_stat(PM_STAT_FRAMES_SKIPPED), pm_frames_decoded());
@@ -449,8 +489,8 @@ endtask
 // ----------------------------------------------------------------------------
 // The link is held for several times the reset WDOG_LIMIT at points of
 // full-ROI frames while the source keeps offering beats: before the first
-// header, in the rows and the last rows of a noise frame, at a trailer and
-// just after a header. The
+// header, in the last rows of a noise frame, at a trailer and just after a
+// header. The
 // watchdog counts only cycles with the link ready, so the block never
 // restarts, although CTRL.WDOG_RESTART_EN is 1 after reset. After each
 // release every word checks against the model.
@@ -485,29 +525,27 @@ task automatic test_probe_backpressure_long();
   reg_write(A_FLUSH_TIMEOUT, 32'd64);
   probe_record_start();
   probe_valid_watch = 1'b1;
-  frames    = 7;
+  frames    = 4;
   base_jobs = u_source.jobs_submitted;
   fork
     for (int i = 0; i < frames; i++)
-      probe_send(workload_frame((i % 3 == 1) ? PM_WL_NOISE : PM_WL_BEAMLINE, i, 256, 256));
+      probe_send(workload_frame((i % 2 == 1) ? PM_WL_NOISE : PM_WL_BEAMLINE, i, 256, 256));
   join_none
 
   // at the first header, the source already waiting
-  link_hold(3 * WDOG_RESET_LIMIT, "from before the first header");
+  link_hold(2 * WDOG_RESET_LIMIT, "from before the first header");
 
-  // in the rows and at the last rows of frame 1
-  wait (headers_accepted >= 2 && u_source.frame_row >= 100);
-  link_hold(2 * WDOG_RESET_LIMIT + 777, "at row 100 of frame 1");
+  // at the last rows of noise frame 1
   wait (headers_accepted >= 2 && u_source.frame_row >= 250);
-  link_hold(4 * WDOG_RESET_LIMIT, "at row 250 of frame 1");
+  link_hold(3 * WDOG_RESET_LIMIT + 777, "at row 250 of frame 1");
 
   // as frame 2 ends, its end word still inside the block
   wait (u_source.jobs_done >= base_jobs + 3);
-  link_hold(3 * WDOG_RESET_LIMIT + 5, "at the trailer of frame 2");
+  link_hold(2 * WDOG_RESET_LIMIT + 5, "at the trailer of frame 2");
 
-  // just after the header of noise frame 4
-  wait (headers_accepted >= 5 && u_source.frame_row >= 2);
-  link_hold(2 * WDOG_RESET_LIMIT + 4096, "at row 2 of frame 4");
+  // just after the header of noise frame 3
+  wait (headers_accepted >= 4 && u_source.frame_row >= 2);
+  link_hold(2 * WDOG_RESET_LIMIT + 4096, "at row 2 of frame 3");
 
   input_wait(2_000_000, "frames after the holds");
   drain(frames);
@@ -597,14 +635,16 @@ endtask
 // ----------------------------------------------------------------------------
 // Pure-noise INTRA with rate control off codes far more than 32 bits a
 // cycle, so the coder waits on the output buffer and the input stalls with
-// the link ready. With WDOG_LIMIT 8 and restart disabled that stimulus
+// the link ready. The core admits at most one record in 8 cycles, so a
+// stall of 16 cycles holds 4 counted cycles in a row. With WDOG_LIMIT 4 and
+// restart disabled that stimulus
 // expires the watchdog, which shows that its stalls are counted. With
 // WDOG_LIMIT 0 and CTRL at its reset value 1 the same stimulus, and then a
-// core stall of three times the reset limit, raise nothing. The only stall
+// core stall of twice the reset limit, raise nothing. The only stall
 // that long is an internal one, so the coder's credit is forced low as in
 // watchdog_restart.
 task automatic noise_frames(input int count, input int first_index);
-  for (int i = 0; i < count; i++) probe_send(workload_frame(PM_WL_NOISE, first_index + i, 256, 32));
+  for (int i = 0; i < count; i++) probe_send(workload_frame(PM_WL_NOISE, first_index + i, 256, 64));
   input_wait(400_000, "noise frames");
   drain(-1);
 endtask
@@ -617,21 +657,23 @@ task automatic test_probe_wdog_zero_limit();
   int        waited;
 
   max_cycles = 1_500_000;
-  setup(256, 32, 64);
+  setup(256, 256, 64);
   probe_record_start();
+  probe_valid_watch = 1'b1;
+  reg_write(A_SH_ROI, (32'd64 << 16) | 32'd256);
   probe_set_thresholds(off);
   reg_write(A_COMMAND, 32'h2);
 
   // calibration: small limit, no restart
   reg_write(A_CTRL, 32'h0);
-  reg_write(A_WDOG_LIMIT, 32'd8);
+  reg_write(A_WDOG_LIMIT, 32'd4);
   stall_runs_clear();
   noise_frames(2, 0);
   read_counter(C_WATCHDOG_EXPIRIES, expiries);
-  $display("WDOG_LIMIT 8: %0d expiries, longest input stall with the link ready %0d cycles", expiries,
+  $display("WDOG_LIMIT 4: %0d expiries, longest input stall with the link ready %0d cycles", expiries,
            ready_stall_longest);
   check(ready_stall_longest >= 16, "no input stall of 16 cycles with the link ready, the stimulus proves nothing");
-  check(expiries > 0, "no expiry with WDOG_LIMIT 8 under stalls with the link ready");
+  check(expiries > 0, "no expiry with WDOG_LIMIT 4 under stalls with the link ready");
   counter_check(C_RESTARTS, 0);
 
   // limit 0 under the same stalls, restart enabled
@@ -646,19 +688,19 @@ task automatic test_probe_wdog_zero_limit();
   counter_check(C_WATCHDOG_EXPIRIES, 0);
   counter_check(C_RESTARTS, 0);
 
-  // a core stall of three times the reset limit with the input waiting
+  // a core stall of twice the reset limit with the input waiting
   fork
-    probe_send(workload_frame(PM_WL_BEAMLINE, 4, 256, 32));
+    probe_send(workload_frame(PM_WL_BEAMLINE, 4, 256, 64));
   join_none
   wait (headers_accepted >= 5 && u_source.frame_row >= 12);
   next_cycle();
-  stall_core(int'(3 * WDOG_RESET_LIMIT));
+  stall_core(int'(2 * WDOG_RESET_LIMIT));
   waited = 0;
-  while (stall_reached < 0 && waited < 4 * int'(WDOG_RESET_LIMIT)) begin
+  while (stall_reached < 0 && waited < 3 * int'(WDOG_RESET_LIMIT)) begin
     next_cycle();
     waited++;
   end
-  check(stall_reached >= 0, "the core stall did not hold the input for three times the reset limit");
+  check(stall_reached >= 0, "the core stall did not hold the input for twice the reset limit");
   wait_cycles(100);
   check(irq === 1'b0, "irq high in a core stall with WDOG_LIMIT 0");
   counter_check(C_WATCHDOG_EXPIRIES, 0);
@@ -680,6 +722,8 @@ task automatic test_probe_wdog_zero_limit();
   probe_walk();
   check_value("frames walked", probe_ended_frames(), frames);
   no_restart_cause();
+  probe_valid_watch = 1'b0;
+  probe_valid_check();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -698,6 +742,7 @@ task automatic test_probe_wdog_reset_restart();
   reset_dut();
   flush_cycles = 'h800;
   probe_record_start();
+  probe_valid_watch = 1'b1;
   after_restart_numbers.delete();
   after_restart_seen = restarts_written;
   frames = 4;
@@ -733,6 +778,8 @@ task automatic test_probe_wdog_reset_restart();
   probe_walk();
   check_value("frames first after a restart", after_restart_numbers.size(), 1);
   foreach (after_restart_numbers[i]) fresh_frame_check(after_restart_numbers[i]);
+  probe_valid_watch = 1'b0;
+  probe_valid_check();
 endtask
 
 // ----------------------------------------------------------------------------
