@@ -362,10 +362,10 @@ probe_restart_phases           restart written around a frame end with the
                                after each restart is all INTRA with cause
                                bit 9 and exact
 probe_backpressure_long        link held two to three times the reset
-                               WDOG_LIMIT before a header, in the last rows
-                               of a noise frame, at a trailer and after a
-                               header, with the input pushing: no expiry, no
-                               restart, no cause bit 9, stream exact
+                               WDOG_LIMIT before a header, in the rows of
+                               noise frames and at a trailer, with the input
+                               pushing: no expiry, no restart, no cause bit
+                               9, stream exact
 probe_backpressure_flicker     ready dropped for 1 to 8 cycles in every 16
                                over 12 full-ROI frames: no restart, stream
                                exact

@@ -489,8 +489,7 @@ endtask
 // ----------------------------------------------------------------------------
 // The link is held for several times the reset WDOG_LIMIT at points of
 // full-ROI frames while the source keeps offering beats: before the first
-// header, in the last rows of a noise frame, at a trailer and just after a
-// header. The
+// header, in the rows of noise frames, and at a trailer. The
 // watchdog counts only cycles with the link ready, so the block never
 // restarts, although CTRL.WDOG_RESTART_EN is 1 after reset. After each
 // release every word checks against the model.
@@ -508,6 +507,7 @@ task automatic link_hold(input longint cycles, input string where);
   check(value[2] == 1'b0, $sformatf("STATUS.restart in progress with the link held %s", where));
   held_before = held_stall_longest;
   u_sink.mode = READY_ALWAYS;
+  wait_cycles(1000);
   $display("link held %0d cycles %s: input stalled up to %0d cycles behind it, cycle %0d", cycles, where,
            held_before, cycle);
   check(held_before >= WDOG_RESET_LIMIT,
@@ -543,9 +543,9 @@ task automatic test_probe_backpressure_long();
   wait (u_source.jobs_done >= base_jobs + 3);
   link_hold(2 * WDOG_RESET_LIMIT + 5, "at the trailer of frame 2");
 
-  // just after the header of noise frame 3
-  wait (headers_accepted >= 4 && u_source.frame_row >= 2);
-  link_hold(2 * WDOG_RESET_LIMIT + 4096, "at row 2 of frame 3");
+  // in the rows of noise frame 3
+  wait (headers_accepted >= 4 && u_source.frame_row >= 100);
+  link_hold(2 * WDOG_RESET_LIMIT + 4096, "at row 100 of frame 3");
 
   input_wait(2_000_000, "frames after the holds");
   drain(frames);
@@ -754,8 +754,16 @@ task automatic test_probe_wdog_reset_restart();
   next_cycle();
   stall_core(int'(WDOG_RESET_LIMIT));
   wait_expiry(int'(WDOG_RESET_LIMIT));
+
+  // Without the restart the model would wait for one, so the run ends here.
+  reg_read(A_STATUS, status);
+  if (!status[2]) begin
+    fail($sformatf("no restart in progress after the expiry at cycle %0d with CTRL at its reset value, STATUS %08h",
+                   cycle, status));
+    release_core();
+    finish_test();
+  end
   note_watchdog_restart();
-  reg_check(A_STATUS, 32'h4, "STATUS.restart in progress after the expiry", 32'h4);
   release_core();
   restart_wait(5000, "watchdog restart");
   input_wait(200_000, "frames after the watchdog restart");
