@@ -356,11 +356,13 @@ probe_restart_phases           restart written around a frame end with the
                                cycles before to 2,048 after the trailer's
                                edge, after the end word left, from 2 before
                                to 6 after the next header's edge and in that
-                               frame's rows, at 64 x 32, 8 x 8 and 256 x 16
-                               (noise): each restart completes, the input
-                               takes every queued beat, and the first frame
-                               after each restart is all INTRA with cause
-                               bit 9 and exact
+                               frame's rows, with the frame ended three rows
+                               early by its trailer or the next header, and
+                               with the output buffer full, at 64 x 32, 8 x 8
+                               and 256 x 16 (noise): each restart completes,
+                               the input takes every queued beat, and the
+                               first frame after each restart is all INTRA
+                               with cause bit 9 and exact
 probe_backpressure_long        link held two to three times the reset
                                WDOG_LIMIT before a header, in the rows of
                                noise frames and at a trailer, with the input

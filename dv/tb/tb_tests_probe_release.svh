@@ -246,7 +246,9 @@ endtask
 // while the end word is still inside the block), after F's end word has left
 // the link, at a fixed distance from the edge that accepts the next header,
 // and in that frame's first rows. F may also end three rows early, by its
-// trailer or by the next header, so that it is closing at the write. Beats
+// trailer or by the next header, so that it is closing at the write, or be
+// a noise frame that fills the output buffer with the next frame queued
+// behind it. Beats
 // still queued at the source are
 // offered through the restart. After each restart the link is released,
 // the restart must complete and the input must take every queued beat. The
@@ -261,15 +263,18 @@ localparam int PH_HEADER    = 3;  // offset: write edge minus the next header's 
 localparam int PH_NEXT_ROWS = 4;  // offset: rows of the next frame sent
 localparam int PH_SHORT     = 5;  // as PH_TRAILER, F closed three rows early
 localparam int PH_CUT       = 6;  // as PH_HEADER, F cut three rows early by it
+localparam int PH_FULL      = 7;  // output buffer full, F and the next frame sent
 
-localparam string PHASE_NAMES[7] = '{"last rows", "trailer", "end word left", "next header", "next rows",
-                                     "early trailer", "early header"};
+localparam string PHASE_NAMES[8] = '{"last rows", "trailer", "end word left", "next header", "next rows",
+                                     "early trailer", "early header", "full buffer"};
+localparam int PHASE_FULL_WORDS = 1800;
 
 localparam int PHASE_HOLD_CYCLES = 800;
 localparam int PHASE_INPUT_LIMIT = 40000;
 
 int phase_offsets_seen[int];  // write edge minus the edge of an accepted trailer or header
 int phase_runs = 0;
+int phase_full_reached = 0;
 
 // Write edge at write_delay + 2 cycles from now, beat edge at beat_delay + 2
 // when the input takes it at once
@@ -368,6 +373,26 @@ task automatic restart_phase(input int width, input int height, input int phase,
         end
       join_none
     end
+    PH_FULL: begin
+      bit [31:0] status;
+      int        waited;
+      if (held) u_sink.mode = READY_HOLD;
+      fork
+        begin
+          u_source.send_frame(f);
+          u_source.send_frame(next);
+        end
+      join_none
+      waited = 0;
+      do begin
+        reg_read(A_STATUS, status);
+        waited += 2;
+      end while (status[27:16] < PHASE_FULL_WORDS && waited < 20000);
+      if (status[27:16] >= PHASE_FULL_WORDS) phase_full_reached++;
+      if (offset > 0) wait_cycles(offset);
+      phase_write();
+      write_edge = u_apb.done_cycle;
+    end
     default: begin
       u_source.send_frame(f);
       fork
@@ -426,6 +451,8 @@ task automatic restart_phase_sweep(input int width, input int height, input int 
     end else begin
       restart_phase(width, height, PH_LEFT, 0, held, content);
       restart_phase(width, height, PH_HEADER, 0, held, content);
+      restart_phase(width, height, PH_FULL, 0, held, content);
+      restart_phase(width, height, PH_FULL, 50, held, content);
     end
     restart_phase(width, height, PH_NEXT_ROWS, 1, held, content);
   end
@@ -446,6 +473,7 @@ task automatic test_probe_restart_phases();
   after_restart_numbers.delete();
   after_restart_seen = restarts_written;
   phase_runs         = 0;
+  phase_full_reached = 0;
 
   restart_phase_sweep(64, 32, offsets_small, PM_WL_BEAMLINE, 1'b1);
   restart_phase_sweep(8, 8, offsets_tiny, PM_WL_BEAMLINE, 1'b1);
@@ -474,6 +502,8 @@ task automatic test_probe_restart_phases();
   check_value("FRAMES_OUT against the end words in the stream", frames_out, probe_ended_frames());
   check_value("frames first after a restart", after_restart_numbers.size(), restarts_written);
   foreach (after_restart_numbers[i]) fresh_frame_check(after_restart_numbers[i]);
+
+  check(phase_full_reached > 0, "no restart was written with the output buffer full");
 
   // the sweep reached the edge of the trailer or header and the two after it
   for (int offset = 0; offset <= 2; offset++) begin
