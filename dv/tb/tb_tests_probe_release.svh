@@ -301,10 +301,6 @@ task automatic phase_aligned(input int offset, input frame_c f, input bit header
   check(!err, "COMMAND.RESTART write returned pslverr");
 endtask
 
-task automatic phase_write();
-  reg_write(A_COMMAND, 32'h1);
-endtask
-
 task automatic restart_phase(input int width, input int height, input int phase, input int offset,
                              input bit held, input int content);
   frame_c f;
@@ -325,83 +321,70 @@ task automatic restart_phase(input int width, input int height, input int phase,
   beat_edge  = -1;
 
   case (phase)
-    PH_ROWS: begin
-      fork
+    PH_TRAILER, PH_SHORT, PH_HEADER, PH_CUT: begin
+      bit header_beat;
+      header_beat = (phase == PH_HEADER || phase == PH_CUT);
+      if (phase == PH_HEADER) begin
         u_source.send_frame(f);
-      join_none
-      wait (u_source.in_frame && u_source.frame_row >= height - offset);
-      next_cycle();
-      if (held) u_sink.mode = READY_HOLD;
-      phase_write();
-      write_edge = u_apb.done_cycle;
-    end
-    PH_TRAILER, PH_SHORT: begin
-      u_source.send_header(f);
-      u_source.send_rows(f, 0, (phase == PH_SHORT) ? height - 4 : height - 1);
-      if (held) u_sink.mode = READY_HOLD;
-      phase_aligned(offset, f, 1'b0, write_edge, beat_edge);
-      phase_offsets_seen[int'(write_edge - beat_edge)] = 1;
-    end
-    PH_LEFT: begin
-      decoded = pm_frames_decoded();
-      u_source.send_frame(f);
-      start = cycle;
-      while (pm_frames_decoded() == decoded && cycle < start + 200_000) next_cycle();
-      if (pm_frames_decoded() == decoded) begin
-        fail($sformatf("%s: frame %0d never left the link", what, f.number));
-        finish_test();
-      end
-      if (held) u_sink.mode = READY_HOLD;
-      if (offset > 0) wait_cycles(offset);
-      phase_write();
-      write_edge = u_apb.done_cycle;
-    end
-    PH_HEADER, PH_CUT: begin
-      if (phase == PH_CUT) begin
-        u_source.send_header(f);
-        u_source.send_rows(f, 0, height - 4);
       end else begin
-        u_source.send_frame(f);
+        u_source.send_header(f);
+        u_source.send_rows(f, 0, (phase == PH_TRAILER) ? height - 1 : height - 4);
       end
       if (held) u_sink.mode = READY_HOLD;
-      phase_aligned(offset, next, 1'b1, write_edge, beat_edge);
+      phase_aligned(offset, header_beat ? next : f, header_beat, write_edge, beat_edge);
       phase_offsets_seen[int'(write_edge - beat_edge)] = 1;
-      fork
-        begin
-          u_source.send_rows(next, 0, height - 1);
-          u_source.send_trailer(next);
-        end
-      join_none
-    end
-    PH_FULL: begin
-      bit [31:0] status;
-      int        waited;
-      if (held) u_sink.mode = READY_HOLD;
-      fork
-        begin
-          u_source.send_frame(f);
-          u_source.send_frame(next);
-        end
-      join_none
-      waited = 0;
-      do begin
-        reg_read(A_STATUS, status);
-        waited += 2;
-      end while (status[27:16] < PHASE_FULL_WORDS && waited < 20000);
-      if (status[27:16] >= PHASE_FULL_WORDS) phase_full_reached++;
-      if (offset > 0) wait_cycles(offset);
-      phase_write();
-      write_edge = u_apb.done_cycle;
+      if (header_beat) begin
+        fork
+          begin
+            u_source.send_rows(next, 0, height - 1);
+            u_source.send_trailer(next);
+          end
+        join_none
+      end
     end
     default: begin
-      u_source.send_frame(f);
-      fork
-        u_source.send_frame(next);
-      join_none
-      wait (u_source.in_frame && u_source.frame_row >= offset);
-      next_cycle();
+      bit [31:0] status;
+      int        waited;
+
+      // F, and for some phases the next frame, sent in the background
+      if (phase == PH_LEFT) begin
+        decoded = pm_frames_decoded();
+        u_source.send_frame(f);
+        start = cycle;
+        while (pm_frames_decoded() == decoded && cycle < start + 200_000) next_cycle();
+        if (pm_frames_decoded() == decoded) begin
+          fail($sformatf("%s: frame %0d never left the link", what, f.number));
+          finish_test();
+        end
+      end else begin
+        if (phase == PH_FULL && held) u_sink.mode = READY_HOLD;
+        if (phase == PH_NEXT_ROWS) u_source.send_frame(f);
+        fork
+          begin
+            if (phase != PH_NEXT_ROWS) u_source.send_frame(f);
+            if (phase != PH_ROWS) u_source.send_frame(next);
+          end
+        join_none
+      end
+
+      // the point of the write
+      case (phase)
+        PH_ROWS:      wait (u_source.in_frame && u_source.frame_row >= height - offset);
+        PH_NEXT_ROWS: wait (u_source.in_frame && u_source.frame_row >= offset);
+        PH_FULL: begin
+          waited = 0;
+          do begin
+            reg_read(A_STATUS, status);
+            waited += 2;
+          end while (status[27:16] < PHASE_FULL_WORDS && waited < 20000);
+          if (status[27:16] >= PHASE_FULL_WORDS) phase_full_reached++;
+        end
+        default: ;
+      endcase
+      if (phase == PH_ROWS || phase == PH_NEXT_ROWS) next_cycle();
       if (held) u_sink.mode = READY_HOLD;
-      phase_write();
+      if (offset > 0 && (phase == PH_LEFT || phase == PH_FULL)) wait_cycles(offset);
+      reg_write(A_COMMAND, 32'h1);
       write_edge = u_apb.done_cycle;
     end
   endcase
@@ -427,34 +410,43 @@ task automatic restart_phase(input int width, input int height, input int phase,
   phase_runs++;
 endtask
 
+typedef struct {
+  int phase;
+  int offset;
+} phase_step_t;
+
+// Every restart of one ROI, each with the link free and then held
 task automatic restart_phase_sweep(input int width, input int height, input int trailer_offsets[$],
                                    input int content, input bit all_phases);
-  int short_offsets[$] = '{0, 1, 3, 8, 40};
+  int          short_offsets[$] = '{0, 1, 3, 8, 40};
+  phase_step_t steps[$];
+  foreach (trailer_offsets[i]) steps.push_back('{PH_TRAILER, trailer_offsets[i]});
+  steps.push_back('{PH_ROWS, 1});
+  if (all_phases) begin
+    if (height > 3) steps.push_back('{PH_ROWS, 3});
+    steps.push_back('{PH_ROWS, height - 1});
+    steps.push_back('{PH_LEFT, 0});
+    steps.push_back('{PH_LEFT, 2});
+    for (int offset = -2; offset <= 2; offset++) steps.push_back('{PH_HEADER, offset});
+    steps.push_back('{PH_HEADER, 6});
+    if (height > 8) steps.push_back('{PH_NEXT_ROWS, 9});
+    foreach (short_offsets[i]) begin
+      steps.push_back('{PH_SHORT, short_offsets[i]});
+      steps.push_back('{PH_CUT, short_offsets[i]});
+    end
+  end else begin
+    steps.push_back('{PH_LEFT, 0});
+    steps.push_back('{PH_HEADER, 0});
+    steps.push_back('{PH_FULL, 0});
+    steps.push_back('{PH_FULL, 50});
+  end
+  steps.push_back('{PH_NEXT_ROWS, 1});
+
   set_roi(width, height);
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2 * phase_runs, width, height));
   drain_bounded(200_000, "first frame of the ROI");
   for (int held = 0; held < 2; held++) begin
-    foreach (trailer_offsets[i]) restart_phase(width, height, PH_TRAILER, trailer_offsets[i], held, content);
-    restart_phase(width, height, PH_ROWS, 1, held, content);
-    if (all_phases) begin
-      if (height > 3) restart_phase(width, height, PH_ROWS, 3, held, content);
-      restart_phase(width, height, PH_ROWS, height - 1, held, content);
-      restart_phase(width, height, PH_LEFT, 0, held, content);
-      restart_phase(width, height, PH_LEFT, 2, held, content);
-      for (int offset = -2; offset <= 2; offset++) restart_phase(width, height, PH_HEADER, offset, held, content);
-      restart_phase(width, height, PH_HEADER, 6, held, content);
-      if (height > 8) restart_phase(width, height, PH_NEXT_ROWS, 9, held, content);
-      foreach (short_offsets[i]) begin
-        restart_phase(width, height, PH_SHORT, short_offsets[i], held, content);
-        restart_phase(width, height, PH_CUT, short_offsets[i], held, content);
-      end
-    end else begin
-      restart_phase(width, height, PH_LEFT, 0, held, content);
-      restart_phase(width, height, PH_HEADER, 0, held, content);
-      restart_phase(width, height, PH_FULL, 0, held, content);
-      restart_phase(width, height, PH_FULL, 50, held, content);
-    end
-    restart_phase(width, height, PH_NEXT_ROWS, 1, held, content);
+    foreach (steps[i]) restart_phase(width, height, steps[i].phase, steps[i].offset, held, content);
   end
 endtask
 
@@ -475,9 +467,18 @@ task automatic test_probe_restart_phases();
   phase_runs         = 0;
   phase_full_reached = 0;
 
-  restart_phase_sweep(64, 32, offsets_small, PM_WL_BEAMLINE, 1'b1);
-  restart_phase_sweep(8, 8, offsets_tiny, PM_WL_BEAMLINE, 1'b1);
-  restart_phase_sweep(256, 16, offsets_wide, PM_WL_NOISE, 1'b0);
+  for (int segment = 0; segment < 3; segment++) begin
+    int widths[3]   = '{64, 8, 256};
+    int heights[3]  = '{32, 8, 16};
+    int contents[3] = '{PM_WL_BEAMLINE, PM_WL_BEAMLINE, PM_WL_NOISE};
+    int offsets[$];
+    case (segment)
+      0:       offsets = offsets_small;
+      1:       offsets = offsets_tiny;
+      default: offsets = offsets_wide;
+    endcase
+    restart_phase_sweep(widths[segment], heights[segment], offsets, contents[segment], segment < 2);
+  end
   drain_bounded(200_000, "the last frame");
   probe_valid_watch = 1'b0;
   report_stats();
