@@ -52,7 +52,7 @@ task automatic input_wait(input int limit, input string what);
     waited++;
   end
   if (u_source.jobs_done != u_source.jobs_submitted) begin
-    fail($sformatf("%s: input still stalled after %0d cycles at cycle %0d (s_axis valid %b ready %b, m_axis ready %b, COMMAND polls left to the drain)",
+    fail($sformatf("%s: input still stalled after %0d cycles at cycle %0d (s_axis valid %b ready %b, m_axis ready %b)",
                    what, limit, cycle, s_axis_tvalid, s_axis_tready, m_axis_tready));
     finish_test();
   end
@@ -241,21 +241,20 @@ endtask
 // probe_restart_phases
 // ----------------------------------------------------------------------------
 // COMMAND.RESTART is written at points around the end of a frame F, with the
-// link free or held from just before the write: in F's last rows, at a fixed distance
-// from the edge that accepts F's trailer (before it, in it and after it,
-// while the end word is still inside the block), after F's end word has left
-// the link, at a fixed distance from the edge that accepts the next header,
-// and in that frame's first rows. F may also end three rows early, by its
-// trailer or by the next header, so that it is closing at the write, or be
-// a noise frame that fills the output buffer with the next frame queued
-// behind it. Beats
-// still queued at the source are
-// offered through the restart. After each restart the link is released,
-// the restart must complete and the input must take every queued beat. The
-// next frame follows at once, so its start waits inside the block for the
-// coder to drain, and the first frame accepted after the restart must be
-// all INTRA with cause bit 9 and decode exactly. Every step is bounded, so
-// a hang ends the run at once.
+// link free or held from just before the write: in F's last rows, at a
+// fixed distance from the edge that accepts F's trailer (before it, in it
+// and after it, while the end word is still inside the block), after F's
+// end word has left the link, at a fixed distance from the edge that
+// accepts the next header, and in that frame's first rows. F may also end
+// three rows early, by its trailer or by the next header, so that it is
+// closing at the write, or be a noise frame that fills the output buffer
+// with the next frame queued behind it. Beats still queued at the source
+// are offered through the restart. After each restart the link is
+// released, the restart must complete and the input must take every queued
+// beat. The next frame follows at once, so its start waits inside the block
+// for the coder to drain, and the first frame accepted after the restart
+// must be all INTRA with cause bit 9 and decode exactly. Every step is
+// bounded, so a hang ends the run at once.
 localparam int PH_ROWS      = 0;  // offset: rows of F still to come
 localparam int PH_TRAILER   = 1;  // offset: write edge minus F's trailer edge
 localparam int PH_LEFT      = 2;  // offset: cycles after F's end word was taken
@@ -405,8 +404,7 @@ task automatic restart_phase(input int width, input int height, input int phase,
   frame_out_wait(fresh.number, 200_000, {what, ", next frame"});
   $display("%s: write at cycle %0d, %s beat at %0d, restarts %0d, frames decoded %0d, model errors %0d",
            what, write_edge, (phase == PH_HEADER || phase == PH_CUT) ? "header" : "trailer", beat_edge,
-           restarts_written,
-           pm_frames_decoded(), pm_errors());
+           restarts_written, pm_frames_decoded(), pm_errors());
   phase_runs++;
 endtask
 
