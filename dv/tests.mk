@@ -579,16 +579,16 @@ TOP_TESTS                               += probe_reset_values
 probe_reset_values.timeout              := 120
 
 TOP_TESTS                               += probe_restart_phases
-probe_restart_phases.timeout            := 900
+probe_restart_phases.timeout            := 600
 
 TOP_TESTS                               += probe_backpressure_long
 probe_backpressure_long.timeout         := 600
 
 TOP_TESTS                               += probe_backpressure_flicker
-probe_backpressure_flicker.timeout      := 600
+probe_backpressure_flicker.timeout      := 300
 
 TOP_TESTS                               += probe_wdog_zero_limit
-probe_wdog_zero_limit.timeout           := 600
+probe_wdog_zero_limit.timeout           := 300
 
 TOP_TESTS                               += probe_wdog_reset_restart
 probe_wdog_reset_restart.timeout        := 300
