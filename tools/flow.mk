@@ -4,9 +4,7 @@
 
 GATESYN ?= gatesyn
 POPPY   ?= poppy
-FLOWRUN    := $(PYTHON) tools/flowrun.py
-SYNTHCHECK := $(PYTHON) tools/synthcheck.py
-TMRCHECK   := $(PYTHON) tools/tmrcheck.py
+SYNTHREPORT := $(PYTHON) tools/synthreport.py
 
 TEST_DIR := $(BUILD_DIR)/tests
 VL_DIR   := $(BUILD_DIR)/sim/verilator
@@ -16,7 +14,70 @@ VL_DIR   := $(BUILD_DIR)/sim/verilator
 # -----------------------------------------------------------------------------
 .PHONY: check-tools
 check-tools:
-	@$(FLOWRUN) check-tools $(GATESYN) $(POPPY) $(VERILATOR) $(SLANG) $(CC) $(CXX)
+	@missing=0; \
+	for tool in $(GATESYN) $(POPPY) $(VERILATOR) $(SLANG) $(CC) $(CXX) timeout flock; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH; the flow needs it" >&2; missing=1; }; \
+	done; \
+	exit $$missing
+
+# -----------------------------------------------------------------------------
+# Run records
+# -----------------------------------------------------------------------------
+# Every run leaves <dir>/<run>.status, a word (pass, fail, error, timeout)
+# and its reason, and exits 0, so that make -k reaches the summary, which
+# judges the records. A simulator may put the time in brackets ahead of its
+# message.
+BAD_LINE := ^(\[[^]]*\][[:space:]]*)?(FAIL|%?(Error|ERROR|error|Fatal|FATAL|fatal)\b)
+
+# $(call run_start,dir,run,seed,files that must exist,testbench top)
+run_start = log=$1/$2.log; status=$1/$2.status; rm -f $$log $$status; \
+  start=$$(date +%s); word=; detail=; \
+  case '$3' in ''|0*|*[!0-9]*) word=error; detail="seed $3 is not a whole number from 1";; esac; \
+  [ -n '$5' ] || { word=error; detail="no testbench top is registered"; }; \
+  for need in $4; do [ -f $$need ] || { word=error; detail="missing $$need"; break; }; done; \
+  [ -z "$$word" ] || echo "$$detail" > $$log
+
+# $(call run_judge,names that may follow PASS) after the simulator's exit
+# code was left in code. A signal after a checker's message is the test
+# failing; without one it is a crash of the simulator.
+run_judge = bad=$$(grep -s -m 1 -E '$(BAD_LINE)' $$log); \
+  if [ -n "$$word" ]; then :; \
+  elif [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
+    word=timeout; detail="wall-clock timeout after $$(( $$(date +%s) - start )) s"; \
+  elif [ $$code -gt 128 ] && [ -z "$$bad" ]; then word=error; detail="killed by signal $$((code - 128))"; \
+  elif [ $$code -ne 0 ]; then word=fail; detail="$${bad:-exit code $$code}"; \
+  elif [ -n "$$bad" ]; then word=fail; detail="$$bad"; \
+  elif ! grep -q -E '^PASS ($(subst $(space),|,$(strip $1)))([[:space:]]|$$)' $$log; then \
+    word=fail; detail="no line PASS $(subst $(space), or ,$(strip $1))"; \
+  else word=pass; fi
+
+# $(call run_end,run)
+run_end = echo "$$word $$detail" > $$status; \
+  printf '%-10s %-32s %7s s%s\n' $$word $1 $$(( $$(date +%s) - start )) \
+    "$$([ $$word = pass ] || echo "  $$detail, see $$log")"
+
+# $(call run_summary,dir,known failures,registered tests,simulators,runs,file)
+# A known failure still runs and is counted as skipped. An entry of
+# KNOWN_FAILING is a test or one run of it.
+run_summary = passed=0; failed=0; skipped=0; out=$(or $6,$1/summary.last); \
+  mkdir -p $(dir $(or $6,$1/summary.last)); : > $$out; \
+  for known in $2; do \
+    case " $3 $(foreach t,$3,$(addprefix $t.,$4)) " in *" $$known "*) ;; \
+    *) echo "error      KNOWN_FAILING names no registered test: $$known" >> $$out; \
+       failed=$$((failed + 1));; esac; \
+  done; \
+  for run in $5; do \
+    word=; detail=; [ -f $1/$$run.status ] && read -r word detail < $1/$$run.status; \
+    case " $2 " in *" $${run%.*} "*|*" $$run "*) known=1;; *) known=0;; esac; \
+    if [ "$$word" = pass ]; then passed=$$((passed + 1)); \
+      [ $$known = 0 ] || echo "unexpected-pass $$run" >> $$out; \
+    elif [ $$known = 1 ]; then skipped=$$((skipped + 1)); echo "known-fail $$run" >> $$out; \
+    else failed=$$((failed + 1)); \
+      printf '%-10s %s: %s\n' "$${word:-error}" $$run "$${detail:-no result}" >> $$out; fi; \
+  done; \
+  counts="$$passed passed, $$failed failed"; [ $$skipped = 0 ] || counts="$$counts, $$skipped skipped"; \
+  echo "$$counts" >> $$out; cat $$out; \
+  [ $$failed = 0 ]
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -29,12 +90,16 @@ ELAB_TARGETS := $(addprefix elab-,$(BUILDS))
 .PHONY: $(ELAB_TARGETS)
 $(ELAB_TARGETS): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@$(FLOWRUN) elab --name $* --log $(BUILD_DIR)/elab/$*.log -- \
-	  $(GATESYN) --no-guess lint --top $(TOP) \
+	@log=$(BUILD_DIR)/elab/$*.log; \
+	timeout 1800 $(GATESYN) --no-guess lint --top $(TOP) \
 	  --rules chip --no-latches --portable \
 	  $(addprefix -G ,$(call build_params,$*)) \
 	  $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) \
-	  -f $(call build_files,$*)
+	  -f $(call build_files,$*) > $$log 2>&1; code=$$?; \
+	findings=$$(grep -c -E '^(ERROR|Error|Warning|WARNING|CRITICAL)\b' $$log); \
+	if [ $$code = 0 ] && [ $$findings = 0 ]; then echo "elab $*: clean"; exit 0; fi; \
+	grep -E '^(ERROR|Error|Warning|WARNING|CRITICAL)\b' $$log | sed 's/^/  /'; \
+	echo "elab $*: FAILED (exit code $$code, $$findings findings), see $$log"; exit 1
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -77,7 +142,22 @@ synth_extra   = $(if $(SYNTH_STAGES),-stages $(SYNTH_DIR)/$1/stages -hier $(SYNT
 SYNTH_RUNS    := $(addprefix synth-run-,$(BUILDS))
 SYNTH_TARGETS := $(addprefix synth-,$(BUILDS))
 
-synth_summary = $(SYNTHCHECK) summary --dir $(SYNTH_DIR) $1
+# $(call synth_gatesyn,folder,top,file list,constraints,options) runs
+# synth.tcl with its log, run time and a line on the outcome
+synth_gatesyn = start=$$(date +%s); \
+  timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/synth.tcl -top $2 -files $3 -sdc $4 -out $1 \
+    -define PAG_SRAM_MACROS $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
+    $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -rebuild ,$(SYNTH_REBUILD)) $5 \
+    > $1/synth.log 2>&1; code=$$?; \
+  echo $$(( $$(date +%s) - start )) > $1/runtime.txt; \
+  if [ $$code = 124 ]; then echo "synthesis FAILED (wall-clock timeout after $(SYNTH_TIMEOUT) s), see $1/synth.log"; \
+  elif [ $$code != 0 ]; then echo "synthesis FAILED (exit code $$code), see $1/synth.log"; \
+  else echo "synthesis finished in $$(cat $1/runtime.txt) s, log $1/synth.log"; fi; \
+  [ $$code = 0 ]
+
+# $(call synth_tmr,folder,name) prints the verdict of the triplication count
+synth_tmr = if grep -q '^PASS tmr' $1/tmr.txt 2>/dev/null; then tail -n 1 $1/tmr.txt; \
+  else grep -s -E '^(FAILED|tmr )' $1/tmr.txt || echo "tmr $2: FAILED, no count in $1/tmr.txt"; false; fi
 
 # Each run records its verdict in its own folder and exits 0, so that every
 # build is synthesized and checked. The targets synth and synth-<build> judge
@@ -89,37 +169,33 @@ $(SYNTH_RUNS): synth-run-%:
 	if [ -z "$(PDK_ROOT)" ] || [ ! -f "$(SYNTH_CELL_LIB)" ] || [ -z "$(SYNTH_SRAM_LIBS)" ]; then \
 	  echo "synth $*: the IHP SG13G2 libraries are not found under PDK_ROOT"; \
 	  failed="libraries"; \
-	elif ! $(SYNTHCHECK) run --log $(SYNTH_DIR)/$*/synth.log \
-	    --time-file $(SYNTH_DIR)/$*/runtime.txt --timeout $(SYNTH_TIMEOUT) -- \
-	    $(GATESYN) tools/synth.tcl -top $(TOP) -files $(call build_files,$*) \
-	    -sdc $(SYNTH_SDC) -out $(SYNTH_DIR)/$* -threads $(SYNTH_THREADS) \
-	    -define PAG_SRAM_MACROS $(addprefix -param ,$(call build_params,$*)) \
-	    $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-	    $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -keep ,$(call synth_keep,$*)) \
-	    $(addprefix -rebuild ,$(SYNTH_REBUILD)) $(call synth_extra,$*); then \
+	elif ! { $(call synth_gatesyn,$(SYNTH_DIR)/$*,$(TOP),$(call build_files,$*),$(SYNTH_SDC), \
+	    -threads $(SYNTH_THREADS) $(addprefix -param ,$(call build_params,$*)) \
+	    $(addprefix -keep ,$(call synth_keep,$*)) $(call synth_extra,$*) \
+	    -tmr $* -rad_hard $(rad_hard.$(call build_hardening,$*))); }; then \
 	  failed="synthesis"; \
 	else \
-	  $(SYNTHCHECK) report --name $* --dir $(SYNTH_DIR)/$* --top $(TOP) \
-	    $(addprefix --lib ,$(SYNTH_LIBS)) --summary $(SYNTH_DIR)/$*/summary.txt \
-	    || failed="timing or reports"; \
+	  $(SYNTHREPORT) --name $* --dir $(SYNTH_DIR)/$* \
+	    --summary $(SYNTH_DIR)/$*/summary.txt || failed="timing or reports"; \
 	  echo; \
-	  if ! $(SLANG) --quiet --top $(TOP) --ignore-unknown-modules -D PAG_SRAM_MACROS \
-	      $(addprefix -G ,$(call build_params,$*)) -f $(call build_files,$*) \
-	      --ast-json $(SYNTH_DIR)/$*/elab.json > $(SYNTH_DIR)/$*/elab.log 2>&1; then \
-	    echo "tmr $*: FAILED, the design does not elaborate, see $(SYNTH_DIR)/$*/elab.log"; \
-	    failed="$$failed triplication"; \
-	  elif ! $(TMRCHECK) --name $* --elab $(SYNTH_DIR)/$*/elab.json \
-	      --netlist $(SYNTH_DIR)/$*/$(TOP).v --record $(SYNTH_DIR)/$*/registers.tsv \
-	      --lib $(SYNTH_CELL_LIB) --rad-hard $(rad_hard.$(call build_hardening,$*)) \
-	      --summary $(SYNTH_DIR)/$*/tmr.txt; then \
-	    failed="$$failed triplication"; \
-	  fi; \
+	  $(call synth_tmr,$(SYNTH_DIR)/$*,$*) || failed="$$failed triplication"; \
 	fi; \
 	if [ -n "$$failed" ]; then echo "fail $$failed" > $(SYNTH_DIR)/$*/status; \
 	else echo pass > $(SYNTH_DIR)/$*/status; fi
 
 $(SYNTH_TARGETS): synth-%: synth-run-%
 	@$(call synth_summary,$*)
+
+# $(call synth_summary,builds)
+synth_summary = passed=0; failed=0; \
+  for build in $1; do \
+    word=; reason=; [ -f $(SYNTH_DIR)/$$build/status ] && read -r word reason < $(SYNTH_DIR)/$$build/status; \
+    if [ "$$word" = pass ]; then passed=$$((passed + 1)); \
+      echo "pass       synth $$build, see $(SYNTH_DIR)/$$build/summary.txt"; \
+    else failed=$$((failed + 1)); \
+      echo "fail       synth $$build: $${reason:-no result}, see $(SYNTH_DIR)/$$build"; fi; \
+  done; \
+  echo "$$passed passed, $$failed failed"; [ $$failed = 0 ]
 
 # -----------------------------------------------------------------------------
 # Test registry
@@ -222,13 +298,14 @@ POPPY_RUNS     := $(addprefix run-,$(addsuffix .poppy,$(ALL_TESTS)))
 VERILATOR_RUNS := $(addprefix run-,$(addsuffix .verilator,$(ALL_TESTS)))
 VERILATOR_TESTS := $(foreach t,$(ALL_TESTS),$(if $(filter verilator,$(call test_sims,$t)),$t))
 VL_IMAGES      := $(addprefix vl-image-,$(sort $(foreach t,$(ALL_TESTS),$(call test_image,$t))))
+VL_TEST_IMAGES := $(addprefix vl-image-,$(sort $(foreach t,$(VERILATOR_TESTS),$(call test_image,$t))))
 TEST_ONE       := $(addprefix test-,$(ALL_TESTS))
 MUTANT_TESTS   := $(addprefix mutant-test-,$(ALL_TESTS))
 
 .PHONY: $(TEST_RUNS) $(VL_IMAGES) $(TEST_ONE) $(MUTANT_TESTS)
 
-test_summary = $(FLOWRUN) summary --dir $(TEST_DIR) \
-  --known '$(KNOWN_FAILING)' --tests '$(ALL_TESTS)' --sims '$(SIMULATORS)' $1
+# $(call test_summary,runs,file to write)
+test_summary = $(call run_summary,$(TEST_DIR),$(KNOWN_FAILING),$(ALL_TESTS),$(SIMULATORS),$1,$2)
 
 # -----------------------------------------------------------------------------
 # Team simulator
@@ -254,54 +331,91 @@ $(POPPY_MODEL_LIB): $(TB_MODEL_C)
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 DPI_CFLAGS         = -O2 -fPIC -std=gnu11 -I$(VERILATOR_ROOT_DIR)/include/vltstd
 
+# A C++ build of the top-level testbench peaks at several GB, and make -j with
+# one build per core ran the compiler out of memory. Builds take one of a few
+# slots, one per 6 GB of memory, and wait for a free one. A failed build
+# leaves its reason in build.status, which each run of the image reports.
+VL_BUILD_SLOTS := $(shell awk '/^MemTotal/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
+
 $(VL_IMAGES): vl-image-%:
 	@mkdir -p $(VL_DIR)/$*/c
-	@$(FLOWRUN) build --name $* --dir $(VL_DIR)/$* --timeout $(BUILD_TIMEOUT) \
-	  --top '$(call image_top,$*)' --needs '$(call image_files,$*) $(call image_c,$*)' \
-	  $(foreach c,$(call image_c,$*),--compile '$(CC) $(DPI_CFLAGS) -c $c -o $(VL_DIR)/$*/c/$(notdir $(c:.c=.o))') \
-	  -- \
-	  env OBJCACHE=$(VL_OBJCACHE) CCACHE_DIR=$(VL_CCACHE_DIR) \
-	  $(VERILATOR) --binary --assert --timing \
-	  --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
-	  --output-split 5000 --output-split-cfuncs 500 $(call image_top_opts,$*) \
-	  -CFLAGS $(call image_opt,$*) \
-	  $(call image_coverage,$*) \
-	  --top-module $(call image_top,$*) \
-	  $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
-	  -Mdir $(VL_DIR)/$*/obj -o sim \
-	  $(addprefix -f ,$(call image_files,$*)) $(call image_objects,$*)
+	@log=$(VL_DIR)/$*/build.log; status=$(VL_DIR)/$*/build.status; rm -f $$status; : > $$log; \
+	problem=; \
+	[ -n '$(call image_top,$*)' ] || problem="no testbench top is registered"; \
+	for need in $(call image_files,$*) $(call image_c,$*); do \
+	  [ -f $$need ] || { problem="missing $$need"; break; }; \
+	done; \
+	if [ -z "$$problem" ]; then \
+	  while :; do \
+	    for slot in $$(seq 0 $$(( $(VL_BUILD_SLOTS) - 1 ))); do \
+	      exec 9> $(VL_DIR)/.build-slot-$$slot; flock -n 9 && break 2; \
+	    done; \
+	    sleep 2; \
+	  done; \
+	  { $(foreach c,$(call image_c,$*),$(CC) $(DPI_CFLAGS) -c $c -o $(VL_DIR)/$*/c/$(notdir $(c:.c=.o)) &&) \
+	    env OBJCACHE=$(VL_OBJCACHE) CCACHE_DIR=$(VL_CCACHE_DIR) \
+	    timeout $(BUILD_TIMEOUT) $(VERILATOR) --binary --assert --timing \
+	    --x-assign unique --x-initial unique \
+	    -Wno-fatal -Wno-lint -Wno-style -j $(VERILATOR_JOBS) \
+	    --output-split 5000 --output-split-cfuncs 500 $(call image_top_opts,$*) \
+	    -CFLAGS $(call image_opt,$*) \
+	    $(call image_coverage,$*) \
+	    --top-module $(call image_top,$*) \
+	    $(addprefix -G,$(call image_params,$*)) $(call image_options,$*) \
+	    -Mdir $(VL_DIR)/$*/obj -o sim \
+	    $(addprefix -f ,$(call image_files,$*)) $(call image_objects,$*); } >> $$log 2>&1; \
+	  code=$$?; \
+	  [ $$code = 0 ] || problem="exit code $$code$$([ $$code != 124 ] || echo ', wall-clock timeout')"; \
+	fi; \
+	if [ -n "$$problem" ]; then \
+	  echo "error $$problem" > $$status; echo "error      build $*: $$problem, see $$log"; \
+	else echo ok > $$status; fi
 
 .SECONDEXPANSION:
 
 # Top-level runs start the design from a random two-state state drawn from
-# the test seed, so reset must clear every control register.
+# the test seed, so reset must clear every control register. The simulator
+# writes how the run ended (ran, refused, stopped) to its state file.
 $(POPPY_RUNS): run-%.poppy: $$(call poppy_lib,$$*)
 	@mkdir -p $(TEST_DIR)
-	@$(FLOWRUN) run --name $* --sim poppy --dir $(TEST_DIR) \
-	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
-	  --top '$(call test_top,$*)' --pass-names '$(call pass_names,$*)' \
-	  --needs '$(call test_files,$*) $(call test_c,$*)' \
-	  --sim-state $(TEST_DIR)/$*.poppy.state -- \
-	  $(POPPY) sim $(call test_options,$*) \
-	  $(addprefix -f ,$(call test_files,$*)) $(call poppy_c,$*) \
-	  --top $(call test_top,$*) --seed $(call test_seed,$*) \
-	  --threads $(POPPY_THREADS) \
-	  $(addprefix -G ,$($*.params)) \
-	  $(if $(call is_top,$*),--two-state=random:$(call test_seed,$*) --two-state-module $(TOP)) \
-	  --status $(TEST_DIR)/$*.poppy.state --status-ended \
-	  $(call test_args,$*)
+	@state=$(TEST_DIR)/$*.poppy.state; rm -f $$state; \
+	$(call run_start,$(TEST_DIR),$*.poppy,$(call test_seed,$*),$(call test_files,$*) $(call test_c,$*),$(call test_top,$*)); \
+	if [ -z "$$word" ]; then \
+	  timeout -k 10 $(call test_timeout,$*) $(POPPY) sim $(call test_options,$*) \
+	    $(addprefix -f ,$(call test_files,$*)) $(call poppy_c,$*) \
+	    --top $(call test_top,$*) --seed $(call test_seed,$*) \
+	    --threads $(POPPY_THREADS) \
+	    $(addprefix -G ,$($*.params)) \
+	    $(if $(call is_top,$*),--two-state=random:$(call test_seed,$*) --two-state-module $(TOP)) \
+	    --status $$state --status-ended \
+	    $(call test_args,$*) > $$log 2>&1; code=$$?; \
+	  ended=$$(awk 'NF { print $$1; exit }' $$state 2>/dev/null); \
+	  case "$$code:$$ended" in 124:*|137:*|*:ran) ;; \
+	    *:refused) word=error; detail="the simulator refused the sources";; \
+	    *:stopped) word=error; detail="the simulator stopped on a fault";; \
+	    *:) word=error; detail="the simulator wrote no status";; \
+	    *) word=error; detail="unknown simulator status $$ended";; esac; \
+	fi; \
+	$(call run_judge,$(call pass_names,$*)); \
+	$(call run_end,$*.poppy)
 
+# Verilator draws a fresh seed for 0, so a run would not repeat.
 $(VERILATOR_RUNS): run-%.verilator: vl-image-$$(call test_image,$$*)
 	@mkdir -p $(TEST_DIR)
 	@rm -f $(TEST_DIR)/$*.coverage.dat
-	@$(FLOWRUN) run --name $* --sim verilator --dir $(TEST_DIR) \
-	  --seed $(call test_seed,$*) --timeout $(call test_timeout,$*) \
-	  --pass-names '$(call pass_names,$*)' \
-	  --build-dir $(VL_DIR)/$(call test_image,$*) -- \
-	  $(VL_DIR)/$(call test_image,$*)/obj/sim $(call test_args,$*) \
-	  +verilator+seed+$(call test_seed,$*) \
-	  $(if $(call is_top,$*),+verilator+rand+reset+2) $(VL_COVERAGE_RUN_FLAGS)
+	@image=$(VL_DIR)/$(call test_image,$*); \
+	$(call run_start,$(TEST_DIR),$*.verilator,$(call test_seed,$*),,sim); \
+	if [ -z "$$word" ] && [ "$$(cut -d ' ' -f 1 $$image/build.status 2>/dev/null)" != ok ]; then \
+	  word=error; detail="build failed: $$(cut -s -d ' ' -f 2- $$image/build.status 2>/dev/null || echo 'no build status')"; \
+	  { echo "$$detail"; cat $$image/build.log; } > $$log 2>/dev/null; \
+	elif [ -z "$$word" ]; then \
+	  timeout -k 10 $(call test_timeout,$*) $$image/obj/sim $(call test_args,$*) \
+	    +verilator+seed+$(call test_seed,$*) \
+	    $(if $(call is_top,$*),+verilator+rand+reset+2) $(VL_COVERAGE_RUN_FLAGS) > $$log 2>&1; \
+	  code=$$?; \
+	fi; \
+	$(call run_judge,$(call pass_names,$*)); \
+	$(call run_end,$*.verilator)
 
 # -----------------------------------------------------------------------------
 # Single tests

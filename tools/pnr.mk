@@ -49,20 +49,19 @@ PNR_TARGETS     := $(addprefix pnr-,$(PNR_UNITS))
 # -----------------------------------------------------------------------------
 # Each unit is synthesized alone with the layout's constraints. The stages and
 # the reference are written for the equivalence check of the routed netlist.
+# Units with triplicated registers count them in the netlist of synthesis
+# (tmr.txt beside it) and write the registers of the RTL for the count in the
+# routed netlist.
 $(PNR_SYNTH_RUNS): pnr-synth-%:
 	@rm -rf $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq $(PNR_DIR)/$*/tmr.txt \
 	  && mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
-	@$(SYNTHCHECK) run --log $(PNR_DIR)/$*/synth/synth.log \
-	  --time-file $(PNR_DIR)/$*/synth/runtime.txt --timeout $(SYNTH_TIMEOUT) -- \
-	  $(GATESYN) tools/synth.tcl -top $* -files $(call build_files,$(PNR_BUILD)) \
-	  -sdc $(PNR_SDC) -out $(PNR_DIR)/$*/synth -threads $(PNR_CORES) \
-	  -define PAG_SRAM_MACROS $(addprefix -param ,$(call pnr_params,$*)) \
+	@$(call synth_gatesyn,$(PNR_DIR)/$*/synth,$*,$(call build_files,$(PNR_BUILD)),$(PNR_SDC), \
+	  -threads $(PNR_CORES) $(addprefix -param ,$(call pnr_params,$*)) \
 	  $(addprefix -reset ,$(call pnr_resets,$*)) \
-	  $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-	  $(addprefix -dont_use ,$(SYNTH_DONT_USE)) $(addprefix -rebuild ,$(SYNTH_REBUILD)) \
-	  -stages $(PNR_DIR)/$*/eq/in/stages -reference $(PNR_DIR)/$*/eq/in/ref.v
-	@$(SYNTHCHECK) report --name $* --dir $(PNR_DIR)/$*/synth --top $* \
-	  $(addprefix --lib ,$(SYNTH_LIBS)) --summary $(PNR_DIR)/$*/synth/summary.txt
+	  $(if $(filter $*,$(PNR_TMR_UNITS)),-tmr $* -rad_hard 1) \
+	  -stages $(PNR_DIR)/$*/eq/in/stages -reference $(PNR_DIR)/$*/eq/in/ref.v)
+	@$(SYNTHREPORT) --name $* --dir $(PNR_DIR)/$*/synth --summary $(PNR_DIR)/$*/synth/summary.txt
+	@$(if $(filter $*,$(PNR_TMR_UNITS)),$(call synth_tmr,$(PNR_DIR)/$*/synth,$*))
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -117,17 +116,17 @@ $(PNR_EQ_RUNS): pnr-eq-%:
 	fi; \
 	echo $$result > status; exit $$result
 
+# The count of synthesis again, on the routed netlist after the layout's
+# repairs, against the registers of the RTL that synthesis wrote
 $(PNR_TMR_RUNS): pnr-tmr-%:
 	@rm -f $(PNR_DIR)/$*/tmr.txt
 	@test -f $(call pnr_netlist,$*) || { echo "tmr $*: FAILED, no routed netlist"; exit 1; }
-	@$(SLANG) --quiet --top $* --ignore-unknown-modules -D PAG_SRAM_MACROS \
-	  $(addprefix -G ,$(call pnr_params,$*)) -f $(call build_files,$(PNR_BUILD)) \
-	  --ast-json $(PNR_DIR)/$*/elab.json > $(PNR_DIR)/$*/elab.log 2>&1 \
-	  || { echo "tmr $*: FAILED, the unit does not elaborate"; exit 1; }
-	@$(TMRCHECK) --name $* --elab $(PNR_DIR)/$*/elab.json --netlist $(call pnr_netlist,$*) \
-	  --record $(PNR_DIR)/$*/synth/registers.tsv --lib $(SYNTH_CELL_LIB) --rad-hard 1 \
-	  --summary $(PNR_DIR)/$*/tmr.txt > $(PNR_DIR)/$*/tmr.log; \
-	status=$$?; tail -n 1 $(PNR_DIR)/$*/tmr.log; exit $$status
+	@test -f $(PNR_DIR)/$*/synth/tmr_design.tsv || { echo "tmr $*: FAILED, no registers from synthesis"; exit 1; }
+	@timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/tmr.tcl -netlist $(call pnr_netlist,$*) -top $* \
+	  $(addprefix -lib ,$(SYNTH_LIBS)) -design $(PNR_DIR)/$*/synth/tmr_design.tsv \
+	  -record $(PNR_DIR)/$*/synth/registers.tsv -summary $(PNR_DIR)/$*/tmr.txt -name $* \
+	  > $(PNR_DIR)/$*/tmr.log 2>&1; \
+	status=$$?; $(call synth_tmr,$(PNR_DIR)/$*,$*) && exit $$status
 
 # -----------------------------------------------------------------------------
 # All units

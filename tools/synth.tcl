@@ -5,7 +5,7 @@
 # -----------------------------------------------------------------------------
 # Arguments
 # -----------------------------------------------------------------------------
-array set single {top "" files "" sdc "" out "" threads 1 stages "" reference "" hier ""}
+array set single {top "" files "" sdc "" out "" threads 1 stages "" reference "" hier "" tmr "" rad_hard 1}
 array set multi {param {} define {} lib {} lef {} dont_use {} keep {} rebuild {} reset {}}
 
 set words $argv
@@ -99,6 +99,12 @@ if {[llength $multi(keep)] > 0} {
 
 read_sdc $single(sdc)
 
+# Triplicated registers of the RTL, counted again in the netlist below
+source [file join [file dirname [info script]] tmr.tcl]
+if {$single(tmr) ne ""} {
+  tmr_write_design $single(out)/tmr_design.tsv
+}
+
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
@@ -125,3 +131,41 @@ report_checks -path_count 10 -digits 3 > $out/paths.rpt
 report_checks -path_count 1000000 -format end -digits 3 > $out/endpoints.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_cell_usage > $out/cells.rpt
+
+# Cells, flops, macros and area of each kept unit, named by the first part
+# of the cell's name, for the report's check against the totals
+set flops [dict create]
+foreach cell [all_registers -cells] {
+  dict set flops [get_full_name $cell] 1
+}
+array set count {}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {![regexp {^\\?([A-Za-z_][A-Za-z0-9_]*)[./]} $name -> unit]} {
+    set unit top
+  }
+  foreach kind {cells flops macros area} {
+    if {![info exists count($unit,$kind)]} {
+      set count($unit,$kind) 0
+    }
+  }
+  incr count($unit,cells)
+  if {[get_property $cell is_macro]} {
+    incr count($unit,macros)
+  } elseif {[dict exists $flops $name]} {
+    incr count($unit,flops)
+  }
+  set count($unit,area) [expr {$count($unit,area) + [get_property $cell area]}]
+}
+set channel [open $out/units.tsv w]
+foreach key [lsort [array names count *,cells]] {
+  set unit [lindex [split $key ,] 0]
+  puts $channel [join [list $unit $count($unit,cells) $count($unit,flops) $count($unit,macros) \
+      [format %.4f $count($unit,area)]] "\t"]
+}
+close $channel
+
+# The verdict stands in tmr.txt, so the reports above are written either way.
+if {$single(tmr) ne ""} {
+  tmr_check $single(tmr) $out/tmr_design.tsv $out/registers.tsv $out/tmr.txt $single(rad_hard)
+}

@@ -1,20 +1,13 @@
 #!/usr/bin/env python3
 # =============================================================================
-# synthcheck.py  Runs synthesis and judges its reports
+# synthreport.py  Figures and verdict of one synthesis run
 # =============================================================================
 
 import argparse
 import re
 import sys
-import time
-from collections import defaultdict
 from pathlib import Path
 
-from flowrun import run_command
-
-# -----------------------------------------------------------------------------
-# Report rules
-# -----------------------------------------------------------------------------
 ERROR_LINE = re.compile(r"^(?:ERROR|Error)\b")
 SDC_WARNING = re.compile(r"^Warning: \[SDC-\d+\]")
 RESULT_LINE = re.compile(
@@ -29,9 +22,7 @@ PATH_ROW = re.compile(r"^\s+-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+\S+\s+\S+\s+(\S+)
 ESTIMATE_PATH = re.compile(
     r"^Path from (\S+) to (\S+): starts at .*, slack (-?[\d.]+)$")
 ESTIMATE_ROW = re.compile(r"^\s+-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+(\S+) \(")
-INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\($")
 REPEATER = re.compile(r"^\w*_(?:inv|buf)_\d+$")
-NOT_CELLS = {"module", "input", "output", "inout", "wire", "assign", "endmodule"}
 
 
 class Problem(Exception):
@@ -40,79 +31,24 @@ class Problem(Exception):
 
 def unit_of(name):
     """The kept module instance that holds a cell, pin or register."""
-    name = name.lstrip("\\")
-    match = re.match(r"([A-Za-z_]\w*)[/.]", name)
+    match = re.match(r"([A-Za-z_]\w*)[/.]", name.lstrip("\\"))
     return match.group(1) if match else "top"
 
 
-# -----------------------------------------------------------------------------
-# run
-# -----------------------------------------------------------------------------
-def run(args):
-    log = Path(args.log)
-    log.parent.mkdir(parents=True, exist_ok=True)
-    started = time.monotonic()
-    code, _, note = run_command(args.command, log, args.timeout)
-    seconds = time.monotonic() - started
-    Path(args.time_file).write_text(f"{seconds:.1f}\n")
-    if code != 0:
-        print(f"synthesis FAILED ({note or f'exit code {code}'}), see {log}")
-        return 1
-    print(f"synthesis finished in {seconds:.1f} s, log {log}")
-    return 0
-
-
-# -----------------------------------------------------------------------------
-# Libraries and netlist
-# -----------------------------------------------------------------------------
-def read_liberty(path, is_macro, cells):
-    """Adds area and kind of each cell of one Liberty file to cells."""
-    text = Path(path).read_text(errors="replace")
-    starts = [m for m in re.finditer(r"\bcell\s*\(\s*\"?([\w$]+)\"?\s*\)\s*\{", text)]
-    if not starts:
-        raise Problem(f"{path}: no cells found")
-    for index, match in enumerate(starts):
-        end = starts[index + 1].start() if index + 1 < len(starts) else len(text)
-        body = text[match.end():end]
-        area = re.search(r"\barea\s*:\s*([\d.eE+-]+)", body)
-        if not area:
-            raise Problem(f"{path}: cell {match.group(1)} has no area")
-        kind = "macro" if is_macro else (
-            "flop" if re.search(r"\b(?:ff|ff_bank|latch)\s*\(", body) else "logic")
-        cells.setdefault(match.group(1), (float(area.group(1)), kind))
-
-
-def count_netlist(path, cells):
-    """Cells, flops, macros and area of each unit in a flat netlist."""
-    units = defaultdict(lambda: {"cells": 0, "flops": 0, "macros": 0, "area": 0.0})
-    unknown = set()
-    with open(path, errors="replace") as netlist:
-        for line in netlist:
-            match = INSTANCE.match(line)
-            if not match or match.group(1) in NOT_CELLS:
-                continue
-            cell, name = match.groups()
-            if cell not in cells:
-                unknown.add(cell)
-                continue
-            area, kind = cells[cell]
-            unit = units[unit_of(name)]
-            unit["cells"] += 1
-            unit["area"] += area
-            if kind == "flop":
-                unit["flops"] += 1
-            elif kind == "macro":
-                unit["macros"] += 1
-    if unknown:
-        raise Problem(f"{path}: cells without a library entry: {' '.join(sorted(unknown))}")
+def read_units(path):
+    """Cells, flops, macros and area of each unit, as synthesis counted them."""
+    units = {}
+    for line in Path(path).read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) != 5:
+            raise Problem(f"{path}: unparsed line {line!r}")
+        units[fields[0]] = {"cells": int(fields[1]), "flops": int(fields[2]),
+                            "macros": int(fields[3]), "area": float(fields[4])}
     if not units:
-        raise Problem(f"{path}: no cell instances found")
+        raise Problem(f"{path}: no units")
     return units
 
 
-# -----------------------------------------------------------------------------
-# Reports
-# -----------------------------------------------------------------------------
 def read_log(path):
     text = Path(path).read_text(errors="replace")
     errors = [line for line in text.splitlines() if ERROR_LINE.match(line)]
@@ -245,23 +181,20 @@ def report(args):
         paths = read_paths(folder / "paths.rpt")
         worst_by_unit, endpoint_count = read_endpoints(folder / "endpoints.rpt")
         estimate_paths = read_estimate(folder / "estimate.rpt")
-        cells = {}
-        for index, library in enumerate(args.lib):
-            read_liberty(library, index >= args.cell_libs, cells)
-        units = count_netlist(folder / f"{args.top}.v", cells)
+        units = read_units(folder / "units.tsv")
         runtime = (folder / "runtime.txt").read_text().strip()
     except (OSError, Problem) as error:
         print(f"synth {args.name}: FAILED, {error}")
         return 1
 
-    # Sanity of the netlist count against the tool's own total
+    # The count by unit against the tool's own totals
     total_area = sum(unit["area"] for unit in units.values())
     total_cells = sum(unit["cells"] for unit in units.values())
     problems = []
     if total_cells != int(results["cells"]):
-        problems.append(f"netlist holds {total_cells} cells, results report {results['cells']}")
+        problems.append(f"units hold {total_cells} cells, results report {results['cells']}")
     if abs(total_area - float(results["area"])) > 1e-4 * float(results["area"]):
-        problems.append(f"netlist area {total_area:.1f}, results report {results['area']}")
+        problems.append(f"units' area {total_area:.1f}, results report {results['area']}")
 
     # Timing
     lines.append("Timing")
@@ -319,64 +252,12 @@ def report(args):
     return 1 if problems else 0
 
 
-# -----------------------------------------------------------------------------
-# summary
-# -----------------------------------------------------------------------------
-def summary(args):
-    passed, failed = 0, 0
-    for build in args.builds:
-        status = Path(args.dir) / build / "status"
-        try:
-            words = status.read_text().split()
-        except OSError:
-            words = []
-        if words[:1] == ["pass"]:
-            passed += 1
-            print(f"pass       synth {build}, see {status.parent / 'summary.txt'}")
-        else:
-            failed += 1
-            reason = " ".join(words[1:]) if words else "no result"
-            print(f"fail       synth {build}: {reason}, see {status.parent}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
-
-
-# -----------------------------------------------------------------------------
-# Command line
-# -----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(prog="synthcheck.py")
-    steps = parser.add_subparsers(dest="step", required=True)
-
-    step = steps.add_parser("run")
-    step.add_argument("--log", required=True)
-    step.add_argument("--time-file", required=True)
-    step.add_argument("--timeout", type=float, default=3600)
-    step.add_argument("command", nargs=argparse.REMAINDER)
-    step.set_defaults(handler=run)
-
-    step = steps.add_parser("report")
-    step.add_argument("--name", required=True)
-    step.add_argument("--dir", required=True)
-    step.add_argument("--top", required=True)
-    step.add_argument("--lib", action="append", default=[], required=True)
-    step.add_argument("--cell-libs", type=int, default=1,
-                      help="how many of the first --lib files hold standard cells")
-    step.add_argument("--summary", required=True)
-    step.set_defaults(handler=report)
-
-    step = steps.add_parser("summary")
-    step.add_argument("--dir", required=True)
-    step.add_argument("builds", nargs="+")
-    step.set_defaults(handler=summary)
-
-    args = parser.parse_args()
-    if hasattr(args, "command"):
-        if args.command[:1] == ["--"]:
-            args.command = args.command[1:]
-        if not args.command:
-            parser.error("no command after --")
-    return args.handler(args)
+    parser = argparse.ArgumentParser(prog="synthreport.py")
+    parser.add_argument("--name", required=True)
+    parser.add_argument("--dir", required=True)
+    parser.add_argument("--summary", required=True)
+    return report(parser.parse_args())
 
 
 if __name__ == "__main__":

@@ -1,0 +1,256 @@
+# =============================================================================
+# tmr.tcl  Counts the flops and voters of triplicated registers
+# =============================================================================
+
+# Copy flops are named <register>.g_tmr.copy<n>_q[<bit>] and voters
+# <register>.g_tmr.u_vote and u_feedback<n>, in pag_tmr_reg and pag_tmr_loop
+# alike. The cell of a register bit ends in a tag such as $_DFF_PN0_.
+set tmr_copy_name {^(.*)\.g_tmr\.copy([012])_q(?:\[([0-9]+)\])?(?:\$_.*)?$}
+
+# Cells walked back from a copy's D pin in search of its voter. The voter sits
+# behind the write multiplexer, so a few levels suffice, and the limit keeps
+# the walk out of the logic that computes the written value.
+set tmr_voter_levels 6
+
+proc tmr_copies {cells} {
+  set copies [dict create]
+  foreach cell $cells {
+    set name [get_full_name $cell]
+    if {[regexp $::tmr_copy_name $name -> register number bit]} {
+      if {$bit eq ""} {
+        set bit 0
+      }
+      dict lappend copies "$register $bit" $number $name
+    }
+  }
+  return $copies
+}
+
+# Voters of the register behind a pin, such as {feedback1 vote}
+proc tmr_voters {pin register levels} {
+  set prefix "$register.g_tmr.u_"
+  set found {}
+  foreach cell [get_fanin -to $pin -only_cells -levels $levels] {
+    set name [get_full_name $cell]
+    if {[string first $prefix $name] == 0} {
+      regexp {^(vote|feedback[012])} [string range $name [string length $prefix] end] -> voter
+      lappend found $voter
+    }
+  }
+  return [lsort -unique $found]
+}
+
+# -----------------------------------------------------------------------------
+# RTL side, before synthesis
+# -----------------------------------------------------------------------------
+# One line per register: name, width, and 1 where no copy's next state reads
+# its own feedback voter (an enable tied to 1). Such a register has no hold
+# path, so synthesis drops its feedback voters. The feedback nets are declared
+# in the register's module, so they keep their names whatever the voters'
+# attributes are.
+proc tmr_write_design {file} {
+  set widths [dict create]
+  dict for {key found} [tmr_copies [all_registers -cells]] {
+    lassign $key register bit
+    if {![dict exists $widths $register] || $bit >= [dict get $widths $register]} {
+      dict set widths $register [expr {$bit + 1}]
+    }
+  }
+  set channel [open $file w]
+  foreach register [lsort [dict keys $widths]] {
+    set always 1
+    foreach number {0 1 2} {
+      # A register of one bit has nets without an index.
+      set net [get_nets -quiet "$register.g_tmr.feedback$number\[0\]"]
+      if {$net eq ""} {
+        set net [get_nets -quiet "$register.g_tmr.feedback$number"]
+      }
+      if {$net eq ""} {
+        set always 0
+        continue
+      }
+      foreach cell [get_fanout -from $net -only_cells -levels 100] {
+        if {[regexp $::tmr_copy_name [get_full_name $cell] -> reached copy]
+            && $reached eq $register && $copy == $number} {
+          set always 0
+        }
+      }
+    }
+    puts $channel "$register\t[dict get $widths $register]\t$always"
+  }
+  close $channel
+}
+
+# -----------------------------------------------------------------------------
+# Netlist side
+# -----------------------------------------------------------------------------
+proc tmr_check {name design record summary rad_hard {show 20}} {
+  set registers {}
+  set channel [open $design r]
+  foreach line [split [string trim [read $channel]] "\n"] {
+    if {$line ne ""} {
+      lappend registers [split $line "\t"]
+    }
+  }
+  close $channel
+  set fates [dict create]
+  set channel [open $record r]
+  foreach line [split [read $channel] "\n"] {
+    set fields [split $line "\t"]
+    if {[llength $fields] >= 6 && ![string match "#*" $line]} {
+      dict set fates [string map {/ .} [lindex $fields 0]] "[lindex $fields 1] ([lindex $fields 5])"
+    }
+  }
+  close $channel
+
+  if {$rad_hard && [llength $registers] == 0} {
+    return [tmr_end $summary "tmr $name: FAILED, no triplicated registers in a RAD_HARD=1 build" 1]
+  }
+  if {!$rad_hard && [llength $registers] > 0} {
+    return [tmr_end $summary "tmr $name: FAILED, [llength $registers] triplicated registers in a RAD_HARD=0 build" 1]
+  }
+
+  # Each protected bit must hold three distinct copy flops, each loaded
+  # through a feedback voter of its own. The written value may read the
+  # register's own output, so the output voter may stand behind any copy.
+  set copies [tmr_copies [all_registers -cells]]
+  array set count {}
+  set units {}
+  set short {}
+  set shared {}
+  set always {}
+  set bits 0
+  set always_bits 0
+  foreach entry $registers {
+    lassign $entry register width written
+    set unit [lindex [split $register .] 0]
+    lappend units $unit
+    foreach {column value} [list registers 1 bits $width flops 0 voters 0 \
+        expected [expr {$written ? 0 : 3 * $width}]] {
+      incr count($unit,$column) $value
+      incr count(total,$column) $value
+    }
+    incr bits $width
+    if {$written} {
+      lappend always "  $register ($width bits)"
+      incr always_bits $width
+    }
+    for {set bit 0} {$bit < $width} {incr bit} {
+      set found [expr {[dict exists $copies "$register $bit"] ? [dict get $copies "$register $bit"] : {}}]
+      dict unset copies "$register $bit"
+      incr count($unit,flops) [expr {[llength $found] / 2}]
+      incr count(total,flops) [expr {[llength $found] / 2}]
+      set numbers [lsort [dict keys $found]]
+      if {$numbers ne {0 1 2} || [llength $found] != 6} {
+        set notes {}
+        foreach number {0 1 2} {
+          if {$number in $numbers} {
+            continue
+          }
+          set note "copy$number absent"
+          foreach source [list "$register.g_tmr.copy${number}_q\[$bit\]" "$register.g_tmr.copy${number}_q"] {
+            if {[dict exists $fates $source]} {
+              set note "copy$number [dict get $fates $source]"
+            }
+          }
+          lappend notes $note
+        }
+        lappend short "  $register bit $bit: [llength $numbers] copies; [join $notes {; }]"
+        continue
+      }
+      if {$written} {
+        continue
+      }
+      set wrong {}
+      dict for {number cell} $found {
+        set voters [lsearch -all -inline -not [tmr_voters [get_pins "$cell/D"] $register $::tmr_voter_levels] vote]
+        if {$voters eq "feedback$number"} {
+          incr count($unit,voters)
+          incr count(total,voters)
+        } else {
+          lappend wrong "copy$number behind [expr {$voters eq {} ? {no voter} : [join $voters {, }]}]"
+        }
+      }
+      if {$wrong ne {}} {
+        lappend shared "  $register bit $bit: [join $wrong {; }]"
+      }
+    }
+  }
+
+  # Table by unit
+  set lines [list "Triplicated registers of $name" "" [format "%-10s %9s %7s %14s %11s %15s %12s" \
+      Unit Registers Bits "Flops expected" "Flops found" "Voters expected" "Voters found"]]
+  foreach unit [concat [lsort -unique $units] total] {
+    set row {}
+    foreach column {registers bits flops expected voters} {
+      lappend row [expr {[info exists count($unit,$column)] ? $count($unit,$column) : 0}]
+    }
+    lassign $row count_registers count_bits count_flops count_expected count_voters
+    lappend lines [format "%-10s %9d %7d %14d %11d %15d %12d" $unit $count_registers $count_bits \
+        [expr {3 * $count_bits}] $count_flops $count_expected $count_voters]
+  }
+  lappend lines ""
+  lappend lines "[llength $registers] triplicated registers"
+  if {$always ne {}} {
+    lappend lines "[llength $always] registers ($always_bits bits) are written in every cycle and have no feedback voters:"
+    lappend lines {*}$always
+  }
+  foreach list {short shared} {
+    lappend lines {*}[lrange [set $list] 0 [expr {$show - 1}]]
+    if {[llength [set $list]] > $show} {
+      lappend lines "  and [expr {[llength [set $list]] - $show}] more bits"
+    }
+  }
+  set stray [dict keys $copies]
+  if {$stray ne {}} {
+    lappend lines "[llength $stray] copy flops match no register of the RTL, such as [lindex $stray 0]"
+  }
+
+  # Verdict
+  lappend lines ""
+  if {$short ne {}} {
+    lappend lines "FAILED: [llength $short] of $bits protected bits have fewer than 3 flops"
+  }
+  if {$shared ne {}} {
+    lappend lines "FAILED: [llength $shared] of $bits protected bits lack a feedback voter of their own for each copy"
+  }
+  if {$stray ne {}} {
+    lappend lines "FAILED: the netlist and the RTL disagree on the copies"
+  }
+  set failed [expr {$short ne {} || $shared ne {} || $stray ne {}}]
+  if {!$failed && $rad_hard} {
+    lappend lines "PASS tmr $name: $bits bits, [expr {3 * $bits}] copy flops, $count_voters feedback voters"
+  } elseif {!$failed} {
+    lappend lines "PASS tmr $name: no triplicated registers in this build"
+  }
+  return [tmr_end $summary [join $lines "\n"] $failed]
+}
+
+proc tmr_end {summary text failed} {
+  set channel [open $summary w]
+  puts $channel $text
+  close $channel
+  puts $text
+  return $failed
+}
+
+# -----------------------------------------------------------------------------
+# Routed netlist
+# -----------------------------------------------------------------------------
+# gatesyn tools/tmr.tcl -netlist NET.v -top T -lib LIB.. -design F -record R
+#   -summary S -name N
+if {[lindex $argv 0] eq "-netlist"} {
+  array set option {lib {}}
+  foreach {name value} $argv {
+    if {$name eq "-lib"} {
+      lappend option(lib) $value
+    } else {
+      set option([string range $name 1 end]) $value
+    }
+  }
+  foreach library $option(lib) {
+    read_liberty $library
+  }
+  read_rtl -top $option(top) $option(netlist)
+  exit [tmr_check $option(name) $option(design) $option(record) $option(summary) 1]
+}
