@@ -113,14 +113,14 @@ elab: $(ELAB_TARGETS)
 # image and the upset tests. A parallel make passes over a run whose model
 # library is still being built and comes back to it only at the end, so the
 # library is built ahead of them.
-TEST_FIRST := $(filter $(VL_IMAGES) $(TEST_RUNS), \
+TEST_FIRST := $(filter $(VL_TEST_IMAGES) $(TEST_RUNS), \
   vl-image-_top vl-image-_topLATENT0 vl-image-_topLATENT0_RAD_HARD0 \
   vl-image-_topRAD_HARD0 vl-image-wstore \
   $(addprefix run-,$(addsuffix .poppy,upset_campaign_0 upset_campaign_1 \
     upset_campaign_2 upset_campaign_3 upset_unprotected workload_200)))
 
 test: $(POPPY_MODEL_LIB) model-test $(TEST_FIRST) $(TEST_RUNS)
-	@$(call test_summary,$(TEST_RUN_NAMES)) --write $(TEST_DIR)/summary.txt
+	@$(call test_summary,$(TEST_RUN_NAMES),$(TEST_DIR)/summary.txt)
 
 # The reference model's own self-test, built without the simulator interface
 CC         ?= cc
