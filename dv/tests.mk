@@ -452,51 +452,66 @@ weight_parity_bound_rh0.timeout         := 180
 # -----------------------------------------------------------------------------
 TOP_TESTS                               += probe_apb_sweep
 probe_apb_sweep.timeout                 := 180
+probe_apb_sweep.sims                    := poppy
 
 TOP_TESTS                               += probe_apb_sweep_rh0
 probe_apb_sweep_rh0.params              := RAD_HARD=0
 probe_apb_sweep_rh0.timeout             := 180
+probe_apb_sweep_rh0.sims                := poppy
 
 TOP_TESTS                               += probe_apb_sweep_lite
 probe_apb_sweep_lite.params             := LATENT=0
 probe_apb_sweep_lite.timeout            := 180
+probe_apb_sweep_lite.sims               := poppy
 
 TOP_TESTS                               += probe_irq_causes
 probe_irq_causes.timeout                := 180
+probe_irq_causes.sims                   := poppy
 
 TOP_TESTS                               += probe_swap_meet
 probe_swap_meet.timeout                 := 180
+probe_swap_meet.sims                    := poppy
 
 TOP_TESTS                               += probe_bank_count
 probe_bank_count.timeout                := 120
+probe_bank_count.sims                   := poppy
 
 TOP_TESTS                               += probe_restart_reset_state
 probe_restart_reset_state.timeout       := 180
+probe_restart_reset_state.sims          := poppy
 
 TOP_TESTS                               += probe_flush_occupancy
 probe_flush_occupancy.timeout           := 120
+probe_flush_occupancy.sims              := poppy
 
 TOP_TESTS                               += probe_log_fields
 probe_log_fields.timeout                := 180
+probe_log_fields.sims                   := poppy
 
 TOP_TESTS                               += probe_restart_discard
 probe_restart_discard.timeout           := 120
+probe_restart_discard.sims              := poppy
 
 TOP_TESTS                               += probe_idle_timeout_edge
 probe_idle_timeout_edge.timeout         := 120
+probe_idle_timeout_edge.sims            := poppy
 
 TOP_TESTS                               += probe_log_late_block
 probe_log_late_block.timeout            := 120
+probe_log_late_block.sims               := poppy
 
 TOP_TESTS                               += probe_rc_threshold_count
 probe_rc_threshold_count.timeout        := 180
+probe_rc_threshold_count.sims           := poppy
 
 TOP_TESTS                               += probe_irq_w1c_meet
 probe_irq_w1c_meet.timeout              := 180
+probe_irq_w1c_meet.sims                 := poppy
 
 TOP_TESTS                               += probe_weight_repair_rh0
 probe_weight_repair_rh0.params          := RAD_HARD=0
 probe_weight_repair_rh0.timeout         := 180
+probe_weight_repair_rh0.sims            := poppy
 
 # -----------------------------------------------------------------------------
 # Voter checkers
@@ -531,49 +546,64 @@ latent_swap_upset_voters.timeout        := 600
 TOP_TESTS                               += probe_framing
 probe_framing.seed                      := 3
 probe_framing.timeout                   := 180
+probe_framing.sims                      := poppy
 
 TOP_TESTS                               += probe_rate_levels
 probe_rate_levels.timeout               := 180
+probe_rate_levels.sims                  := poppy
 
 TOP_TESTS                               += probe_roi_walk
 probe_roi_walk.seed                     := 5
 probe_roi_walk.timeout                  := 240
+probe_roi_walk.sims                     := poppy
 
 TOP_TESTS                               += probe_link_patterns
 probe_link_patterns.timeout             := 300
+probe_link_patterns.sims                := poppy
 
 TOP_TESTS                               += probe_flush
 probe_flush.timeout                     := 120
+probe_flush.sims                        := poppy
 
 TOP_TESTS                               += probe_tiny_frames
 probe_tiny_frames.timeout               := 180
+probe_tiny_frames.sims                  := poppy
 
 TOP_TESTS                               += probe_frame_numbers
 probe_frame_numbers.timeout             := 120
+probe_frame_numbers.sims                := poppy
 
 TOP_TESTS                               += probe_idle_edge
 probe_idle_edge.timeout                 := 120
+probe_idle_edge.sims                    := poppy
 
 TOP_TESTS                               += probe_rate_held
 probe_rate_held.timeout                 := 240
+probe_rate_held.sims                    := poppy
 
 TOP_TESTS                               += probe_flush_race
 probe_flush_race.timeout                := 180
+probe_flush_race.sims                   := poppy
 
 TOP_TESTS                               += probe_roi_stall
 probe_roi_stall.timeout                 := 240
+probe_roi_stall.sims                    := poppy
 
 TOP_TESTS                               += probe_partial_slices
 probe_partial_slices.timeout            := 180
+probe_partial_slices.sims               := poppy
 
 TOP_TESTS                               += probe_swap_header_cycle
 probe_swap_header_cycle.timeout         := 120
+probe_swap_header_cycle.sims            := poppy
 
 TOP_TESTS                               += probe_extreme_blocks
 probe_extreme_blocks.timeout            := 180
+probe_extreme_blocks.sims               := poppy
 
 TOP_TESTS                               += probe_idle_random
 probe_idle_random.timeout               := 120
+probe_idle_random.sims                  := poppy
 
 # -----------------------------------------------------------------------------
 # Known failures
