@@ -373,6 +373,14 @@ $(VL_IMAGES): vl-image-%:
 
 .SECONDEXPANSION:
 
+# How a Poppy run ended, from the status file named in state
+poppy_ended = ended=$$(awk 'NF { print $$1; exit }' $$state 2>/dev/null); \
+  case "$$code:$$ended" in 124:*|137:*|*:ran) ;; \
+    *:refused) word=error; detail="the simulator refused the sources";; \
+    *:stopped) word=error; detail="the simulator stopped on a fault";; \
+    *:) word=error; detail="the simulator wrote no status";; \
+    *) word=error; detail="unknown simulator status $$ended";; esac
+
 # Top-level runs start the design from a random two-state state drawn from
 # the test seed, so reset must clear every control register. The simulator
 # writes how the run ended (ran, refused, stopped) to its state file.
@@ -389,12 +397,7 @@ $(POPPY_RUNS): run-%.poppy: $$(call poppy_lib,$$*)
 	    $(if $(call is_top,$*),--two-state=random:$(call test_seed,$*) --two-state-module $(TOP)) \
 	    --status $$state --status-ended \
 	    $(call test_args,$*) > $$log 2>&1; code=$$?; \
-	  ended=$$(awk 'NF { print $$1; exit }' $$state 2>/dev/null); \
-	  case "$$code:$$ended" in 124:*|137:*|*:ran) ;; \
-	    *:refused) word=error; detail="the simulator refused the sources";; \
-	    *:stopped) word=error; detail="the simulator stopped on a fault";; \
-	    *:) word=error; detail="the simulator wrote no status";; \
-	    *) word=error; detail="unknown simulator status $$ended";; esac; \
+	  $(poppy_ended); \
 	fi; \
 	$(call run_judge,$(call pass_names,$*)); \
 	$(call run_end,$*.poppy)
