@@ -816,8 +816,11 @@ within the requirement or which build it is confined to.
        (``taskset -c 0,1``) had passed 226 of its 257 test runs, none failed, after
        65 minutes, with the four top-level images, the upset campaign
        and the workloads done first, and did not finish before this list was
-       written. The next levers are ``-O0`` for the reduced builds'
-       top-level images and fewer Verilator runs of the probe tests.
+       written. Two more levers were then taken. The reduced builds'
+       top-level images are compiled at ``-O0`` (as they already were in
+       the best run), and the 30 probe tests run on the team's simulator
+       only (section 10), which takes 30 Verilator runs off CI. No
+       two-core run of the tree with both levers has been made yet.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
@@ -1310,5 +1313,18 @@ workload_20_lite               The LATENT=0 image is compiled without
                                simulator. The other four top-level tests of
                                that build run on both, and the coverage was
                                the same without it.
+the 30 probe tests             They check registers, alarms, the log and the
+(``probe_*``)                  stream at the block's ports, which the team's
+                               simulator checks in full. The line and branch
+                               coverage that ``make coverage`` requires is
+                               reached by the unit tests alone (section 9.3),
+                               and no cover point lists a probe test. Each
+                               build keeps its other top-level tests on both
+                               simulators: 53 of the full build, 10 of
+                               RAD_HARD=0, 4 of LATENT=0 and 1 of both. The
+                               30 Verilator runs are put at 350 to 700 CPU
+                               seconds, from ``probe_apb_sweep_lite``, which
+                               took 16 s on Verilator and 10 s on the team's
+                               simulator.
 ============================== =================================================
 
