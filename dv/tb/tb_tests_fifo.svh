@@ -241,7 +241,7 @@ int credit_frames = 0;
 function automatic bit credit_candidate_is(input int point);
   pag_pkg::rec_t candidate;
   candidate = u_dut.u_seq.candidate;
-  if (u_dut.u_seq.candidate_valid !== 1'b1) return 1'b0;
+  if (u_dut.u_seq.g_view[3].candidate_valid !== 1'b1) return 1'b0;
   case (point)
     CREDIT_FRAME_START: return candidate.kind == pag_pkg::REC_FRAME_START;
     CREDIT_FRAME_END:   return candidate.kind == pag_pkg::REC_FRAME_END;
@@ -262,7 +262,7 @@ task automatic credit_admit_one();
   int slots;
   slots = 0;
   while (u_dut.u_bcode.seq_core_rec.valid !== 1'b1 && slots < 64) begin
-    while (u_dut.u_seq.slot_edge !== 1'b1) next_cycle();
+    while (u_dut.u_seq.g_view[3].slot_edge !== 1'b1) next_cycle();
     force u_dut.bcode_seq_credit = 1'b1;
     next_cycle();
     force u_dut.bcode_seq_credit = 1'b0;
@@ -325,7 +325,7 @@ task automatic credit_strike();
   $assertoff(0, u_dut.u_bcode.u_assert.a_fifo_within_outstanding);
   $assertoff(0, u_dut.u_bcode.u_assert.a_outstanding_bound);
   $assertoff(0, u_dut.u_bcode.u_assert.a_quiet_count);
-  while (u_dut.u_seq.slot_edge !== 1'b1) next_cycle();
+  while (u_dut.u_seq.g_view[3].slot_edge !== 1'b1) next_cycle();
   force u_dut.bcode_seq_credit = 1'b1;
   next_cycle();
   force u_dut.bcode_seq_credit = 1'b0;
