@@ -33,7 +33,24 @@ frame started, a late done pulse and a tag reused after the sweep, a record
 between admission and the coder FIFO, a queue event of kind 3 in one and in
 all copies, BANK_COUNT after the sweep, a software restart in the cycle of a
 watchdog restart or of a frame end record, reset during the sweep wait and
-the parity of the new registers in RAD_HARD=0 builds. Each finding below gives the failing case, its
+the parity of the new registers in RAD_HARD=0 builds. The release that pads
+every frame-end segment, steps the coder FIFO, output buffer, packet ring,
+packetizer, slice queue, line buffer, sequencer and watchdog per copy, refuses
+writes into a full queue and arms the watchdog restart at reset was read by a
+reviewer with no part in it, from the documents and the RTL, who added
+findings 70 to 73 and made no simulation run. The other cases worked through
+it showed no fault: a software or watchdog restart before the trailer, in
+the trailer's cycle, with the end record between sequencer and coder, with
+the end word pending in the packer and the link held, after the end word
+left, in the cycle of the next header and during the sweep wait; a refused
+block, first block, last block, missing slice, frame start and frame end,
+a refused frame end followed by a restart and the credit that a refused
+record withholds; the watchdog at its reset values under a held, a pausing
+and a never-returning link, with the legal drain recomputed (459 words in
+465 ready cycles, 144 coding and 73 quiet cycles, 682 in all), input idle,
+flush timeout and ROI change; a refused output-buffer word and the header
+offset that resynchronizes the receiver; and an access in the first cycle
+after reset. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -640,3 +657,80 @@ The findings are listed in the following table.
        when two of the three copies show its column free.
      - None at the top level. ``make formal-ingest_queue`` passes, and
        ``upset_hang_recovery`` strikes the queue entries.
+   * - 70
+     - The release documents contradict this release's fixes. The README
+       release status says the tree is not released because the hang of
+       finding 40 remains, and that a transient in the coder's admission
+       timer can corrupt data. The opening of the known-issues list in the
+       test plan says the same, while its rows below call both fixed. The
+       row "One voter reaches all copies in a loaded cycle" holds the
+       unfinished text "<credit, timer: see fifo> <write limit: see pack>
+       <watchdog: see wdog>". Microarchitecture section 6 lists the coder
+       credit and admission timer, the packer's write limit and the
+       watchdog state as registers whose copies all load one shared value
+       (17 registers, 208 bits), while section 3.3, finding 46 and
+       ``pag_mon_wdog`` step them per copy, and the README gives 20
+       registers and 354 bits. A reader cannot tell from the documents
+       whether the product build has a known hang.
+     - low
+     - Open. Take finding 40 and the admission timer out of the release
+       status and the known-issues opening, replace the placeholder with
+       the effect of a transient on the count's output voter (a record
+       refused, section 11), and give one list and figure of the registers
+       still loaded from one voter, from the next ``make synth`` report.
+     - No test in the suite.
+   * - 71
+     - The slice queue refuses a push when full (finding 61), and interface
+       section 11 gives the outcome only for a lost frame end. A lost frame
+       start or slice event is left open. Worked through the sequencer: a
+       present slice whose event is lost is never read, its line-buffer
+       half is never released and the input stalls until the watchdog
+       restart, 65,536 counted cycles later. A lost frame start lets the
+       frame's slice and end events be issued for a tag that never
+       started, with no frame header in the stream, the refresh counter
+       not advanced and, for the first frame after reset, a restart or an
+       ROI change, no owed or fresh bit set (both reset to 0). That frame
+       then reads never-written reference words with ECC live, which can
+       count REF_UNCORRECTABLE, set poison bits and raise IRQ bit 1 with no
+       fault in the reference, and codes no row INTRA.
+     - low
+     - Open. State the outcome of each refused event kind in section 11.
+       Better, have the sequencer drop a slice or end event whose tag has
+       no frame start issued, and have a restart follow a refused frame
+       start, so that the reset, restart and ROI-change refresh is never
+       skipped.
+     - No test in the suite. ``make formal-ingest_queue`` covers the
+       queue, not the sequencer's handling of a lost event.
+   * - 72
+     - The frame causes after a restart near reset are not specified.
+       ``rst_n``, then a header accepted, then COMMAND.RESTART before that
+       frame's start record is issued: the frame is discarded and the next
+       frame carries cause bit 9 only, so no frame after the reset carries
+       bit 8, though section 10.2 says the first frame after reset does. A
+       restart before any header after reset gives a first frame with bits
+       8 and 9 both set, which section 5.3 neither allows nor excludes. A
+       receiver that resets its state on bit 8 sees no reset in the first
+       case.
+     - low
+     - Open. Say in sections 5.3 and 10 that bit 8 marks the first frame
+       coded after reset, and keep the parser's reset flag until a frame
+       start is issued, or state both outcomes as they are.
+     - No test in the suite.
+   * - 73
+     - The report of a refused coder FIFO record waits in plain flops
+       (``refused_pending_q``, ``refused_brow_q`` and ``refused_bcol_q`` in
+       ``pag_bcode``), single copies in the product build. One upset that
+       sets the pending flag with no refusal counts CF_UNCORRECTABLE, logs
+       code 0x0D with the coordinates of an earlier refusal (0 and 0 after
+       reset), raises IRQ bit 1 and owes a row an INTRA refresh, so the
+       next slice of that row changes the output. An upset that clears it
+       in the cycle after a refusal loses the report, and the refused
+       block's row then stays wrong until its scheduled refresh instead of
+       the next frame. Both stay within the refresh period plus one frame,
+       but the first is a false alarm from one flip-flop.
+     - low
+     - Open. Hold the pending flag and coordinates in ``pag_tmr_reg``, as
+       the record headers are, or state the false alarm in the known
+       issues.
+     - No test in the suite. ``upset_unprotected`` does not draw from
+       these flops.
