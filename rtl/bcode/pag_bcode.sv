@@ -216,27 +216,37 @@ module pag_bcode
 
   // A refused record is reported as a coder FIFO error with no failed
   // line. Records are a slot apart, so one waiting report is enough, and it
-  // yields to a report or count of a failed line in the same cycle.
-  logic                refused_pending_q;
-  logic [BCOORD_W-1:0] refused_brow_q;
-  logic [BCOORD_W-1:0] refused_bcol_q;
-  logic                refused_report;
+  // yields to a report or count of a failed line in the same cycle. The
+  // report is held triplicated, since a flip of the pending bit alone would
+  // count, log and owe a refusal that never happened.
+  typedef struct packed {
+    logic                pending;
+    logic [BCOORD_W-1:0] brow;
+    logic [BCOORD_W-1:0] bcol;
+  } refused_t;
 
-  assign refused_report = refused_pending_q && !block_failed && !line_uncorrectable;
+  refused_t refused_q;
+  refused_t refused_d;
+  logic     refused_report;
+  logic     refused_tmr_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refused_pending_q <= 1'b0;
-      refused_brow_q    <= '0;
-      refused_bcol_q    <= '0;
-    end else if (fifo_refused) begin
-      refused_pending_q <= 1'b1;
-      refused_brow_q    <= mode_bcode_hdr.brow;
-      refused_bcol_q    <= mode_bcode_hdr.bcol;
-    end else if (refused_report) begin
-      refused_pending_q <= 1'b0;
-    end
-  end
+  assign refused_report = refused_q.pending && !block_failed && !line_uncorrectable;
+  assign refused_d = fifo_refused ?
+      '{pending: 1'b1, brow: mode_bcode_hdr.brow, bcol: mode_bcode_hdr.bcol}
+      : '{pending: 1'b0, brow: refused_q.brow, bcol: refused_q.bcol};
+
+  pag_tmr_reg #(
+      .WIDTH      ($bits(refused_t)),
+      .RESET_VALUE('0),
+      .RAD_HARD   (RAD_HARD)
+  ) u_refused_reg (
+      .clk    (clk),
+      .rst_n_i(rst_tmr_n),
+      .en_i   (fifo_refused || refused_report),
+      .d_i    (refused_d),
+      .q_o    (refused_q),
+      .err_o  (refused_tmr_error)
+  );
 
   // Drained when no record is between admission and push, the FIFO is empty
   // by its pointers and no line or refusal is waiting for its report, so
@@ -247,7 +257,7 @@ module pag_bcode
     if (!rst_n) begin
       bcode_seq_drained <= 1'b0;
     end else begin
-      bcode_seq_drained <= fifo_quiet && fifo_walk_empty && !check_valid_q && !refused_pending_q;
+      bcode_seq_drained <= fifo_quiet && fifo_walk_empty && !check_valid_q && !refused_q.pending;
     end
   end
 
@@ -301,8 +311,9 @@ module pag_bcode
       bcode_mon_log      <= '0;
       bcode_seq_owe      <= '0;
     end else begin
-      tmr_error_q        <= fifo_tmr_error || walk_tmr_error || pack_tmr_error || tail_tmr_error;
-      cf_corrected_q     <= line_corrected;
+      tmr_error_q        <= fifo_tmr_error || walk_tmr_error || pack_tmr_error || tail_tmr_error
+          || refused_tmr_error;
+      cf_corrected_q <= line_corrected;
       cf_uncorrectable_q <= line_uncorrectable || refused_report;
       if (block_failed) begin
         bcode_mon_log <= '{
@@ -315,9 +326,9 @@ module pag_bcode
         bcode_mon_log <= '{
             valid: refused_report,
             code: LOG_CF_UNCORR,
-            detail: 24'({BLK_DIM'(0), refused_bcol_q, refused_brow_q})
+            detail: 24'({BLK_DIM'(0), refused_q.bcol, refused_q.brow})
         };
-        bcode_seq_owe <= '{valid: refused_report, brow: refused_brow_q};
+        bcode_seq_owe <= '{valid: refused_report, brow: refused_q.brow};
       end
     end
   end
