@@ -198,8 +198,8 @@ module pag_link_assert
   a_read_not_empty :
   assert property (@(posedge clk) disable iff (in_reset) pack_ram_rd_en |-> link_core_occupancy != '0);
 
-  // Write side. The words held are counted here from the writes and reads
-  // alone, apart from the buffer's own occupancy and space registers, and a
+  // Write side. The words held are counted here from the words taken and
+  // read alone, apart from the buffer's own occupancy and space registers, and a
   // write never reaches a word not yet sent.
   logic [OCC_W:0] held_words_q;
 
@@ -207,14 +207,14 @@ module pag_link_assert
     if (!rst_n) begin
       held_words_q <= '0;
     end else begin
-      held_words_q <= held_words_q + (OCC_W + 1)'(bcode_link_wr.count) - (OCC_W + 1)'(pack_ram_rd_en);
+      held_words_q <= held_words_q + (OCC_W + 1)'(wr_taken) - (OCC_W + 1)'(pack_ram_rd_en);
     end
   end
 
   a_buffer_never_written_full :
   assert property (@(posedge clk) disable iff (in_reset)
-    (bcode_link_wr.count != '0) |->
-      ((held_words_q + (OCC_W + 1)'(bcode_link_wr.count)) <= (OCC_W + 1)'(OB_DEPTH)))
+    (wr_taken != '0) |->
+      ((held_words_q + (OCC_W + 1)'(wr_taken)) <= (OCC_W + 1)'(OB_DEPTH)))
   else $error("link: output buffer written while full");
 
   // The first-header ring takes one entry per complete packet and gives it
