@@ -673,12 +673,11 @@ The findings are listed in the following table.
        registers and 354 bits. A reader cannot tell from the documents
        whether the product build has a known hang.
      - low
-     - Open. Take finding 40 and the admission timer out of the release
-       status and the known-issues opening, replace the placeholder with
-       the effect of a transient on the count's output voter (a record
-       refused, section 11), and give one list and figure of the registers
-       still loaded from one voter, from the next ``make synth`` report.
-     - No test in the suite.
+     - Fixed in the documents. The release status, the known-issues opening
+       and its row on registers written in every cycle give the state of
+       this release, and microarchitecture section 6 gives the list of the
+       ``make synth`` triplication check.
+     - ``make synth`` (triplication check listing).
    * - 71
      - The slice queue refuses a push when full (finding 61), and interface
        section 11 gives the outcome only for a lost frame end. A lost frame
@@ -694,11 +693,11 @@ The findings are listed in the following table.
        count REF_UNCORRECTABLE, set poison bits and raise IRQ bit 1 with no
        fault in the reference, and codes no row INTRA.
      - low
-     - Open. State the outcome of each refused event kind in section 11.
-       Better, have the sequencer drop a slice or end event whose tag has
-       no frame start issued, and have a restart follow a refused frame
-       start, so that the reset, restart and ROI-change refresh is never
-       skipped.
+     - Stated in interface section 11, with no RTL change. A lost present
+       slice is recovered by the watchdog restart, and a lost frame start
+       leaves each row wrong until its periodic refresh, within the refresh
+       period plus one frame. Dropping events of a tag that never started
+       would shorten this and is not made.
      - No test in the suite. ``make formal-ingest_queue`` covers the
        queue, not the sequencer's handling of a lost event.
    * - 72
@@ -712,9 +711,9 @@ The findings are listed in the following table.
        receiver that resets its state on bit 8 sees no reset in the first
        case.
      - low
-     - Open. Say in sections 5.3 and 10 that bit 8 marks the first frame
-       coded after reset, and keep the parser's reset flag until a frame
-       start is issued, or state both outcomes as they are.
+     - Stated in interface section 10.2 as the block and the model behave:
+       bit 8 goes with the first header accepted after reset, and both
+       bits can be set together.
      - No test in the suite.
    * - 73
      - The report of a refused coder FIFO record waits in plain flops
@@ -729,8 +728,7 @@ The findings are listed in the following table.
        the next frame. Both stay within the refresh period plus one frame,
        but the first is a false alarm from one flip-flop.
      - low
-     - Open. Hold the pending flag and coordinates in ``pag_tmr_reg``, as
-       the record headers are, or state the false alarm in the known
-       issues.
-     - No test in the suite. ``upset_unprotected`` does not draw from
-       these flops.
+     - Fixed. The pending flag and the coordinates are one triplicated
+       register (``u_refused_reg`` in ``pag_bcode``).
+     - The upset campaign draws from the register's copies
+       (``upset_campaign_0`` to ``_3``).

@@ -648,7 +648,11 @@ There is one clock domain, so this reset is the only one.
 ----------------
 
 The first frame after reset is coded all INTRA with frame cause bit 8. Its
-reference reads raise no ECC event (section 8.3). The sequence number starts at
+reference reads raise no ECC event (section 8.3). Bit 8 goes with the first
+header accepted after reset. If a restart discards that frame before its
+first record is issued, no frame carries bit 8 and the next frame accepted
+carries bit 9 alone. A frame accepted after a restart written before any
+header carries bits 8 and 9 together. The sequence number starts at
 0, both weight banks hold the default table and bank 0 is active.
 
 10.3 Restart
@@ -762,8 +766,17 @@ of section 12 covers a refused word, so it is neither counted nor logged.
 
 The slice queue of ``pag_ingest``, the line buffer of ``pag_blockscan`` and
 the packet word FIFO of ``pag_link`` refuse a write in the same way when they
-are full, which only a transient can cause. A refused slice event is lost,
-and a lost frame end is recovered as described below. A refused line leaves
+are full, which only a transient can cause. A refused slice event is lost.
+A lost frame end is recovered as described below. A lost present slice
+leaves its line-buffer half unread and unreleased, so the input stalls until
+the watchdog restart. A lost frame start leaves the frame without a frame
+header, while its slices and end word are still sent, so a receiver cannot
+place them. When that frame is the first after reset, a restart or a ROI
+change, its rows are not marked fresh or owed, so they are coded against the
+reference as it stands and its reference reads may count false
+REF_UNCORRECTABLE events and set poison bits. Each row is then refreshed
+within the refresh period, and decoded output is wrong for at most the
+refresh period plus one frame. A refused line leaves
 the block's earlier line in its place until the row's next refresh, and a
 refused packet word makes the packet one word short, so a receiver drops it
 as lost.
