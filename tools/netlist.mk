@@ -59,6 +59,9 @@ netlist-sim-run:
 # compares the two. The stages and the netlist with its kept modules come
 # from the same run as the flat netlist: make synth-full_rh SYNTH_STAGES=1.
 EQUNITS    := $(PYTHON) tools/equnits.py
+eq_empty   :=
+eq_space   := $(eq_empty) $(eq_empty)
+eq_comma   := ,
 EQ_DIR     := $(BUILD_DIR)/eqcheck
 EQ_WALL    ?= 3600
 EQ_THREADS ?= 4
@@ -67,7 +70,7 @@ EQ_RSS_GB  ?= 8
 EQ_UNITS := rst_sync ingest blockscan seq refstore mode bcode link wstore mon enc dec
 eq_instance = $(if $(filter enc dec,$1),g_latent.u_$1,u_$1)
 eq_params   = $(if $(filter enc dec,$1),,$(if $(filter mode wstore,$1),LATENT=$(latent.full) )RAD_HARD=$(rad_hard.rh))
-eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(space),,$(foreach p,$(call eq_params,$1),:$p))
+eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(eq_space),,$(foreach p,$(call eq_params,$1),:$p))
 
 # Jobs of one unit, or of several joined by +. Units whose netlist rests on
 # what their neighbour sends are proved together: pag_blockscan reads the
@@ -75,7 +78,7 @@ eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(space),,$(foreach p,$(call 
 # pag_mon alone differ on the APB read data.
 EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode link wstore+mon enc dec
 eq_name   = $(subst +,_,$1)
-eq_job    = $(call eq_name,$1)=$(subst $(space),+,$(addprefix pag_,$(subst +, ,$1)))
+eq_job    = $(call eq_name,$1)=$(subst $(eq_space),+,$(addprefix pag_,$(subst +, ,$1)))
 
 # Units proved in two steps through the netlist of the unit synthesized alone,
 # as for layout. Job <unit>_unit proves that netlist equal to the RTL with the
@@ -116,7 +119,7 @@ EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
 
 # Jobs proved from a reset of the block. The synchronizer's copies agree only
 # once rst_n has been low, and the units' jobs take them for one signal.
-EQ_FROM_RESET ?= rst_sync
+EQ_FROM_RESET ?= rst_sync=rst_n wstore_mon=rst_sync_n
 
 # Jobs in which a reset may not end at a clock edge (race: hold). The units'
 # resets come from the synchronizer, one clock after an edge, and layout times
@@ -125,12 +128,30 @@ EQ_FROM_RESET ?= rst_sync
 EQ_RACE_HOLD ?= wstore_mon
 
 EQ_REF = $(GATESYN) ref $(addprefix --lib ,$(SYNTH_LIBS)) -D PAG_SRAM_MACROS
+eq_keys = $(if $(filter $1,$(EQ_RACE_HOLD)),"race: hold") \
+          $(foreach r,$(filter $1=%,$(EQ_FROM_RESET)),"reset: {$(lastword $(subst =, ,$r)): 0}" "reset_cycles: 2")
+
+# Job file of top $2 in folder $1, whose inputs lie in in/ below it
+eq_job_file = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" "verilog_design1_top: '$2'" "verilog_design2_top: '$2'" \
+  "liberty_files: [$(subst $(eq_space),$(eq_comma) ,$(foreach l,$(SYNTH_LIBS),'$l'))]" \
+  "mode: replace" "golden_x: dont_care" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+  "budget_wall_s: $(EQ_WALL)" "budget_rss_gb: $(EQ_RSS_GB)" "threads: $(EQ_THREADS)" \
+  "report_json: report.json" "log_file: eqcheck.log" "trace_vcd: difference.vcd" $3 > $1/job.yaml
 
 EQ_RUNS := $(addprefix eqcheck-job-,$(EQ_NAMES))
 
 .PHONY: eqcheck eqcheck-prepare $(EQ_RUNS)
 eqcheck: $(EQ_RUNS)
-	@$(EQUNITS) summary --dir $(EQ_DIR) --glue $(EQ_DIR)/glue.txt $(EQ_NAMES)
+	@failed=0; for name in $(EQ_NAMES); do \
+	  grep -s . $(EQ_DIR)/$$name/status || echo "fail   $$name did not run"; \
+	  grep -qs '^pass' $(EQ_DIR)/$$name/status || failed=$$((failed + 1)); \
+	done; \
+	wiring="$$(head -n 1 $(EQ_DIR)/glue.txt 2>/dev/null)"; \
+	case "$$wiring" in *" 0 faults,"*) echo "pass   top wiring       $$wiring";; \
+	  *) failed=$$((failed + 1)); echo "fail   top wiring       $${wiring:-no report}"; \
+	     grep -s '^fault' $(EQ_DIR)/glue.txt | head -n 10;; esac; \
+	echo "$$(( $(words $(EQ_NAMES)) + 1 - failed )) passed, $$failed failed"; [ $$failed -eq 0 ]
 
 eqcheck-prepare:
 	@for file in $(NETLIST_SYNTH)/$(TOP).v $(NETLIST_SYNTH)/$(TOP).hier.v $(NETLIST_SYNTH)/stages/ladder.txt; do \
@@ -138,19 +159,21 @@ eqcheck-prepare:
 	    echo "eqcheck: $$file is missing, run make synth-$(NETLIST_BUILD) SYNTH_STAGES=1"; exit 1; \
 	  fi; \
 	done
-	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)/plain
+	@rm -rf $(EQ_DIR) && mkdir -p $(EQ_DIR)
 	@$(foreach u,$(EQ_SPLIT),$(MAKE) --no-print-directory pnr-synth-pag_$u PNR_DIR=$(EQ_DIR)/units \
 	  PNR_CORES=$(EQ_THREADS) > $(EQ_DIR)/synth_$u.log 2>&1 \
 	  || { echo "eqcheck: synthesis of pag_$u alone failed, see $(EQ_DIR)/synth_$u.log"; exit 1; }; \
 	  mkdir -p $(EQ_DIR)/$(u)_unit && cp -al $(call eq_unit_dir,$u)/eq/in $(EQ_DIR)/$(u)_unit/in \
 	  && cp $(call eq_unit_synth,$u) $(EQ_DIR)/$(u)_unit/in/net.v \
-	  && $(EQUNITS) job --job $(EQ_DIR)/$(u)_unit/job.yaml --top pag_$u $(addprefix --lib ,$(SYNTH_LIBS)) \
-	    --wall $(EQ_WALL) --threads $(EQ_THREADS) --rss $(EQ_RSS_GB);)
-	@$(foreach u,$(EQ_UNITS),$(EQ_REF) --top pag_$u $(addprefix -G ,$(call eq_params,$u)) \
-	  -o $(EQ_DIR)/plain/pag_$u.v -f $(call build_files,$(NETLIST_BUILD)) \
-	  > $(EQ_DIR)/plain/pag_$u.log 2>&1 || { echo "eqcheck: reference of pag_$u failed"; exit 1; };)
-	@$(EQUNITS) prepare --netlist $(NETLIST_SYNTH)/$(TOP).hier.v --top $(TOP) --dir $(EQ_DIR) \
-	  --rtl rtl/$(TOP).sv $(foreach u,$(EQ_UNITS),--unit $(call eq_unit_arg,$u)) \
+	  && $(call eq_job_file,$(EQ_DIR)/$(u)_unit,pag_$u);)
+	@$(GATESYN) ports $(addprefix --top pag_,$(EQ_UNITS)) $(addprefix -G ,$(call build_params,$(NETLIST_BUILD))) \
+	  -f $(call build_files,$(NETLIST_BUILD)) -o $(EQ_DIR)/ports.json > $(EQ_DIR)/ports.log 2>&1 \
+	  && $(GATESYN) json $(addprefix --lib ,$(SYNTH_LIBS)) --top $(TOP) -o $(EQ_DIR)/netlist.json \
+	  $(NETLIST_SYNTH)/$(TOP).hier.v > $(EQ_DIR)/json.log 2>&1 \
+	  || { echo "eqcheck: reading the ports or the netlist failed, see $(EQ_DIR)/*.log"; exit 1; }
+	@$(EQUNITS) --netlist $(NETLIST_SYNTH)/$(TOP).hier.v --json $(EQ_DIR)/netlist.json \
+	  --ports $(EQ_DIR)/ports.json --top $(TOP) --dir $(EQ_DIR) --rtl rtl/$(TOP).sv \
+	  $(foreach u,$(EQ_UNITS),--unit $(call eq_unit_arg,$u)) \
 	  $(foreach j,$(EQ_JOBS),--job $(call eq_job,$j)) $(addprefix --assume ,$(EQ_ASSUME))
 	@$(foreach n,$(filter-out %_unit,$(EQ_NAMES)),$(EQ_REF) --top eq_$n -o $(EQ_DIR)/$n/in/ref.v \
 	  --findings $(EQ_DIR)/$n/in/findings.txt \
@@ -158,12 +181,14 @@ eqcheck-prepare:
 	  $(EQ_DIR)/$n/wrapper.sv > $(EQ_DIR)/$n/ref.log 2>&1 \
 	  || { echo "eqcheck: reference of eq_$n failed"; exit 1; }; \
 	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$n/in/stages; \
-	  $(EQUNITS) job --job $(EQ_DIR)/$n/job.yaml --top eq_$n $(addprefix --lib ,$(SYNTH_LIBS)) \
-	    --wall $(EQ_WALL) --threads $(EQ_THREADS) --rss $(EQ_RSS_GB) \
-	    $(if $(filter $n,$(EQ_RACE_HOLD)),--race-hold) $(if $(filter $n,$(EQ_FROM_RESET)),--reset rst_n);)
+	  $(call eq_job_file,$(EQ_DIR)/$n,eq_$n,$(call eq_keys,$n));)
 
 # The checker refuses paths through symbolic links, so it runs in the real
-# folder of each job.
+# folder of each job. Only exit code 0 passes.
 $(EQ_RUNS): eqcheck-job-%: eqcheck-prepare
-	@$(EQUNITS) run --dir "$$(cd $(EQ_DIR)/$* 2>/dev/null && pwd -P)" --name $* \
-	  --timeout $$(( $(EQ_WALL) + 600 )) -- $(EQCHECK) --config job.yaml
+	@cd $(EQ_DIR)/$* 2> /dev/null && cd "$$(pwd -P)" && rm -f status && start=$$(date +%s) \
+	  && { timeout $$(( $(EQ_WALL) + 600 )) $(EQCHECK) --config job.yaml > run.log 2>&1; code=$$?; } \
+	  && verdict="$$(grep -o 'Verdict: .*' run.log | tail -n 1)" \
+	  && printf '%-6s %-16s %6s s  exit %s  %s\n' "$$([ $$code -eq 0 ] && echo pass || echo fail)" $* \
+	     $$(( $$(date +%s) - start )) "$$code" "$${verdict#Verdict: }" | cut -c 1-200 | tee status \
+	  || echo "fail   $* has no job folder"
