@@ -52,12 +52,14 @@ netlist-sim-run:
 # with its buffers left out, so the ports that synthesis added to a unit get
 # their copies of other signals. Output bits that nothing reads are left out
 # of both sides, and so are signals that stay between the units of one job,
-# which synthesis may change where their reader ignores them. The top holds only buffers, inverters, ties and units, and
-# equnits.py checks that it connects each unit port bit to the signal that
-# the RTL top connects. Where synthesis took a tie or an equal signal of the
-# producing unit instead, that unit's job gets one more output, which
-# compares the two. The stages and the netlist with its kept modules come
-# from the same run as the flat netlist: make synth-full_rh SYNTH_STAGES=1.
+# which synthesis may change where their reader ignores them. The top holds
+# only buffers, inverters, ties and units, and equnits.py checks that it
+# connects each unit port bit to the signal that the RTL top connects. Where
+# synthesis took a tie or an equal signal of the producing unit instead, that
+# unit's job gets one more output, which compares the two. The stages and the
+# netlist with its kept modules come from the same run as the flat netlist:
+# make synth-full_rh SYNTH_STAGES=1. One job alone, after eqcheck-prepare:
+# make -o eqcheck-prepare eqcheck-job-<job>.
 EQUNITS    := $(PYTHON) tools/equnits.py
 eq_empty   :=
 eq_space   := $(eq_empty) $(eq_empty)
@@ -117,8 +119,11 @@ EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
              seq_wstore_bank_count[3]=0 seq_wstore_bank_count[7]=0 \
              rst_tmr_n[2:0]=rst_sync_n[0]
 
-# Jobs proved from a reset of the block. The synchronizer's copies agree only
-# once rst_n has been low, and the units' jobs take them for one signal.
+# Jobs proved from a reset of the block, as job=reset input. The
+# synchronizer's copies agree only once rst_n has been low, and the units'
+# jobs take them for one signal. pag_wstore with pag_mon starts from its
+# units' reset, as in the block, so that no power-up state of the candidate
+# counts.
 EQ_FROM_RESET ?= rst_sync=rst_n wstore_mon=rst_sync_n
 
 # Jobs in which a reset may not end at a clock edge (race: hold). The units'
