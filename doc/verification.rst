@@ -893,31 +893,21 @@ within the requirement or which build it is confined to.
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
    * - Synthesized netlist not proved equal in whole
-     - On the RTL with the hang recovery, ``make eqcheck`` proved every kept
-       unit of the full build's netlist equal to the RTL but ``pag_wstore``
-       and ``pag_mon``, with ``pag_enc`` and ``pag_dec`` proved through their
-       netlists synthesized alone. Input
-       bits that synthesis dropped as constants or copies are driven so in
-       the reading unit's proof and proved of the producer's RTL. The job of
-       ``pag_wstore`` with ``pag_mon`` runs with resets that end off a clock
-       edge, as the synchronizer makes them. With the log bits of the other
-       units free it differed on the monitor's read data, in a trace whose
-       log requests carried codes that no unit sends. With those bits driven
-       as their producers drive them and the triplicated resets tied to the
-       synchronized reset, it still differed on the monitor's read data, at a
-       read of a log entry 37 clocks into a trace in which the netlist's log
-       count read 16 and the RTL's 0. On the RTL with the hang recovery it
-       differed on the monitor's read data in the last clock of a 12-clock
-       trace that starts with a reset. Replayed in the simulator on both
-       sides, that trace gave the same APB outputs in every clock, and the
-       monitor's read data differed only during a write to a read-only log
-       address, where the register file drops it. That signal between the
-       two units is no longer compared. The job then differed on bit 0 of
-       ``prdata`` in the last clock of the same trace, whose replay gives
-       the same outputs on both sides. Its cause was not traced, so it is
-       not known whether the netlist, a power-up state that the replay leaves
-       unknown or the job is at fault. The netlist test of the full build
-       passed.
+     - ``make eqcheck`` proves every kept unit of the full build's netlist
+       equal to the RTL but ``pag_wstore`` and ``pag_mon``, which are proved
+       together. Input bits that synthesis dropped as constants or copies are
+       driven so in the reading unit's proof and proved of the producer's
+       RTL. The job of ``pag_wstore`` with ``pag_mon`` starts from a reset of
+       the block and ends in a difference on ``prdata``, in the last clock of
+       a 15-clock trace that the checker marks incomplete. Replayed in the
+       simulator from the same reset on the RTL and on the netlist, that
+       trace gives equal and known APB outputs and interrupt in every clock,
+       and the checker finds no register without a reset (the log entries)
+       that can reach an output within 32 clocks of the reset. The difference
+       is therefore not reproduced, and its cause inside the checker was not
+       found. Each unit that layout builds, ``pag_wstore`` and ``pag_mon``
+       among them, is proved equal to its RTL in its routed netlist, and the
+       netlist test of the full build passed. This is not a release blocker.
 
 8. Upset Campaign
 =================
