@@ -25,23 +25,24 @@ SRAM_CORE_MODELS = $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
 
 .PHONY: netlist-sim netlist-sim-run
 netlist-sim: netlist-sim-run
-	@$(FLOWRUN) summary --dir $(NETLIST_DIR) --tests '$(NETLIST_TEST)' --sims netlist \
-	  $(NETLIST_TEST).netlist
+	@$(call run_summary,$(NETLIST_DIR),,$(NETLIST_TEST),netlist,$(NETLIST_TEST).netlist)
 
 # Runs on the netlist that is there; make synth-full_rh writes it.
 netlist-sim-run:
 	@mkdir -p $(NETLIST_DIR)
-	@$(FLOWRUN) run --name $(NETLIST_TEST) --sim netlist --dir $(NETLIST_DIR) \
-	  --seed $(NETLIST_SEED) --timeout $(NETLIST_TIMEOUT) --top $(TB_TOP) \
-	  --pass-names '$(NETLIST_TEST)' \
-	  --needs '$(NETLIST_SYNTH)/$(TOP).v $(NETLIST_FILES) $(TB_MODEL_C) $(CELL_MODELS) $(SRAM_CORE_MODELS)' \
-	  --sim-state $(NETLIST_DIR)/$(NETLIST_TEST).poppy.state -- \
-	  $(POPPY) sim -DPAG_NETLIST -DFUNCTIONAL -nospecify \
-	  -f $(NETLIST_FILES) $(NETLIST_SYNTH)/$(TOP).v \
-	  $(addprefix -v ,$(CELL_MODELS) $(SRAM_CORE_MODELS)) -y $(SRAM_MODELS) +libext+.v \
-	  $(TB_MODEL_C) --top $(TB_TOP) --seed $(NETLIST_SEED) --threads $(POPPY_THREADS) \
-	  --status $(NETLIST_DIR)/$(NETLIST_TEST).poppy.state --status-ended \
-	  +test=$(NETLIST_TEST) +seed=$(NETLIST_SEED)
+	@state=$(NETLIST_DIR)/$(NETLIST_TEST).poppy.state; rm -f $$state; \
+	$(call run_start,$(NETLIST_DIR),$(NETLIST_TEST).netlist,$(NETLIST_SEED),$(NETLIST_SYNTH)/$(TOP).v $(NETLIST_FILES) $(TB_MODEL_C) $(CELL_MODELS) $(SRAM_CORE_MODELS),$(TB_TOP)); \
+	if [ -z "$$word" ]; then \
+	  timeout -k 10 $(NETLIST_TIMEOUT) $(POPPY) sim -DPAG_NETLIST -DFUNCTIONAL -nospecify \
+	    -f $(NETLIST_FILES) $(NETLIST_SYNTH)/$(TOP).v \
+	    $(addprefix -v ,$(CELL_MODELS) $(SRAM_CORE_MODELS)) -y $(SRAM_MODELS) +libext+.v \
+	    $(TB_MODEL_C) --top $(TB_TOP) --seed $(NETLIST_SEED) --threads $(POPPY_THREADS) \
+	    --status $$state --status-ended \
+	    +test=$(NETLIST_TEST) +seed=$(NETLIST_SEED) > $$log 2>&1; code=$$?; \
+	  $(poppy_ended); \
+	fi; \
+	$(call run_judge,$(NETLIST_TEST)); \
+	$(call run_end,$(NETLIST_TEST).netlist)
 
 # -----------------------------------------------------------------------------
 # Equivalence of the synthesized netlist, unit by unit
