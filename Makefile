@@ -132,8 +132,11 @@ model-test:
 	$(CC) -O2 -std=c11 -Wall -Wextra -Werror -DPAG_MODEL_SELFTEST -o $(MODEL_TEST) $(TB_MODEL_C)
 	$(MODEL_TEST)
 
+# The mutant copies take MUTANT_JOBS test runs at once.
+MUTANT_JOBS ?= $(shell nproc)
+
 mutants:
-	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)
+	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR) --jobs $(MUTANT_JOBS)
 
 # -----------------------------------------------------------------------------
 # Coverage

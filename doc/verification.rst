@@ -698,6 +698,17 @@ outside that fan-out, so that a proof takes seconds. At most two rows may be
 waived. The rows that are proved or waived are listed in the following
 table.
 
+``scripts/mutants.py run`` runs the rows of the units listed in
+``dv/mutants/enabled.txt``, ``MUTANT_JOBS`` copies at a time (every core by
+default). Each test first runs on an unmutated copy and must pass there. The
+target prints one line for each row and the count of passed, failed and
+waived rows (``build/mutants/summary.txt``). It fails on a survivor, on a
+test that does not pass on the design, on a row whose old text is not found
+exactly once within 25 lines of its line, on a proof that does not read the
+mutated file or does not end with a proof, on a time-out, and on more than
+two waived rows in the table. ``scripts/mutants.py draw`` adds rows, half of
+them on control lines, from lines drawn with ``shuf`` on a fixed seed.
+
 ====== ================================= ========================== ===============================================
 Row    Change                            Outcome                    Reason
 ====== ================================= ========================== ===============================================
