@@ -142,14 +142,85 @@ mutants:
 # Coverage
 # -----------------------------------------------------------------------------
 # Line, branch and cover-point coverage from the Verilator runs of make test,
-# whose images are built with VL_COVERAGE_FLAGS. Each run leaves
-# build/tests/<test>.coverage.dat.
-COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+# whose images are built with VL_COVERAGE_FLAGS and the exclusions of
+# dv/coverage.vlt. Each run leaves build/tests/<test>.coverage.dat.
+# verilator_coverage merges them and writes lcov data, lines from the line
+# and branch points and branches from the branch points, and lcov prints the
+# totals of each unit and of rtl/. coverage-report reads the data that is
+# there without running the tests again.
+VL_COVERAGE    ?= verilator_coverage
+LCOV           ?= lcov
+COVERAGE_LIMIT ?= 90
+COVERAGE_TESTS ?= $(VERILATOR_TESTS)
+COVERAGE_DIR   := $(BUILD_DIR)/coverage
+COVERAGE_DATA   = $(foreach t,$(COVERAGE_TESTS),$(TEST_DIR)/$t.coverage.dat)
+COVERAGE_UNITS := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard rtl/*/*.sv)))))
 
-coverage: $(addprefix run-,$(addsuffix .verilator,$(VERILATOR_TESTS)))
-	@$(PYTHON) scripts/coverage.py --dir $(TEST_DIR) --tests '$(VERILATOR_TESTS)' \
-	  --exclusions $(COVERAGE_EXCLUSIONS) --summary $(TEST_DIR)/coverage.txt \
-	  --missed $(TEST_DIR)/coverage_missed.txt
+.PHONY: coverage-report
+coverage: $(addprefix run-,$(addsuffix .verilator,$(COVERAGE_TESTS)))
+	@$(MAKE) --no-print-directory coverage-report
+
+# Data files
+# verilator_coverage reads an empty or garbled file without a word, so each
+# file must hold the format's header and nothing but point records.
+coverage-report:
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@for file in $(COVERAGE_DATA); do \
+	  if [ ! -s $$file ] || ! head -n 1 $$file | grep -qx '# SystemC::Coverage-3' \
+	      || grep -qv -e '^# SystemC::Coverage-3$$' -e "^C '.*' [0-9][0-9]*$$" $$file; then \
+	    echo "FAIL coverage data $$file is missing, empty or garbled"; exit 1; \
+	  fi; \
+	done
+
+# Exclusions
+# Verilator takes a line range that holds no code without a word, so each
+# range must lie inside its file and start on a line of code.
+	@awk '$$1 == "coverage_off" && $$4 == "-lines" { \
+	  file = $$3; gsub(/"/, "", file); split($$5, range, "-"); line = 0; text = ""; \
+	  while ((getline source < file) > 0) if (++line == range[1]) text = source; \
+	  close(file); \
+	  if (text !~ /[A-Za-z]/ || line < range[range[2] ? 2 : 1]) { \
+	    print "FAIL " FILENAME ": " file " lines " $$5 " are not lines of code"; bad = 1 } } \
+	  END { exit bad }' dv/coverage.vlt dv/coverage_top.vlt
+
+# Line and branch figures
+	$(VL_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)
+	$(VL_COVERAGE) --filter-type line --write-info $(COVERAGE_DIR)/line.info $(COVERAGE_DIR)/merged.dat
+	$(VL_COVERAGE) --filter-type branch --write-info $(COVERAGE_DIR)/branch.info $(COVERAGE_DIR)/merged.dat
+	$(LCOV) --quiet --add-tracefile $(COVERAGE_DIR)/line.info \
+	  --add-tracefile $(COVERAGE_DIR)/branch.info --output-file $(COVERAGE_DIR)/lines.info
+	@printf '%-10s %-34s %s\n' Unit Lines Branches
+	@cd $(COVERAGE_DIR) && for unit in $(COVERAGE_UNITS) total; do \
+	  files="rtl/$$unit/*"; [ $$unit = total ] && files="rtl/*"; \
+	  $(LCOV) --summary lines.info --include "$$files" > $$unit.lines 2>&1; \
+	  $(LCOV) --summary branch.info --include "$$files" --branch-coverage > $$unit.branches 2>&1; \
+	  printf '%-10s %-34s %s\n' $$unit "$$(grep -h 'lines\.\.\.' $$unit.lines | cut -d: -f2)" \
+	    "$$(grep -h 'branches\.\.\.' $$unit.branches | cut -d: -f2)"; \
+	done | tee figures.txt
+	@awk -v limit=$(COVERAGE_LIMIT) 'NF != 11 || $$2 + 0 < limit || $$7 + 0 < limit { \
+	  print "FAIL " $$1 ": lines or branches under " limit " % or without data" }' \
+	  $(COVERAGE_DIR)/figures.txt > $(COVERAGE_DIR)/failures.txt
+
+# Cover points
+# Every legal bin of every covergroup named cp_* and every cover property
+# named cp_* must be hit. The annotated sources list each point under its
+# source line with its count, so illegal and ignored bins are told by the
+# line above them.
+	$(VL_COVERAGE) --annotate $(COVERAGE_DIR)/annotated --annotate-points --annotate-all \
+	  $(COVERAGE_DIR)/merged.dat > /dev/null
+	@find $(COVERAGE_DIR)/annotated -type f -exec cat {} + | awk ' \
+	  !/ point: / { skip = /(illegal|ignore)_bins/; next } \
+	  skip || !/ type=(covergroup|user) / || !/hier=[^ ]*cp_/ { next } \
+	  { hier = $$NF; sub(/^hier=/, "", hier); point = hier; \
+	    if (/ type=covergroup /) sub(/\.[^.]*$$/, "", point); \
+	    count = $$1 < 0 ? -$$1 : $$1; hits[point] += count; bin[hier] += count; owner[hier] = point } \
+	  END { for (b in bin) { bins[owner[b]]++; if (bin[b]) hit[owner[b]]++ } \
+	    for (p in hits) printf "%-60s %12d  bins %d of %d\n", p, hits[p], hit[p], bins[p] }' \
+	  | sort | tee $(COVERAGE_DIR)/points.txt
+	@awk '$$4 != $$6 { print "FAIL cover point " $$1 ": " $$4 " of " $$6 " bins hit" } \
+	  END { if (!NR) print "FAIL no cover point named cp_*" }' \
+	  $(COVERAGE_DIR)/points.txt >> $(COVERAGE_DIR)/failures.txt
+	@cat $(COVERAGE_DIR)/failures.txt; [ ! -s $(COVERAGE_DIR)/failures.txt ] && echo "PASS coverage"
 
 # Every shipped build at the slow corner, outside CI
 synth: $(SYNTH_RUNS)

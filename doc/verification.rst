@@ -368,10 +368,14 @@ is a covergroup or a cover property whose name starts with ``cp_``. The
 modes and causes are taken from the coder header of each block and from the
 decision's capture of its causes, the ROI and frame causes from the frame
 descriptor, and the rest from the ports, the log requests and the alarm
-causes of ``pag_mon``. ``make coverage`` reads every ``cp_`` point from the
-coverage data of the Verilator runs and fails on a count of 0. Illegal and
-ignored bins are marked by their type in that data and are not targets. An
-illegal bin that is hit fails the run on the team's simulator.
+causes of ``pag_mon``. ``make coverage`` takes the count of every bin and
+cover property named ``cp_*`` from the listing that ``verilator_coverage
+--annotate --annotate-points`` writes of the merged Verilator data, in which
+each point stands under its source line with its count. Bins declared on an
+``illegal_bins`` or ``ignore_bins`` line are not targets. The target prints
+each point's count and its bins hit (``build/coverage/points.txt``) and fails
+on a legal bin or cover property with a count of 0, and when no ``cp_`` point
+is found. An illegal bin that is hit fails the run on both simulators.
 
 Verilator ignores ``binsof``, so the cross of block mode and forcing
 cause is written as one coverpoint on the pair (8 x cause + mode), with every
@@ -387,12 +391,11 @@ only by a flip of the poison map itself (``poison_flip_rh0``). The upset
 tests sample no block modes, because an upset in the decision pipeline can
 produce a pair that a fault-free design never does.
 
-The cover points are listed in the following table, with the counts that
-``make coverage`` printed in the last clean-clone run of ``.ci/run`` (123
-Verilator runs). The count
-of a covergroup is the sum over its bins, with the bins hit beside it; the
-count of a cover property is the number of its matches. Every legal bin of
-every point was hit.
+The cover points are listed in the following table. The count of a
+coverpoint is the sum over its legal bins, with the bins hit beside it, and
+the count of a cover property is the number of its matches, both summed over
+every run. The counts of the full run are to be measured by ``make
+coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -407,77 +410,77 @@ every point was hit.
      - block mode (SKIP, LATENT, RAW, INTRA, substituted INTRA) against forcing cause (none, refresh, bad row, line-buffer error, reference double error, poison bit, first frame after reset, after restart, after ROI change)
      - covergroup, 12 bins
      - smoke, err_bad_crc, err_lb_double, err_ref_double_skip, poison_flip_rh0, restart_mid_frame, roi_change, roi_change_sizes, latent_e0 to latent_e3
-     - 105,008 (12 of 12 bins)
+     - to be measured by ``make coverage``
    * - ``cp_rate_level``
      - every level 0 to 7 reached, and left for another level
      - covergroup, 16 bins
      - noise_intra_backpressure, rate_control, latent_degraded
-     - 7,773 reached (8 of 8 bins), 133 left (8 of 8 bins)
+     - to be measured by ``make coverage``
    * - ``cp_ref_double_skip``
      - double reference error in a block whose other lines are within the SKIP bound and which has no other cause
      - cover property
      - err_ref_double_skip
-     - 2
+     - to be measured by ``make coverage``
    * - ``cp_swap_last_cycle_upset``
      - swap request in the cycle of a trailer beat, then a voter mismatch in ``pag_wstore`` within 8 cycles
      - cover property
      - latent_swap_upset
-     - 1
+     - to be measured by ``make coverage``
    * - ``cp_noise_intra_backpressure``
      - first frame after reset coded all INTRA, with the link held for 256 cycles or more while the input stalls behind it (also the separate backpressure item of the plan)
      - cover property
      - noise_intra_backpressure
-     - 3
+     - to be measured by ``make coverage``
    * - ``cp_crc_then_missing_trailer``
      - bad row CRC in a frame that is closed by the next header or the idle timeout
      - cover property
      - err_crc_then_missing_trailer
-     - 2
+     - to be measured by ``make coverage``
    * - ``cp_reset_mid_frame``
      - ``rst_n`` falls with a frame open at the input and a beat offered
      - cover property
      - reset_mid_frame
-     - 2
+     - to be measured by ``make coverage``
    * - ``cp_log_code``
      - every log code 0x01 to 0x0D requested
      - covergroup, 13 bins
      - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
-     - 288 (13 of 13 bins)
+     - to be measured by ``make coverage``
    * - ``cp_irq_bit``
      - every IRQ_STATUS bit 0 to 6 set by its cause
      - covergroup, 7 bins
      - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected
-     - 1,300 (7 of 7 bins)
+     - to be measured by ``make coverage``
    * - ``cp_reset_first_access``
      - after ``rst_n`` under traffic, an input beat, an APB transfer and an output word all complete at edge 4
      - cover property
      - reset_mid_frame
-     - 1
+     - to be measured by ``make coverage``
    * - ``cp_swap_last_cycle``
      - swap request in the cycle of a trailer beat
      - cover property
      - swap_lock, latent_swap_upset
-     - 4
+     - to be measured by ``make coverage``
    * - ``cp_roi_change``
      - ROI change between 8 x 8, 256 x 256 and a non-square size, each of the six transitions
      - covergroup, 6 bins
      - roi_change_sizes
-     - 13 (6 of 6 bins)
+     - to be measured by ``make coverage``
    * - ``cp_latent_e``
      - LATENT block coded at E = 0, 1, 2 and 3
      - covergroup, 4 bins
      - latent_e0 to latent_e3
-     - 5,326 (4 of 4 bins)
+     - to be measured by ``make coverage``
    * - ``cp_latent_rejected_bound``
      - valid LATENT result missing the bound at a block that reaches step 5
      - cover property
      - most full-build tests, e.g. smoke
-     - 63,255
+     - to be measured by ``make coverage``
    * - ``cp_latent_rejected_cost``
      - LATENT within the bound but not cheaper than the winner of step 4
      - cover property
      - rate_control
-     - 18
+     - to be measured by ``make coverage``
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
@@ -1171,94 +1174,122 @@ lost frames is at most four, within the refresh period plus one frame.
 
 ``make coverage`` merges the line and branch coverage of the RTL under
 ``rtl/`` over every Verilator run of ``make test``, so the unit tests and the
-top-level tests of the four shipped builds add to one count per source line.
-The images are built with the coverage options in ``VL_COVERAGE_FLAGS``, and
-each run leaves its counts in ``build/tests/<test>.coverage.dat``, which
-``scripts/coverage.py`` reads. No second set of images is built. The common
-cells of ``rtl/common`` are counted in the images of their own unit tests
-only. On the data of a clean CI run, leaving them out of every other unit
-image changed no line or branch figure of the merge, and it cut the CPU time
-of the ``wstore`` image by a third.
+top-level tests of the four shipped builds add to one count per point.
+The images are built with the coverage options in ``VL_COVERAGE_FLAGS`` and
+the exclusions of ``dv/coverage.vlt``, and each run leaves its counts in
+``build/tests/<test>.coverage.dat``. No second set of images is built. The
+common cells of ``rtl/common`` are counted in the images of their own unit
+tests only (``dv/coverage_top.vlt`` leaves them out of every other image). On
+the data of a clean CI run, leaving them out changed no line or branch figure
+of the merge, and it cut the CPU time of the ``wstore`` image by a third.
 
-A line is covered when any instance executed it in any run. Branches are
-the arms of every ``if``, ``case`` and conditional operator, the empty
-``else`` of an ``if`` without one included. The bound checkers
-(``rtl/*/*_assert.sv``) are left out. Cover points are the coverpoints and
-crosses of the testbench's covergroups and its ``cover property``
-statements whose names start with ``cp_``. A coverpoint's hit count is the
-sum over its bins, over every run.
+The figures are those that the standard tools print. The target runs the
+following commands, with their output in ``build/coverage``:
 
-The target fails when a data file is missing, empty or holds a line that the
-script cannot parse, when lines or branches in total fall under 90 %, when an
-exclusion is malformed, matches nothing or leaves a file without any point,
-and when no cover point named ``cp_*`` is found or one of them was never hit.
-Units under 90 % are listed but do not fail the target. The report is kept
-in ``build/tests/coverage.txt``, and every line and branch never reached in
-``build/tests/coverage_missed.txt``.
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Command
+     - Result
+   * - ``verilator_coverage --write``
+     - the merge of every run (``merged.dat``)
+   * - ``verilator_coverage --filter-type line --write-info``
+     - lcov data of the line points (``line.info``)
+   * - ``verilator_coverage --filter-type branch --write-info``
+     - lcov data of the branch points (``branch.info``)
+   * - ``lcov --add-tracefile``
+     - the union of both (``lines.info``)
+   * - ``lcov --summary --include 'rtl/UNIT/*'``
+     - lines of each unit from ``lines.info`` and branches from
+       ``branch.info``, and the same for all of ``rtl/`` (``figures.txt``)
+   * - ``verilator_coverage --annotate --annotate-points --annotate-all``
+     - every source with the count of each of its points (``annotated/``),
+       from which the cover points are read (section 4)
+
+lcov counts a line as hit when any point that covers it, in any instance and
+any run, was hit. A line is covered by a line point (a block of procedural
+statements) or a branch point (an arm of an ``if``, ``case`` or conditional
+operator, the empty ``else`` of an ``if`` included), over the lines of its
+block. Continuous assignments have no line point and count only through the
+arms of their conditional operators. Branches are the branch points as
+verilator_coverage exports them to lcov: each branch point of each instance
+counts once on every source line that two or more branch points cover. An arm
+that spans several lines or lies in several instances therefore counts more
+than once, and a line that a single branch point covers, such as a ``case``
+item of a unit instantiated once, carries no branch. Before this target used
+the tools' output, lines were counted from the line points alone and each arm
+once over all instances, so the figures of the two methods differ.
+
+The target fails when a data file is missing, empty or holds a line other
+than the format's header and point records (verilator_coverage reads such a
+file without a word), when verilator_coverage or lcov refuse the data, when
+an exclusion's line range does not lie inside its file or does not start on
+a line of code, when the lines or branches of any unit or of ``rtl/`` in
+total fall under 90 %, and when no cover point named ``cp_*`` is found or a
+legal bin of one was never hit. A unit without data fails as well.
+``make coverage-report`` reads the data that is there without running the
+tests, and ``COVERAGE_TESTS`` names the runs it reads.
 
 9.2 Exclusions
 --------------
 
-Exclusions are listed in ``dv/coverage_exclusions.txt``, each with its
-reason. They fall in three groups:
+Exclusions are ``coverage_off`` lines in ``dv/coverage.vlt``, each with its
+reason in a comment, and ``dv/coverage_top.vlt`` includes them. Verilator
+applies them when it builds an image, so a changed exclusion takes effect
+only in images built after the change. They fall in three groups:
 
 - Constant functions that run only while parameters are worked out (SECDED
   matrices, SRAM macro choice, correctable syndromes), which the simulator
   counts as never executed.
 - Default arms of ``case`` statements on 2-bit kinds with three values
-  (``pag_seq`` event kind, ``pag_link_pack`` word kind).
+  (``pag_seq`` event kind, ``pag_link_pack`` word kind, ``pag_ingest_parse``
+  beat kind and parse state).
 - ``if`` arms that end in a ``return``, which Verilator 5.052 never counts
   although the enclosing block counts more entries than the other arms
   (``pag_mode`` bound, ``pag_mon_log`` request tree, saturation in
-  ``pag_enc`` and ``pag_dec``).
+  ``pag_enc`` and ``pag_dec``, compander segments in ``pag_blockscan``).
+
+An exclusion covers whole lines, so on the lines of ``pag_mode`` and
+``pag_mon_log`` the empty ``else`` of the ``if`` is left out with the arm
+that ends in a return.
 
 9.3 Results
 -----------
 
-Verilator counts the lines of procedural statements. A continuous
-assignment has no line point and counts only through the arms of its
-conditional operators.
+The figures of the full run, per unit and in total, are to be measured by
+``make coverage``.
 
-In the last clean-clone run of ``.ci/run`` (on six cores that other jobs
-shared), ``make coverage`` read 123 Verilator runs: every unit test and the
-top-level tests of the four builds that run on Verilator. Only the product's
-top-level image (LATENT=1, RAD_HARD=1) carries line coverage, and the reduced
-builds' top-level images carry the cover points alone, to save CI time. It
-gave 1,103 of 1,103 lines (100.0 %) and 824 of 827 branches (99.6 %) after
-the exclusions (118 lines and 43 branches), and every legal bin of the 16
-cover points was hit. ``pag_top`` has no point of its own.
+The following table gives the figures that ``make coverage-report`` printed
+for the 25 Verilator runs of the unit tests alone, after the exclusions.
 
-The following table gives the figures of the merge of the unit tests alone
-after the exclusions (119 lines and 44 branches), before the last RTL
-changes.
-
-========== =============== ========= ================ =========
-Unit       Lines           %         Branches         %
-========== =============== ========= ================ =========
-ingest     163 of 163      100.0     88 of 90         97.8
-blockscan  48 of 48        100.0     36 of 36         100.0
-refstore   58 of 58        100.0     34 of 34         100.0
-enc        30 of 30        100.0     32 of 32         100.0
-dec        44 of 44        100.0     52 of 52         100.0
-mode       195 of 195      100.0     169 of 169       100.0
-bcode      180 of 180      100.0     107 of 107       100.0
-link       55 of 55        100.0     61 of 62         98.4
-wstore     109 of 109      100.0     88 of 90         97.8
-seq        81 of 81        100.0     53 of 53         100.0
-mon        107 of 107      100.0     46 of 46         100.0
-common     25 of 25        100.0     37 of 37         100.0
-top        0 of 0          (none)    0 of 0           (none)
-total      1,095 of 1,095  100.0     803 of 808       99.4
-========== =============== ========= ================ =========
+========== ================ ========= ================ =========
+Unit       Lines            %         Branches         %
+========== ================ ========= ================ =========
+bcode      306 of 306       100.0     276 of 276       100.0
+blockscan  91 of 91         100.0     116 of 116       100.0
+common     74 of 74         100.0     91 of 91         100.0
+dec        120 of 120       100.0     68 of 68         100.0
+enc        77 of 77         100.0     32 of 32         100.0
+ingest     256 of 256       100.0     254 of 258       98.4
+link       127 of 127       100.0     198 of 200       99.0
+mode       468 of 468       100.0     767 of 771       99.5
+mon        145 of 145       100.0     100 of 100       100.0
+refstore   120 of 120       100.0     152 of 152       100.0
+seq        157 of 157       100.0     188 of 188       100.0
+wstore     151 of 151       100.0     98 of 102        96.1
+total      2,092 of 2,092   100.0     2,340 of 2,354   99.4
+========== ================ ========= ================ =========
 
 The branches that no unit test reached are the saturation of the row beat
-count at 65,535 beats and the wait of a closing slice for queue space
-(``pag_ingest_parse``), the saturation of the link's quiet count
-(``pag_link_pack``), the out-of-range arm of the weight CRC read, which only
-an upset of the CRC index can reach (``pag_wstore_bank``), and the write of
-E in a LATENT=1 build (``pag_wstore_cfg``, whose unit test runs LATENT=0
-only). The ``wstore`` test was extended to write the ``SH_RC_T34``
-thresholds, which no unit test had reached.
+count and the wait of a closing slice for queue space (``pag_ingest_parse``),
+the saturation of the link's quiet count (``pag_link_pack``), the
+``latent_wins`` arm of the header's mode in the images of ``mode_latent`` and
+``mode_latent_rh0`` (``pag_mode``, counted for each image), the out-of-range arm of the weight CRC read, which only an
+upset of the CRC index can reach (``pag_wstore_bank``), and the write of E
+in a LATENT=1 build (``pag_wstore_cfg``, whose unit test runs LATENT=0
+only). The unit tests alone hit no ``cp_`` point, because the cover points
+are bound into the top-level testbench, so the target failed on them.
 
 9.4 Cost
 --------

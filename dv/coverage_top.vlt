@@ -3,9 +3,8 @@
 // ============================================================================
 `verilator_config
 
-// As in coverage.vlt. The common cells are counted in their own unit tests
-// only, because their instances in the triplicated state would grow the C++
-// of the top-level images by about a third.
-coverage_off -file "dv/*"
-coverage_off -file "rtl/*_assert.sv"
+// The common cells are counted in their own unit tests only, because their
+// instances in the triplicated state would grow the C++ of the top-level
+// images by about a third. Include paths are taken from the repository root.
+`include "dv/coverage.vlt"
 coverage_off -file "rtl/common/*"
