@@ -1258,7 +1258,14 @@ that ends in a return.
 -----------
 
 The figures of the full run, per unit and in total, are to be measured by
-``make coverage``.
+``make coverage``. The 25 unit runs together with the 80 top-level runs of
+the product's image (LATENT=1, RAD_HARD=1), without the reduced builds, gave
+2,092 of 2,092 lines (100.0 %) and 3,795 of 3,817 branches (99.4 %), every
+unit at 96.7 % of branches or more. Every cover point but two was complete.
+The bins ``poison_intra`` of ``cp_mode_cause`` and ``register_parity`` of
+``cp_log_code`` are hit only by tests of the RAD_HARD=0 build
+(``poison_flip_rh0``, ``reg_parity_once_rh0``), whose images were not part
+of that run, so the target failed on them as it should.
 
 The following table gives the figures that ``make coverage-report`` printed
 for the 25 Verilator runs of the unit tests alone, after the exclusions.
