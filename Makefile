@@ -117,7 +117,9 @@ TEST_FIRST := $(filter $(VL_TEST_IMAGES) $(TEST_RUNS), \
   vl-image-_top vl-image-_topLATENT0 vl-image-_topLATENT0_RAD_HARD0 \
   vl-image-_topRAD_HARD0 vl-image-wstore \
   $(addprefix run-,$(addsuffix .poppy,upset_campaign_0 upset_campaign_1 \
-    upset_campaign_2 upset_campaign_3 upset_unprotected workload_200)))
+    upset_campaign_2 upset_campaign_3 upset_unprotected workload_200 \
+    wdog_reset_recovery cf_credit_transient probe_backpressure_long \
+    probe_restart_phases upset_hang_recovery)))
 
 test: $(POPPY_MODEL_LIB) model-test $(TEST_FIRST) $(TEST_RUNS)
 	@$(call test_summary,$(TEST_RUN_NAMES),$(TEST_DIR)/summary.txt)

@@ -406,18 +406,24 @@ TOP_TESTS                               += upset_hang_recovery
 upset_hang_recovery.timeout             := 300
 
 # the same recovery from reset with no register write, and a held link
-# that restarts nothing
+# that restarts nothing. Each runs past the reset watchdog limit of 65,536
+# cycles at full ROI, so they run on the team's simulator only, like the
+# 200-frame workload.
 TOP_TESTS                               += wdog_reset_recovery
 wdog_reset_recovery.timeout             := 900
+wdog_reset_recovery.sims                := poppy
 
 TOP_TESTS                               += wdog_reset_pausing_link
 wdog_reset_pausing_link.timeout         := 600
+wdog_reset_pausing_link.sims            := poppy
 
 TOP_TESTS                               += wdog_reset_link_held
 wdog_reset_link_held.timeout            := 600
+wdog_reset_link_held.sims               := poppy
 
 TOP_TESTS                               += wdog_reset_noise_link
 wdog_reset_noise_link.timeout           := 600
+wdog_reset_noise_link.sims              := poppy
 
 # the packer's write count struck above the space of a full output buffer;
 # the strike deposits on register copies, which only the team's simulator
@@ -638,21 +644,27 @@ probe_idle_random.sims                  := poppy
 
 TOP_TESTS                               += probe_reset_values
 probe_reset_values.timeout              := 120
+probe_reset_values.sims                 := poppy
 
 TOP_TESTS                               += probe_restart_phases
 probe_restart_phases.timeout            := 600
+probe_restart_phases.sims               := poppy
 
 TOP_TESTS                               += probe_backpressure_long
 probe_backpressure_long.timeout         := 600
+probe_backpressure_long.sims            := poppy
 
 TOP_TESTS                               += probe_backpressure_flicker
 probe_backpressure_flicker.timeout      := 300
+probe_backpressure_flicker.sims         := poppy
 
 TOP_TESTS                               += probe_wdog_zero_limit
 probe_wdog_zero_limit.timeout           := 300
+probe_wdog_zero_limit.sims              := poppy
 
 TOP_TESTS                               += probe_wdog_reset_restart
 probe_wdog_reset_restart.timeout        := 300
+probe_wdog_reset_restart.sims           := poppy
 
 # -----------------------------------------------------------------------------
 # Known failures
