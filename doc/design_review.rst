@@ -38,7 +38,11 @@ every frame-end segment, steps the coder FIFO, output buffer, packet ring,
 packetizer, slice queue, line buffer, sequencer and watchdog per copy, refuses
 writes into a full queue and arms the watchdog restart at reset was read by a
 reviewer with no part in it, from the documents and the RTL, who added
-findings 70 to 73 and made no simulation run. The other cases worked through
+findings 70 to 73 and made no simulation run. Findings 41 to 47, 60 and 61
+were found while the fixes were made, by asking of every field that carries
+a frame end through a single-copy stage, of every counter loaded from its
+own voter and of every queue whether one upset or transient could hang the
+input or overflow the queue. The other cases worked through
 it showed no fault: a software or watchdog restart before the trailer, in
 the trailer's cycle, with the end record between sequencer and coder, with
 the end word pending in the packer and the link held, after the end word
@@ -238,10 +242,18 @@ The findings are listed in the following table.
        which the register is loaded reaches all three copies. Registers whose
        enable is tied high take every next state from one voter.
      - medium
-     - Not fixed. Weight bank counts are derived from the descriptor table
-       and cannot drift. The remaining registers are in the known-issues
-       list, and the synthesis check lists the tied registers apart.
-     - None.
+     - Fixed for every register whose wrong value could outlast the
+       refresh period plus one frame, hang or overflow a queue: the
+       sequencer state and phase, the ring pointer of ``pag_mode``, the
+       coder FIFO pointers, credit and admission timer, the packer's write
+       limit and count, the output buffer, packet ring and packetizer
+       counts, the slice queue and line-buffer state and the watchdog are
+       ``pag_tmr_loop`` registers, whose copies compute their own next
+       state. Weight bank counts are derived from the descriptor table
+       and cannot drift. The known-issues list gives the effect of a
+       transient in each register that is still loaded from one voter.
+     - ``cf_timer_zero``, ``link_guard_count``; the upset campaign draws
+       from the copies of every ``pag_tmr_loop`` register.
    * - 21
      - In RAD_HARD=0 with LATENT, a flipped active weight makes every later
        LATENT block decode differently from the receiver until software acts,
@@ -427,9 +439,8 @@ The findings are listed in the following table.
        coder is idle (no record in its FIFO or pipeline, no end pending,
        from voted state), and then every frame still started is retired, so
        a lost frame end is recovered by the watchdog restart and a late
-       done pulse cannot retire a reused tag. The recovery needs
-       CTRL.WDOG_RESTART_EN, whose reset value is 0 (interface section
-       10.3).
+       done pulse cannot retire a reused tag. The restart on expiry is
+       armed from reset (interface section 11.1).
      - ``upset_hang_recovery`` (deposits on ``done_q``, the end record in the
        sequencer's record register and the coder stages, with the watchdog
        restart enabled).
@@ -438,7 +449,7 @@ The findings are listed in the following table.
        decides which line-buffer column, or with ``last`` which whole half,
        is released. One flip of ``half``, ``active`` or ``line`` during a
        slice's last block leaves a column never released, and the parser
-       waits for it for good. The watchdog restart, off after reset, is the
+       waits for it for good. The watchdog restart, armed from reset, is the
        only way out. A flip of ``last`` or ``bcol`` on an earlier block
        releases columns still to be read, and the parser overwrites rows
        that are then coded as the picture with no flag.
@@ -624,6 +635,18 @@ The findings are listed in the following table.
        voter, on the port to the link, is outside this.
      - None in simulation. ``make formal-bcode_pack`` and
        ``make formal-bcode_progress`` pass on the new registers.
+   * - 47
+     - The watchdog cleared its count in every cycle with ``m_axis_tready``
+       low. A serializer that drops ready for a cycle now and then, as a
+       link with its own framing does, kept the count from ever reaching
+       WDOG_LIMIT, so a lost frame end behind such a link stalled the input
+       until ``rst_n`` although the restart was enabled.
+     - high
+     - Fixed. A cycle with ``m_axis_tready`` low holds the count, so output
+       backpressure neither counts nor hides a stall (interface section
+       11.1).
+     - ``wdog_reset_pausing_link``, ``probe_backpressure_flicker``, unit
+       test ``mon``.
    * - 60
      - The link's write pointer, occupancy and space, the packetizer's read
        pointer, word FIFO pointers, generator and sequence number, and the
