@@ -822,14 +822,14 @@ testbench whose ``pag_top`` is a stand-in with the same ports, and
 Each known issue is listed with its reason in the following table. The
 requirement that an upset corrupts decoded output for at most the refresh
 period plus one frame and that nothing hangs is met by the product build
-(LATENT=1, RAD_HARD=1) for an upset of one flip-flop or one RAM word, the
-upset that the requirements' campaign injects, with the register values
-of reset, which arm the watchdog restart. One row is outside that: a
-single-event transient in combinational logic that the three copies of a
-register share, which the local triplication of the requirements does not
-cover and of which one case corrupts data (the coder's admission timer).
-One row is a known hang of the product build: a zeroed frame-end segment
-length followed by a restart (design review finding 40). Where another item concerns upsets, the row says why its effect stays
+(LATENT=1, RAD_HARD=1) with the register values of reset, which arm the
+watchdog restart, for an upset of one flip-flop or one RAM word, the upset
+that the requirements' campaign injects. It is also met for a transient in
+the logic that the three copies of a register share, wherever such a
+transient could hang the input, overflow a queue or outlast that bound,
+because those registers compute each copy's next state on its own. No row
+below is a data corruption beyond that bound or a hang of the product build.
+Where a row concerns upsets or transients, it says why its effect stays
 within the requirement or which build it is confined to.
 
 .. list-table::
@@ -918,8 +918,20 @@ within the requirement or which build it is confined to.
        decodes the same. The weight store's bus and CRC read words, CRC
        index and pending flags reach only APB read data, so a transient
        gives one wrong weight read, or a wrong SH_W_CRC or ACT_W_CRC for
-       under 800 cycles until a complete pass ends. <credit, timer: see fifo>
-       <write limit: see pack> <watchdog: see wdog> One wrong value deposited
+       under 800 cycles until a complete pass ends. The coder FIFO pointers,
+       credit count and admission timer compute each copy's next value on
+       its own (finding 37), so a transient in the credit's output voter
+       reaches the sequencer for one cycle and can admit one record too
+       many, which the full FIFO refuses (row "Refused coder FIFO record").
+       The packer's write limit and write count are per copy (finding 46),
+       and a transient in the write count's output voter asks for up to
+       four words past the output buffer's space, which the buffer refuses,
+       so the stream lacks those words until the receiver finds the header
+       that a later packet's offset names (``link_guard_count``). The output
+       buffer, packet ring and packetizer counts are per copy as well
+       (finding 60). The watchdog count, expiry and fired flags are per copy,
+       and a transient in the expiry's output voter gives one spurious
+       restart, after which every frame accepted decodes exactly. One wrong value deposited
        into all three copies in a scratch copy of the top-level testbench
        showed each effect above on a running stream at 64 x 64 (quiet count
        set high and cleared, both port-open flags cleared, CRC index and
@@ -949,51 +961,59 @@ within the requirement or which build it is confined to.
        is cut to the field (finding 43). An upset that removes a frame end
        in the coder stages stalls the input until the watchdog restart,
        which retires the frame (findings 41 and 42, section 8.6).
-   * - Zeroed frame-end length and a restart hang the input
-     - Fixed, and no hang remains. The packer takes every frame-end
-       segment as one padded word and counts the end word from its padded
-       end, so a zeroed or changed length of a frame-end segment changes no
-       output bit, and a pending end word leaves once the output buffer has
-       room (design review finding 40). ``upset_hang_recovery`` points 7
-       and 8 clear the length and restart before the next header, by
-       COMMAND.RESTART and by the watchdog. Both resume with one restart,
-       and every frame from the refresh period plus one frame on decodes
-       exactly. On the RTL before the fix both stalled the input until the
-       end of the run.
-   * - Hang recovery needs CTRL.WDOG_RESTART_EN
-     - Closed. CTRL.WDOG_RESTART_EN now resets to 1 and WDOG_LIMIT to
-       65,536 cycles, 93 times the longest stall that legal operation
-       counts (interface specification, section 11.1), and cycles of
-       output backpressure hold the watchdog count rather than clear it.
-       A frame end lost to an upset in a single-copy pipeline register is
-       recovered by the watchdog restart with no register write after reset,
-       with the link always ready (``wdog_reset_recovery``) and pausing at
-       random (``wdog_reset_pausing_link``), and a link held for three times
-       WDOG_LIMIT restarts nothing (``wdog_reset_link_held``). Software that
-       clears the bit or writes WDOG_LIMIT to 0 must write COMMAND.RESTART
-       itself.
-   * - Coder admission timer read as 0 early
-     - Fixed in the timer itself: the coder's FIFO pointers, credit count
-       and admission timer compute each copy's next value from that copy's
-       feedback voter, so a transient there reaches one copy (design review
-       finding 37, microarchitecture section 3.3). The row stays because a
-       transient in the credit count's output voter, or a fault in the
-       sequencer, can still issue a record that meets a full coder FIFO.
-       The record is refused and handled as a coder FIFO error, and the
-       decoded output is wrong for at most the refresh period plus one
-       frame (interface section 11). A refused frame end stalls the input
-       until a watchdog restart, as any lost frame end does, so the bound
-       holds with CTRL.WDOG_RESTART_EN set. ``cf_timer_zero`` repeats the
+   * - Refused coder FIFO record
+     - The coder's FIFO pointers, credit count and admission timer compute
+       each copy's next value from that copy's feedback voter, so a
+       transient there reaches one copy (design review finding 37,
+       microarchitecture section 3.3). A transient in the credit count's
+       output voter, or a fault in the sequencer, can still issue a record
+       that meets a full coder FIFO. The record is refused and handled as a
+       coder FIFO error, and the decoded output is wrong for at most the
+       refresh period plus one frame (interface section 11), so this is
+       neither a corruption beyond the bound nor a hang. A refused frame end
+       stalls the input until the watchdog restart, which is armed from
+       reset. ``cf_timer_zero`` repeats the
        deposit of the finding into all three timer copies, and
        ``cf_credit_transient`` refuses a frame start, a frame end, a first
        and a last block. In both the FIFO held at most 8 records and at
        most two frames decoded wrong.
+   * - Refused output-buffer word not counted
+     - A word that the output buffer refuses, which only a transient on the
+       packer's write count can cause, is neither counted nor logged,
+       because no counter or log code of the register map describes it. The
+       stream lacks the word until the receiver resynchronizes at the header
+       that a later packet's offset names, within the refresh period plus
+       one frame (``link_guard_count``), so it is not a corruption beyond
+       the bound.
+   * - Lost slice events after a refused queue write
+     - A slice event refused by a full slice queue, which only a transient
+       can cause, is lost. A lost present slice stalls the input until the
+       watchdog restart, and a lost frame start leaves the frame without a
+       header and, after reset, a restart or a ROI change, without its
+       fresh and owed rows, so each row is wrong until its periodic refresh
+       (interface section 11, design review finding 71). Both stay within
+       the refresh period plus one frame and are recovered without
+       software. No test strikes the queue count.
+   * - Legal stall bound of the watchdog by derivation
+     - The bound of 682 counted cycles for the longest legal stall
+       (interface section 11.1) is derived from the specification and the
+       microarchitecture and was recomputed by the release review, not
+       proved. The most that any test measured is 19 counted cycles. A legal
+       stall would have to be 96 times longer than the bound to reach the
+       reset WDOG_LIMIT, so a spurious restart is not expected. A spurious
+       restart would lose the frames in flight and recover on the next frame.
+   * - Packetizer read-enable transient
+     - A transient on the packetizer's read enable, one net shared by the
+       read pointer and occupancy copies, moves both together, so the
+       buffer's accounting stays consistent. Its effect on packet boundaries
+       was not analysed. Packet CRCs and the header offsets bound a wrong
+       packet to the receiver's next resynchronization.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
    * - Coverage defects of Verilator 5.052
      - An ``if`` arm that ends in a ``return`` is never counted, so such
-       arms are excluded by name (section 9.2). With line coverage of the
+       arms are excluded by line in ``dv/coverage.vlt`` (section 9.2). With line coverage of the
        testbench, ``ingest_blockscan`` stopped on a null class handle that
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
