@@ -259,24 +259,31 @@ write makes the copies equal again, and that a feedback voter whose output
 is left free changes neither the output nor the two other copies.
 
 A register whose enable is tied to 1 has no hold path, and synthesis removes
-its feedback voters. Where such a register computes its next value from its
-own value, a transient in the output voter or in the next-state logic would
-reach all three copies. The sequencer state and slot phase and the ring
-pointer of ``pag_mode`` are therefore held in ``pag_tmr_loop``, whose copy c
+its feedback voters. Where such a register, or a counter or pointer loaded
+from its own value, would take one wrong next value into all three copies
+from a transient in the output voter or in the next-state logic, and that
+value could hang the input, overflow a queue or outlast the refresh period
+plus one frame, it is held in ``pag_tmr_loop``. Copy c of that register
 loads a next value that logic of its own computes from feedback voter c. A
 transient in that logic or voter then reaches one copy, which the next edge
-repairs, and the unit's outputs still come from the output voter. The
-sequencer keeps four instances of its record logic for this, one for each
-copy and one for the outputs.
+repairs, and the unit's outputs still come from the output voter. These are
+the sequencer state and slot phase (the sequencer keeps four instances of
+its record logic, one for each copy and one for the outputs), the ring
+pointer of ``pag_mode``, the coder FIFO pointers, credit count and admission
+timer, the packer's write limit and write count, the output buffer's write
+pointer, occupancy and space, the packet ring and packetizer counts, the
+slice queue pointers, the line buffer's column state and the watchdog
+count, expiry and fired flags. Each queue also refuses a write while it is
+full, which only a transient on its writer's side can cause (interface
+section 11).
 
-In the full build 17 registers of 208 bits remain written in every cycle
-from one voter, which the triplication check of ``make synth`` lists: the
-coder credit and admission timer, the packer's write limit, the packetizer
-quiet count and port-open flag, the weight store's port-open flag, bus and
-CRC read words, CRC index and pending flags, and the watchdog count, expiry
-and fired flags. Their copies all load one value from logic that they
-share, so a transient there reaches all three copies. The known-issues list
-of the test plan gives the effect of such a transient for each of them.
+The registers still loaded from one voter in every cycle are the
+packetizer's quiet count and port-open flag, the weight store's port-open
+flag, bus and CRC read words, CRC index and pending flags, and
+``pag_tmr_loop`` registers whose copies load a constant or a value computed
+from another register's copies, which the triplication check of ``make
+synth`` lists apart. The known-issues list of the test plan gives the effect
+of a transient in each of them.
 
 ``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
 each chain recovers alone and needs no feedback voter.
