@@ -1205,7 +1205,7 @@ for ``upset_unprotected``.
 The test ``upset_hang_recovery`` strikes the single carriers of a frame's
 retirement and of a line-buffer release, where the campaign and
 ``upset_unprotected`` never draw. It is one test on the full build that runs
-the seven points below one after the other, each after ``rst_n``, and
+the twelve points below one after the other, each after ``rst_n``, and
 ``+hang_point=N`` runs point N alone. Each run sets WDOG_LIMIT to 2,000 and
 CTRL.WDOG_RESTART_EN, sends 16 beamline frames of 32 x 32 pixels with the
 link ready, and strikes once two headers have been accepted, at the moment
@@ -1228,6 +1228,18 @@ Point Strike                                  Moment            Restart
 6     frame-end flag of the coder's last      end segment at    expected
       stage cleared, link held for 3,000      the packer
       cycles from the second header
+7     length of the held end segment          end segment at    software
+      cleared (32 to 0), link held, then      the packer, no
+      COMMAND.RESTART                         header after it
+8     the same, with the core held until the  the same          watchdog
+      watchdog restarts
+9     tag bit 0 of the end segment            end segment at    expected
+                                              the packer
+10    the walker's end beat turned into a     end beat          expected
+      frame header
+11    top bit of the packer's fill count      end word          software
+      cleared, then COMMAND.RESTART           pending, no
+                                              header after it
 ===== ======================================= ================= ===========
 
 Points 0 and 1 model the loss of a queued frame end that a voter cannot
@@ -1240,7 +1252,10 @@ from the model's error text and from the header on ``s_axis``.
 The results at seed 1 on the team's simulator
 (``make run-upset_hang_recovery.poppy``) are listed in the following table,
 for the RTL before and after the retirement sweep and the triplicated queue
-entries and done pulse. Before, the test was run with the queue and done
+entries and done pulse (points 0 to 6), and before and after the padded
+frame-end segment of design review finding 40 (points 7 to 11). Points 7,
+8 and 11 pause the source after six frames, so that no header follows the
+struck end before the restart. Before, the test was run with the queue and done
 strikes aimed at the single flops of that RTL, so points 0 and 2 are the same
 strike there.
 
@@ -1259,13 +1274,21 @@ Point Before                            After
       restart
 6     input stalled, 4 headers, 1       1 restart, every frame right
       restart
+7     input stalled after 60,000        1 restart, every frame right
+      cycles, 5 restarts
+8     input stalled after 60,000        1 restart, 1 expiry, frame 6 lost
+      cycles, 4 restarts                (discarded by the restart)
+9     not run                           1 restart, every frame right
+10    not run                           1 restart, frames 0 to 3 lost
+11    input stalled after 60,000        1 restart, frames 5 to 9 lost, 10 to
+      cycles, 5 restarts                15 right
 ===== ================================= =======================================
 
-The test took 35 s on the team's simulator, compilation included, and the
-run before took 316,100 cycles against 41,653 after. On Verilator
-(``make run-upset_hang_recovery.verilator``) the run gave the same results
-for every point in 17 s, once its testbench image was built. The span of wrong or
-lost frames is at most four, within the refresh period plus one frame.
+The test takes 35 to 52 s on the team's simulator, compilation included,
+and ``make test`` runs it on Verilator as well. The span of wrong or lost
+frames is at most five, within the refresh period plus one frame. In point
+11 the receiver loses its place until the next packet, which at 32 x 32
+holds several frames.
 
 9. Code Coverage
 ================
