@@ -205,6 +205,26 @@ wdog_reset_noise_link          no register write after reset, three noise
                                frames coded all INTRA with the link ready in
                                half the cycles: no expiry, no restart, every
                                frame exact, no counted stall above 700
+cf_timer_zero                  design review finding 37 at 128 x 128 with
+                               the link held: the three admission timer
+                               copies set to 0 one cycle after an admission.
+                               The coder FIFO never holds more than 8
+                               records, each refused record is counted and
+                               logged, and every frame from the refresh
+                               period plus one frame on decodes exactly
+cf_credit_transient            credit forced high for one slot with the coder
+                               FIFO full, once for a frame start, a frame
+                               end, a first and a last block: one record
+                               refused each time, counted and logged, the
+                               frame end recovered by the watchdog restart,
+                               at most two frames wrong
+link_guard_count               64 x 64, link held until the output buffer
+                               is full, then the three copies of the
+                               packer's write count set to 4 for one cycle:
+                               the buffer never takes more than its space,
+                               the refused words are not written, and every
+                               frame from the refresh period plus one frame
+                               on decodes exactly
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
 poison_flip_rh0                poison map bit flipped between frames: parity
@@ -1483,7 +1503,7 @@ workload_20_lite               The LATENT=0 image is compiled without
                                simulator. The other four top-level tests of
                                that build run on both, and the coverage was
                                the same without it.
-the 30 probe tests             They check registers, alarms, the log and the
+the 36 probe tests             They check registers, alarms, the log and the
 (``probe_*``)                  stream at the block's ports, which the team's
                                simulator checks in full. The line and branch
                                coverage that ``make coverage`` requires is
@@ -1496,5 +1516,14 @@ the 30 probe tests             They check registers, alarms, the log and the
                                seconds, from ``probe_apb_sweep_lite``, which
                                took 16 s on Verilator and 10 s on the team's
                                simulator.
+wdog_reset_recovery,           Each runs past the reset WDOG_LIMIT of 65,536
+wdog_reset_pausing_link,       cycles at full ROI, in 99 s or less on the
+wdog_reset_link_held,          team's simulator. The watchdog's count, hold
+wdog_reset_noise_link          and restart are covered on both simulators by
+                               unit test ``mon`` and the top-level
+                               ``watchdog_*`` tests.
+link_guard_count               The strike deposits on register copies,
+                               which only the team's simulator does in this
+                               testbench.
 ============================== =================================================
 
