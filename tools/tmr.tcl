@@ -7,10 +7,12 @@
 # alike. The cell of a register bit ends in a tag such as $_DFF_PN0_.
 set tmr_copy_name {^(.*)\.g_tmr\.copy([012])_q(?:\[([0-9]+)\])?(?:\$_.*)?$}
 
-# Cells walked back from a copy's D pin in search of its voter. The voter sits
-# behind the write multiplexer, so a few levels suffice, and the limit keeps
-# the walk out of the logic that computes the written value.
-set tmr_voter_levels 6
+# Cells walked back from a copy's D pin in search of its voter. The walk stops
+# at flops. In pag_tmr_reg the voter sits behind the write multiplexer, but in
+# pag_tmr_loop it sits behind the copy's own next-state logic, which in the
+# packer's write limit is more than six cells deep after synthesis of the
+# full build.
+set tmr_voter_levels 24
 
 proc tmr_copies {cells} {
   set copies [dict create]
