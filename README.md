@@ -21,39 +21,37 @@ on a 32-bit AXI4-Stream.
 
 ## Release status
 
-This tree is a candidate for release 1.0 and is not released. Every feature
-of the requirements is built in the four builds below and tested as the test
-plan (`doc/verification.rst`) describes; the measured results follow, each
-with the make target that measured it. It is not released because one known
-hang remains (design review finding 40): an upset that zeroes the length of a
-frame-end segment in a single-copy coder stage, followed by a restart before
-the next frame header, stops the input until `rst_n`.
+This tree is release 1.0. Every feature of the requirements is built in the
+four builds below and tested as the test plan (`doc/verification.rst`)
+describes, and the measured results follow, each with the make target that
+measured it. No known data corruption or hang of the product build
+(LATENT=1, RAD_HARD=1) remains: the known-issues list of the test plan says
+of each of its rows why it is neither.
 
-Apart from that case, the product build (LATENT=1, RAD_HARD=1) meets the
-requirement that an upset corrupts decoded output for at most the refresh
-period plus one frame and that nothing hangs, for an upset of one flip-flop
-or one RAM word, the upset that the requirements' campaign injects. The
-watchdog restart is armed from reset (CTRL.WDOG_RESTART_EN resets to 1 and
-WDOG_LIMIT to 65,536 cycles, above every legal stall), so the watchdog
-restarts the block after an upset that loses a frame end or a column
-release with no register write (`upset_hang_recovery`,
-`wdog_reset_recovery`). Software that clears the bit restarts the block
-itself when the watchdog interrupt comes.
+The product build meets the requirement that an upset corrupts decoded
+output for at most the refresh period plus one frame and that nothing hangs,
+for an upset of one flip-flop or one RAM word, the upset that the
+requirements' campaign injects, and for a transient in the logic that the
+three copies of a register share wherever such a transient could hang the
+input, overflow a queue or outlast that bound. Those registers compute each
+copy's next state on its own, and every queue refuses a write while it is
+full. The watchdog restart is armed from reset (CTRL.WDOG_RESTART_EN resets
+to 1 and WDOG_LIMIT to 65,536 cycles, 93 times the longest legal stall that
+it counts), and output backpressure holds its count, so an upset that loses
+a frame end or a column release is recovered with no register write
+(`upset_hang_recovery`, `wdog_reset_recovery`).
 
-The other limits, each in the known-issues list of `doc/verification.rst`
-with its reason:
+What was not done, each in the known-issues list of `doc/verification.rst`:
 
-- A single-event transient in combinational logic that the three copies of
-  a register share is outside the local triplication. One such case, in the
-  coder's admission timer, can corrupt data until the rows are refreshed.
-- The synthesized full build is proved equal to the RTL in 11 of 12 jobs;
-  the job of `pag_wstore` with `pag_mon` differs and its cause was not found.
-  Each unit's routed netlist is proved equal to its RTL, and the synthesized
-  full build passes the netlist test.
-- Synthesis keeps less than 1 ns of slack on some paths of every build; the
-  units as laid out keep at least 2.13 ns. The top level is not laid out as
-  one block, and KLayout DRC and LVS, simulation of a routed netlist and a
-  netlist upset run were not run.
+- The synthesized full build is proved equal to the RTL in 12 of 13 jobs;
+  the job of `pag_wstore` with `pag_mon` differs in a trace that simulation
+  does not reproduce, and its cause was not found. Each unit's routed
+  netlist, `pag_wstore` and `pag_mon` among them, is proved equal to its
+  RTL, and the synthesized full build passes the netlist test.
+- Synthesis keeps less than 1 ns of slack on some paths; the units as laid
+  out keep more. The top level is not laid out as one block, and KLayout DRC
+  and LVS, simulation of a routed netlist and a netlist upset run were not
+  run.
 
 ## Features
 
@@ -77,13 +75,19 @@ with its reason:
   packets with sequence number and CRC-32, idle fill and flush timeout.
 - APB4 register file with shadow and active configuration, two weight banks
   with a frame-count lock, counters, error log and alarm.
-- Triplicated control state with one feedback voter per copy (RAD_HARD=1), or
-  single copies with parity reported once per flip (RAD_HARD=0), where a
-  weight bank with a parity error gives no LATENT block until it is
-  rewritten. Coder FIFO errors are counted, logged and repaired by an owed
-  INTRA refresh of the block row in the next frame that delivers it.
-- Progress watchdog whose restart clears the line buffer and parser and
-  retires every frame whose end an upset lost, once the coder is idle.
+- Triplicated control state with one feedback voter per copy (RAD_HARD=1),
+  with counters, pointers and state machines that compute each copy's next
+  state on its own, or single copies with parity reported once per flip
+  (RAD_HARD=0), where a weight bank with a parity error gives no LATENT block
+  until it is rewritten. Coder FIFO errors, and a record refused by a full
+  coder FIFO, are counted, logged and repaired by an owed INTRA refresh of
+  the block row in the next frame that delivers it. Every queue refuses a
+  write while it is full.
+- Frame-end words padded to a word of their own, so that no upset in a
+  single-copy coder stage can leave an end word waiting for the next frame.
+- Progress watchdog, armed from reset, whose restart clears the line buffer
+  and parser and retires every frame whose end an upset lost, once the coder
+  is idle. Output backpressure holds its count.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the design review `doc/design_review.rst` and the test
@@ -122,7 +126,7 @@ without it.
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and progress, voting, the ingest row queue and the packetizer |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
-| `coverage` | line and branch coverage of `rtl/` and the `cp_` cover points, merged from the Verilator runs of `test`; fails under 90 % of lines or branches, on missing data and on a cover point never hit |
+| `coverage` | line and branch coverage of `rtl/` and the `cp_` cover points, merged from the Verilator runs of `test` by `verilator_coverage` and counted by `lcov`; fails when lines or branches of any unit or of `rtl/` fall under 90 %, on missing data and on a cover point never hit |
 | `eqcheck` | equivalence of the synthesized full build with the RTL, unit by unit, and the wiring of its top (outside CI, after `make synth-full_rh SYNTH_STAGES=1`) |
 | `netlist-sim` | test `smoke_backpressure` on the synthesized full build from unknown state (outside CI) |
 
