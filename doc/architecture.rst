@@ -277,13 +277,15 @@ count, expiry and fired flags. Each queue also refuses a write while it is
 full, which only a transient on its writer's side can cause (interface
 section 11).
 
-The registers still loaded from one voter in every cycle are the
-packetizer's quiet count and port-open flag, the weight store's port-open
-flag, bus and CRC read words, CRC index and pending flags, and
-``pag_tmr_loop`` registers whose copies load a constant or a value computed
-from another register's copies, which the triplication check of ``make
-synth`` lists apart. The known-issues list of the test plan gives the effect
-of a transient in each of them.
+In the full build the triplication check of ``make synth`` lists 13
+registers of 176 bits apart as written in every cycle without a feedback
+voter of their own. Eleven are loaded from one voter: the packetizer's quiet
+count and port-open flag, and the weight store's port-open flag and, in each
+bank, the bus and CRC read words and the CRC index and pending flags. The
+other two are the coder's credit count and the packer's write count, both
+``pag_tmr_loop`` registers whose copies load a value computed from other
+registers' copies of the same index. The known-issues list of the test plan
+gives the effect of a transient in each of them.
 
 ``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
 each chain recovers alone and needs no feedback voter.

@@ -510,9 +510,9 @@ The findings are listed in the following table.
        and the ring pointer of ``pag_mode``, and the known issues give 342
        and 346 bits.
      - low
-     - Fixed in the documents. Microarchitecture section 6, the README and
-       the known issues give the list and figure of the ``make synth``
-       report: 20 registers, 354 bits in the full build.
+     - Fixed in the documents. Microarchitecture section 6 and the known
+       issues give the list and figure of the ``make synth`` report: 13
+       registers, 176 bits in the full build of this release.
      - ``make synth`` (triplication check listing).
    * - 40
      - The sweep after a restart waits until the coder is idle, and the

@@ -859,22 +859,23 @@ within the requirement or which build it is confined to.
    * - Issue
      - Reason
    * - Synthesis margin under 1 ns
-     - ``make synth`` meets 64 MHz at the slow corner on every build, but not
-       with 1 ns to spare on every path. On the RTL with the hang recovery,
-       the estimate after repair leaves 0.33 ns in the full build on the
-       reference read paths against their budget of the period less 1 ns,
-       and ideal clocks before repair leave 0.23 ns on the reference SRAM to
-       SECDED flag path. In the RAD_HARD=1 lite build the estimate leaves
-       0.004 ns on the path from the packer's write limit into the coder's
-       word stage, and with ideal clocks the reference SRAM to SECDED flag
-       path misses its budget by 0.79 ns. The RAD_HARD=0 builds keep 0.69 ns
-       (full, the monitor's counters) and 0.84 ns (lite, the packer's write
-       limit) by the estimate. The figures move by a few tenths of a
-       nanosecond from run to run. The README gives the figures of each
-       build. Laid out unit by unit (``make pnr``), every unit meets both
-       corners with at least 2.13 ns of setup slack at the slow corner
-       (``pag_wstore``), and the reference read path of ``pag_refstore``
-       keeps 3.33 ns. The top level is not laid out as one block.
+     - ``make synth`` meets 64 MHz at the slow corner on every build by the
+       layout estimate after repair, but not with 1 ns to spare on every
+       path. On the RTL of this release the estimate leaves 0.12 ns in the
+       full build on the reference read path against its budget of the
+       period less 1 ns, 0.42 ns in the RAD_HARD=0 full build and 0.03 ns in
+       the RAD_HARD=1 lite build on the path from the packer's per-copy write
+       limit into the coder's word stage, and 0.11 ns in the RAD_HARD=0 lite
+       build on the reference read path. With ideal clocks before repair
+       the reference SRAM to SECDED flag path misses its budget by 1.10 ns
+       (full) and 0.62 ns (RAD_HARD=1 lite). The figures move by a few
+       tenths of a nanosecond from run to run, and the README gives the
+       figures of each build. Laid out unit by unit (``make pnr``), every
+       unit meets both corners with at least 2.35 ns of setup slack at the
+       slow corner (``pag_wstore``), and the reference read path of
+       ``pag_refstore`` keeps 3.33 ns. The top level is not laid out as one
+       block, so this is a margin to watch at top-level layout and neither a
+       data corruption nor a hang.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist

@@ -159,23 +159,26 @@ from the full build unless the row says otherwise.
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
-build, all from `make synth` on the RTL with the hang recovery. The estimate
-slack is the synthesis tool's estimate with wires after repair. Paths from the
+build, all from `make synth` on the RTL of this release. The estimate slack is
+the synthesis tool's estimate with wires after repair. Paths from the
 reference SRAMs are budgeted at the clock period less 1 ns
 (`syn/pag_top.sdc`), so their slack counts against that budget.
 
 | Build     | Cells   | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|---------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 798,417 | 79,958     | 27          | 14.59      | +0.33 (reference read budget)     | +0.23                                  |
-| `full_nr` | 379,739 | 46,165     | 29          | 9.96       | +0.69                             | +0.56                                  |
-| `lite_rh` | 638,228 | 71,818     | 27          | 12.71      | +0.00                             | -0.79                                  |
-| `lite_nr` | 225,461 | 38,004     | 29          | 8.14       | +0.84                             | +1.59                                  |
+| `full_rh` | 787,009 | 80,000     | 27          | 14.48      | +0.12 (reference read budget)     | -1.10 (reference read budget)          |
+| `full_nr` | 380,321 | 46,178     | 29          | 9.97       | +0.42                             | +1.01                                  |
+| `lite_rh` | 629,501 | 71,860     | 27          | 12.63      | +0.03                             | -0.62 (reference read budget)          |
+| `lite_nr` | 226,120 | 38,017     | 29          | 8.15       | +0.11 (reference read budget)     | +1.06                                  |
 
 Every build meets 64 MHz by the estimate, but not every path keeps the 1 ns
-of margin that layout should have. The paths under 1 ns are listed in the
-known-issues list, and their figures move by a few tenths of a nanosecond from
-run to run. The triplicated registers and their per-copy voters are most of
-the area of `pag_wstore`, which holds the two weight banks.
+of margin that layout should have: the reference read paths against their
+budget and the path from the packer's per-copy write limit into the coder's
+word stage. These are listed in the known-issues list, and their figures move
+by a few tenths of a nanosecond from run to run. Laid out unit by unit, every
+unit keeps at least 2.35 ns of setup slack at the slow corner. The
+triplicated registers and their per-copy voters are most of the area of
+`pag_wstore`, which holds the two weight banks.
 
 ## Layout
 
@@ -189,38 +192,36 @@ all end points; no unit has negative total slack).
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|
-| `pag_ingest`    | 11,231  | 0  | 43.2 % | +3.91 | +0.47 | +5.28 | +0.20 | 0 | 0 | yes |
-| `pag_blockscan` | 5,557   | 4  | 20.7 % | +4.96 | +0.23 | +8.78 | +0.15 | 0 | 0 | yes |
+| `pag_ingest`    | 11,293  | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes |
+| `pag_blockscan` | 6,004   | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes |
 | `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes |
 | `pag_enc`       | 101,747 | 0  | 24.5 % | +2.51 | +0.47 | +7.49 | +0.20 | 0 | 0 | yes |
 | `pag_dec`       | 96,243  | 0  | 24.8 % | +3.54 | +0.47 | +7.92 | +0.18 | 0 | 0 | yes |
-| `pag_mode`      | 41,961  | 0  | 54.1 % | +6.45 | +0.36 | +9.07 | +0.14 | 0 | 0 | yes |
-| `pag_bcode`     | 34,377  | 3  | 36.9 % | +4.17 | +0.34 | +5.39 | +0.17 | 0 | 0 | yes |
-| `pag_link`      | 11,373  | 8  | 30.8 % | +6.13 | +0.36 | +9.03 | +0.14 | 0 | 0 | yes |
-| `pag_wstore`    | 516,753 | 0  | 42.4 % | +2.13 | +0.46 | +4.66 | +0.20 | 0 | 0 | yes |
-| `pag_seq`       | 23,675  | 0  | 54.0 % | +3.10 | +0.48 | +4.92 | +0.20 | 0 | 0 | yes |
-| `pag_mon`       | 13,174  | 0  | 53.6 % | +2.81 | +0.47 | +4.84 | +0.20 | 0 | 0 | yes |
+| `pag_mode`      | 42,561  | 0  | 54.4 % | +5.95 | +0.47 | +8.91 | +0.17 | 0 | 0 | yes |
+| `pag_bcode`     | 35,963  | 3  | 36.7 % | +4.25 | +0.32 | +5.41 | +0.11 | 0 | 0 | yes |
+| `pag_link`      | 12,647  | 8  | 31.1 % | +5.38 | +0.47 | +8.65 | +0.20 | 0 | 0 | yes |
+| `pag_wstore`    | 515,903 | 0  | 42.5 % | +2.35 | +0.47 | +4.60 | +0.20 | 0 | 0 | yes |
+| `pag_seq`       | 27,089  | 0  | 53.8 % | +3.53 | +0.48 | +5.10 | +0.20 | 0 | 0 | yes |
+| `pag_mon`       | 13,466  | 0  | 53.7 % | +2.37 | +0.48 | +4.67 | +0.19 | 0 | 0 | yes |
 
-`pag_seq`, `pag_bcode`, `pag_mode` and `pag_wstore` were laid out again after
-the coder-drain and weight-bank containment changes, and `pag_ingest`,
-`pag_seq` and `pag_bcode` once more after the hang recovery. The other units
-changed since their layouts only in their checkers, which synthesis does not
-read, so their figures stand. `pag_wstore` takes a larger core (42.4 %
-utilization) with its weight-bank pins on every other track of two layers
-each way: with a pin on every track the router left over a thousand spacing
-faults at its edges in two attempts. The equivalence checker proved the
-routed netlists equal to their RTL (all eleven), and the triplication check
-passed on the routed netlists of the nine units with triplicated state: three
-flip-flops for every protected bit after layout repair, each fed by a
-feedback voter of its own except in the registers written in every cycle.
-Timing repair in `pag_wstore` runs without pin swapping, which had rebuilt
-the feedback voter of one copy of one bit in an earlier layout. `make
-pnr-report` printed the table above and passed. KLayout DRC and LVS were not run.
+Every unit was synthesized and laid out again from the RTL of this release,
+the three whose RTL did not change (`pag_refstore`, `pag_enc`, `pag_dec`)
+included. `pag_wstore` takes a larger core (42.5 % utilization) with its
+weight-bank pins on every other track of two layers each way: with a pin on
+every track the router left over a thousand spacing faults at its edges.
+The equivalence checker proved every routed netlist equal to its RTL (all
+eleven), and the triplication check passed on the routed netlists of the
+nine units with triplicated state: three flip-flops for every protected bit
+after layout repair, each fed by a feedback voter of its own except in the
+registers written in every cycle. Timing repair in `pag_wstore` runs
+without pin swapping, which had rebuilt the feedback voter of one copy of
+one bit in an earlier layout. `make pnr` printed the table above and
+`make pnr-report` passed.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
-and each copy is fed by a feedback voter of its own except in the 20 registers
-(354 bits) of the full build that are written in every cycle, which the check
-lists (`make synth`, triplication check).
-Simulation of a routed netlist, a proof of the whole synthesized netlist as
-one job, and KLayout DRC and LVS were not run. Open items are listed in the
-known-issues list of `doc/verification.rst`.
+and each copy is fed by a feedback voter of its own, or by next-state logic
+of its own behind that voter, except in the 13 registers (176 bits) of the
+full build that are written in every cycle, which the check lists (`make
+synth`, triplication check). Simulation of a routed netlist, a proof of the
+whole synthesized netlist as one job, and KLayout DRC and LVS were not run.
+Open items are listed in the known-issues list of `doc/verification.rst`.
