@@ -886,12 +886,14 @@ within the requirement or which build it is confined to.
        and the index, triplicated, reset to 0 and wrapping after 259, never
        reaches them. On the earlier layout the check with unknowns free was
        also equivalent (956 s); on the current one it was not run.
+       It is a limit of the check, not a behaviour of the block.
    * - Layout files beyond the configuration and constraints
      - Besides ``pnr/config.mk``, ``pnr/pag_unit.sdc`` and the report reader
        ``pnr/report.py``, the layout needs three short hooks: the macro power
        grid (``pnr/pdn.tcl``), a floorplan hook that leaves the unbuffered
        reset out of the floorplan's timing repair (``pnr/floorplan.tcl``),
        and the slack and unrouted-net report (``pnr/signoff.tcl``).
+       They concern the layout flow alone.
    * - Two-core CI time over 60 minutes
      - ``.ci/run`` does not finish within 60 minutes on two cores. Two
        rounds of cuts were made (section 10 and ``tools/README.rst``). The best complete two-core
@@ -906,10 +908,12 @@ within the requirement or which build it is confined to.
        the best run), and the 30 probe tests run on the team's simulator
        only (section 10), which takes 30 Verilator runs off CI. No
        two-core run of the tree with both levers has been made yet.
+       It concerns the test flow alone.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
        frame is not reachable and not tested.
+       It limits what can be tested, not what the block does.
    * - One voter reaches all copies in a loaded cycle
      - A triplicated register loads all three copies from logic that they
        share whenever its enable is high, so a transient in that logic or in
@@ -1032,12 +1036,15 @@ within the requirement or which build it is confined to.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
+       It limits the campaign's reach, and the hang points and guard tests
+       strike the single carriers directly.
    * - Coverage defects of Verilator 5.052
      - An ``if`` arm that ends in a ``return`` is never counted, so such
        arms are excluded by line in ``dv/coverage.vlt`` (section 9.2). With line coverage of the
        testbench, ``ingest_blockscan`` stopped on a null class handle that
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
+       They concern the coverage figures alone.
    * - Synthesized netlist not proved equal in whole
      - ``make eqcheck`` proves every kept unit of the full build's netlist
        equal to the RTL but ``pag_wstore`` and ``pag_mon``, which are proved
