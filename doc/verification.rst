@@ -466,8 +466,8 @@ produce a pair that a fault-free design never does.
 The cover points are listed in the following table. The count of a
 coverpoint is the sum over its legal bins, with the bins hit beside it, and
 the count of a cover property is the number of its matches, both summed over
-every run. The counts of the full run are to be measured by ``make
-coverage``.
+every run. The counts are those of the clean-clone two-core run of this
+release.
 
 .. list-table::
    :header-rows: 1
@@ -482,77 +482,77 @@ coverage``.
      - block mode (SKIP, LATENT, RAW, INTRA, substituted INTRA) against forcing cause (none, refresh, bad row, line-buffer error, reference double error, poison bit, first frame after reset, after restart, after ROI change)
      - covergroup, 12 bins
      - smoke, err_bad_crc, err_lb_double, err_ref_double_skip, poison_flip_rh0, restart_mid_frame, roi_change, roi_change_sizes, latent_e0 to latent_e3
-     - to be measured by ``make coverage``
+     - 110,512, 12 of 12 bins
    * - ``cp_rate_level``
      - every level 0 to 7 reached, and left for another level
      - covergroup, 16 bins
      - noise_intra_backpressure, rate_control, latent_degraded
-     - to be measured by ``make coverage``
+     - 7,880 reached and 114 left, 16 of 16 bins
    * - ``cp_ref_double_skip``
      - double reference error in a block whose other lines are within the SKIP bound and which has no other cause
      - cover property
      - err_ref_double_skip
-     - to be measured by ``make coverage``
+     - 2
    * - ``cp_swap_last_cycle_upset``
      - swap request in the cycle of a trailer beat, then a voter mismatch in ``pag_wstore`` within 8 cycles
      - cover property
      - latent_swap_upset
-     - to be measured by ``make coverage``
+     - 1
    * - ``cp_noise_intra_backpressure``
      - first frame after reset coded all INTRA, with the link held for 256 cycles or more while the input stalls behind it (also the separate backpressure item of the plan)
      - cover property
      - noise_intra_backpressure
-     - to be measured by ``make coverage``
+     - 2
    * - ``cp_crc_then_missing_trailer``
      - bad row CRC in a frame that is closed by the next header or the idle timeout
      - cover property
      - err_crc_then_missing_trailer
-     - to be measured by ``make coverage``
+     - 1
    * - ``cp_reset_mid_frame``
      - ``rst_n`` falls with a frame open at the input and a beat offered
      - cover property
      - reset_mid_frame
-     - to be measured by ``make coverage``
+     - 1
    * - ``cp_log_code``
      - every log code 0x01 to 0x0D requested
      - covergroup, 13 bins
      - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
-     - to be measured by ``make coverage``
+     - 123, 13 of 13 bins
    * - ``cp_irq_bit``
      - every IRQ_STATUS bit 0 to 6 set by its cause
      - covergroup, 7 bins
      - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected
-     - to be measured by ``make coverage``
+     - 1,047, 7 of 7 bins
    * - ``cp_reset_first_access``
      - after ``rst_n`` under traffic, an input beat, an APB transfer and an output word all complete at edge 4
      - cover property
      - reset_mid_frame
-     - to be measured by ``make coverage``
+     - 1
    * - ``cp_swap_last_cycle``
      - swap request in the cycle of a trailer beat
      - cover property
      - swap_lock, latent_swap_upset
-     - to be measured by ``make coverage``
+     - 4
    * - ``cp_roi_change``
      - ROI change between 8 x 8, 256 x 256 and a non-square size, each of the six transitions
      - covergroup, 6 bins
      - roi_change_sizes
-     - to be measured by ``make coverage``
+     - 6, 6 of 6 bins
    * - ``cp_latent_e``
      - LATENT block coded at E = 0, 1, 2 and 3
      - covergroup, 4 bins
      - latent_e0 to latent_e3
-     - to be measured by ``make coverage``
+     - 5,644, 4 of 4 bins
    * - ``cp_latent_rejected_bound``
      - valid LATENT result missing the bound at a block that reaches step 5
      - cover property
      - most full-build tests, e.g. smoke
-     - to be measured by ``make coverage``
+     - 46,862
    * - ``cp_latent_rejected_cost``
      - LATENT within the bound but not cheaper than the winner of step 4
      - cover property
      - rate_control
-     - to be measured by ``make coverage``
+     - 98
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
@@ -895,20 +895,17 @@ within the requirement or which build it is confined to.
        and the slack and unrouted-net report (``pnr/signoff.tcl``).
        They concern the layout flow alone.
    * - Two-core CI time over 60 minutes
-     - ``.ci/run`` does not finish within 60 minutes on two cores. Two
-       rounds of cuts were made (section 10 and ``tools/README.rst``). The best complete two-core
-       run, on a tree before the 30 probe tests and ``upset_hang_recovery``
-       were added, took 3,869 s (64.5 minutes) on two cores that other jobs
-       shared. On the final tree a clean-clone run on two cores of its own
-       (``taskset -c 0,1``) had passed 226 of its 257 test runs, none failed, after
-       65 minutes, with the four top-level images, the upset campaign
-       and the workloads done first, and did not finish before this list was
-       written. Two more levers were then taken. The reduced builds'
-       top-level images are compiled at ``-O0`` (as they already were in
-       the best run), and the 30 probe tests run on the team's simulator
-       only (section 10), which takes 30 Verilator runs off CI. No
-       two-core run of the tree with both levers has been made yet.
-       It concerns the test flow alone.
+     - ``.ci/run`` does not finish within 60 minutes on two cores. The
+       reduced builds' top-level images are compiled at ``-O0``, and the
+       probe tests and the long tests of the watchdog from reset run on the
+       team's simulator only (section 10). A clean-clone run of this release
+       on two cores (``taskset -c 0,1``, empty ``HOME``), with synthesis and
+       layout on the machine's other six cores, passed every target in
+       3,989 s (66.5 minutes), against 3,869 s for the best earlier run of a
+       tree with 16 fewer top-level tests (``tools/README.rst`` section 8).
+       The next levers are fewer Verilator runs of the top-level tests of
+       the reduced builds and a shorter mutant run. It concerns the test
+       flow alone.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
@@ -1188,17 +1185,19 @@ switched off in this test. Verilator ignores the scope of
 8.5 Results
 -----------
 
-The results at seed 1 on the team's simulator are listed in the following
-table. The run times were taken on a shared machine under a load of about 45.
+The results at seed 1 on the team's simulator, in the clean-clone two-core
+run of this release, are listed in the following table. The campaign now
+also draws from the copies of every ``pag_tmr_loop`` register, which this
+release adds.
 
 ================== ============================================== =========
 Test               Result on the full build                       Run time
 ================== ============================================== =========
-upset_campaign_0   250 of 250 changed no output bit               431 s
-upset_campaign_1   250 of 250 changed no output bit               449 s
-upset_campaign_2   250 of 250 changed no output bit               397 s
-upset_campaign_3   250 of 250 changed no output bit               370 s
-upset_unprotected  46 runs left every frame right, 4 recovered    132 s
+upset_campaign_0   250 of 250 changed no output bit               166 s
+upset_campaign_1   250 of 250 changed no output bit               115 s
+upset_campaign_2   250 of 250 changed no output bit               135 s
+upset_campaign_3   250 of 250 changed no output bit               115 s
+upset_unprotected  46 runs left every frame right, 4 recovered    72 s
                    within five frames, none failed
 ================== ============================================== =========
 
@@ -1409,15 +1408,35 @@ that ends in a return.
 9.3 Results
 -----------
 
-The figures of the full run, per unit and in total, are to be measured by
-``make coverage``. The 25 unit runs together with the 80 top-level runs of
-the product's image (LATENT=1, RAD_HARD=1), without the reduced builds, gave
-2,092 of 2,092 lines (100.0 %) and 3,795 of 3,817 branches (99.4 %), every
-unit at 96.7 % of branches or more. Every cover point but two was complete.
-The bins ``poison_intra`` of ``cp_mode_cause`` and ``register_parity`` of
-``cp_log_code`` are hit only by tests of the RAD_HARD=0 build
-(``poison_flip_rh0``, ``reg_parity_once_rh0``), whose images were not part
-of that run, so the target failed on them as it should.
+The following table gives the figures that ``make coverage`` printed in the
+clean-clone two-core run of this release, merged from its 95 Verilator runs
+(25 unit runs and the top-level runs of the four builds), after the
+exclusions. The target passed.
+
+========== ================ ========= ================ =========
+Unit       Lines            %         Branches         %
+========== ================ ========= ================ =========
+bcode      337 of 338       99.7      522 of 528       98.9
+blockscan  96 of 96         100.0     174 of 174       100.0
+common     74 of 74         100.0     91 of 91         100.0
+dec        120 of 120       100.0     227 of 228       99.6
+enc        77 of 77         100.0     129 of 130       99.2
+ingest     265 of 265       100.0     381 of 387       98.4
+link       178 of 179       99.4      284 of 291       97.6
+mode       470 of 470       100.0     1,200 of 1,204   99.7
+mon        145 of 145       100.0     172 of 173       99.4
+refstore   120 of 120       100.0     228 of 228       100.0
+seq        157 of 157       100.0     282 of 282       100.0
+wstore     151 of 151       100.0     146 of 152       96.1
+total      2,190 of 2,192   99.9      3,836 of 3,868   99.2
+========== ================ ========= ================ =========
+
+The lines and branches left are guards of this release that only an upset
+or a transient reaches on the Verilator images (the cut of an over-long
+segment length in the packer, the refusal and empty-read guards of the
+output buffer and packet ring, a default arm of the packetizer), since the
+deposit test of the output buffer runs on the team's simulator, and the
+branches listed for the unit tests below.
 
 The following table gives the figures that ``make coverage-report`` printed
 for the 25 Verilator runs of the unit tests alone, after the exclusions.

@@ -147,15 +147,17 @@ from the full build unless the row says otherwise.
 | Pixels outside E over the 200 frames (model check) | 0 | 0 | `make test` (test `workload_200`) |
 | LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
-| Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 | 0 | `make test` (test `upset_unprotected`) |
-| Hang points (lost frame end, lost column release) left stalled or wrong after the watchdog restart | 0 of 7 | 0 | `make test` (test `upset_hang_recovery`) |
-| Synthesized full build on the RTL with the hang recovery: jobs proved equal to the RTL, top wiring faults | 11 of 12 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,925 bits | all jobs, 0 faults | `make eqcheck` |
-| Synthesized full build on the RTL with the hang recovery, from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/`, 123 Verilator runs of four builds | 100.0 % of lines, 99.6 % of branches | at least 90 % each | `make coverage` |
+| Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (46 changed no frame, 4 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
+| Hang points (lost frame end, lost column release, zeroed or struck frame-end segment) left stalled or wrong after the restart | 0 of 12 | 0 | `make test` (test `upset_hang_recovery`) |
+| Lost frame end recovered with no register write after reset | pass | pass | `make test` (test `wdog_reset_recovery`) |
+| Coder FIFO records held with the admission timer zeroed in every copy (finding 37) | at most 8 of 8, decoded exactly from the refresh period plus one frame on | at most 8 | `make test` (test `cf_timer_zero`) |
+| Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
+| Synthesized full build: jobs proved equal to the RTL, top wiring faults | EQRESULT | all jobs, 0 faults | `make eqcheck` |
+| Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
+| Line and branch coverage of `rtl/`, 95 Verilator runs of four builds | 99.9 % of lines (2,190 of 2,192), 99.2 % of branches (3,836 of 3,868), every unit at least 96.1 % | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
-| `.ci/run`, clean clone, empty HOME, on six cores shared with a layout run | 35 minutes (2,107 s); every target passed but `mutants`, whose row m005 pointed at a moved line (fixed after, and m005 killed in a run of its own) | within 30 minutes on eight aimed | `taskset -c 2-7 bash .ci/run` |
-| `.ci/run` on two cores, clean clone, empty HOME | over 60 minutes: 226 of 257 test runs passed, none failed, after 65 minutes; the best complete run, before the probe tests, took 64.5 minutes on shared cores (known-issues list) | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
-| Formal proofs (bank schedule, packer, voting, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
+| `.ci/run` on two cores, clean clone, empty HOME, with synthesis and layout on the other six cores | 66.5 minutes (3,989 s), every target passed: 242 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Formal proofs (bank schedule, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
