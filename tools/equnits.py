@@ -34,7 +34,7 @@ def declare(kind, name, width):
 class Netlist:
     def __init__(self, path, top):
         self.modules = json.loads(Path(path).read_text())["modules"]
-        self.source, self.units, self.carries, self.outputs = {}, {}, {}, {}
+        self.source, self.units, self.carries, self.outputs, self.added = {}, {}, {}, {}, {}
         for name, port in self.modules[top]["ports"].items():
             for bit, net in enumerate(port["bits"], port.get("offset", 0)):
                 if port["direction"] == "input":
@@ -180,6 +180,11 @@ def write_job(name, members, design, duties, assumed, folder):
         signal, bit = netlist.carries.get(root, (None, None))
         if root in ("0", "1"):
             return f"1'b{root}"
+        if root in netlist.added:
+            instance, pin = netlist.added[root]
+            if instance not in members:
+                fail(f"{name}: a unit reads the added output {instance}.{pin}, so {instance} must join the job")
+            return read(f"n{root}", inverted)
         if signal not in signals:
             fail(f"{name}: a unit reads {signal or root}, which no member has as a port")
         return read(f"n{root}" if signal in inside else bit_of(signal, bit), inverted)
@@ -287,8 +292,11 @@ def prepare(args):
                 readers.setdefault(signal, set()).add(instance)
     for instance in netlist.units:
         for pin, kind, bits in netlist.pins(instance):
-            for (port, bit), net in bits if kind == "output" and not pin.startswith("_port") else []:
-                netlist.carries[net] = (rtl[instance][port], bit)
+            for (port, bit), net in bits if kind == "output" else []:
+                if pin.startswith("_port"):
+                    netlist.added[net] = (instance, pin)
+                else:
+                    netlist.carries[net] = (rtl[instance][port], bit)
     design = {"netlist": netlist, "rtl": rtl, "units": units, "ports": ports, "producer": producer,
               "readers": readers, "text": {m[1]: m[0] for m in MODULE.finditer(Path(args.netlist).read_text())}}
     duties, assumed = check_wiring(args, design)

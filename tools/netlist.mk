@@ -77,9 +77,10 @@ eq_unit_arg = pag_$1:$(call eq_instance,$1)$(subst $(eq_space),,$(foreach p,$(ca
 
 # Jobs of one unit, or of several joined by +. Units whose netlist rests on
 # what their neighbour sends are proved together: pag_blockscan reads the
-# slice half over the equal write half from pag_ingest, and pag_wstore and
-# pag_mon alone differ on the APB read data.
-EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode link wstore+mon enc dec
+# slice half over the equal write half from pag_ingest, pag_bcode and
+# pag_link read outputs that synthesis added to each other, and pag_wstore
+# and pag_mon alone differ on the APB read data.
+EQ_JOBS  ?= rst_sync ingest+blockscan seq refstore mode bcode+link wstore+mon enc dec
 eq_name   = $(subst +,_,$1)
 eq_job    = $(call eq_name,$1)=$(subst $(eq_space),+,$(addprefix pag_,$(subst +, ,$1)))
 
