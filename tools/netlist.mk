@@ -103,12 +103,16 @@ EQ_NAMES     := $(foreach j,$(EQ_JOBS),$(call eq_name,$j)) $(addsuffix _unit,$(E
 # on the log read data. The log codes and detail fields are those of the
 # specification (error log codes), and a bank count reaches at most the four
 # frame tags, so its bit 3 stays 0. RAD_HARD=1 builds keep no weight-bank
-# error state. pag_blockscan loads its zeroed-line flag and the monitor's
-# uncorrectable-line event from the same bit under the same reset, so
-# synthesis kept one flop and pag_mode reads the event bit. The triplicated
-# resets are copies of the synchronized reset, and are driven so on both sides.
+# error state. The triplicated resets are copies of the synchronized reset,
+# and are driven so on both sides. pag_blockscan loads its zeroed-line flag
+# and the monitor's uncorrectable-line event from the same bit under the same
+# reset, so synthesis kept one flop. pag_mode reads it both on its zeroed-line
+# port and on a port that synthesis added, and the candidate takes the added
+# port for the zeroed-line flag. Driven from the event bit in the reference,
+# the flag differed from the candidate's added port on mode_latent_line, so it
+# stays free on both sides, and the wiring check leaves its equality to the
+# event bit to the job of pag_blockscan.
 EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
-             blockscan_mode_line_zeroed[0]=blockscan_mon_evt[1] \
              blockscan_mon_log[23:18]=0 blockscan_mon_log[31:27]=0 \
              blockscan_mon_log[25]=blockscan_mon_log[24] blockscan_mon_log[26]=blockscan_mon_log[24] \
              refstore_mon_log[26:10]=0 refstore_mon_log[31:28]=0 \
