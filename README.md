@@ -43,15 +43,17 @@ a frame end or a column release is recovered with no register write
 
 What was not done, each in the known-issues list of `doc/verification.rst`:
 
-- The synthesized full build is proved equal to the RTL in 12 of 13 jobs;
+- The synthesized full build is proved equal to the RTL in 10 of 11 jobs;
   the job of `pag_wstore` with `pag_mon` differs in a trace that simulation
   does not reproduce, and its cause was not found. Each unit's routed
   netlist, `pag_wstore` and `pag_mon` among them, is proved equal to its
   RTL, and the synthesized full build passes the netlist test.
 - Synthesis keeps less than 1 ns of slack on some paths; the units as laid
-  out keep more. The top level is not laid out as one block, and KLayout DRC
-  and LVS, simulation of a routed netlist and a netlist upset run were not
-  run.
+  out keep at least 2.35 ns. The top level is not laid out as one block, and
+  KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
+  were not run.
+- `.ci/run` took 66.5 minutes on two cores, against the 60 that CI must
+  meet on a two-core machine.
 
 ## Features
 
@@ -152,7 +154,7 @@ from the full build unless the row says otherwise.
 | Lost frame end recovered with no register write after reset | pass | pass | `make test` (test `wdog_reset_recovery`) |
 | Coder FIFO records held with the admission timer zeroed in every copy (finding 37) | at most 8 of 8, decoded exactly from the refresh period plus one frame on | at most 8 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
-| Synthesized full build: jobs proved equal to the RTL, top wiring faults | EQRESULT | all jobs, 0 faults | `make eqcheck` |
+| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 10 of 11 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,926 bits | all jobs, 0 faults | `make eqcheck` |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/`, 95 Verilator runs of four builds | 99.9 % of lines (2,190 of 2,192), 99.2 % of branches (3,836 of 3,868), every unit at least 96.1 % | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
