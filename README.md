@@ -158,6 +158,7 @@ from the full build unless the row says otherwise.
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/`, 95 Verilator runs of four builds | 99.9 % of lines (2,190 of 2,192), 99.2 % of branches (3,836 of 3,868), every unit at least 96.1 % | at least 90 % each | `make coverage` |
 | Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
+| `.ci/run` on eight cores, clean clone of the final tree, empty HOME | 31 minutes (1,860 s), every target passed: 242 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
 | `.ci/run` on two cores, clean clone, empty HOME, with synthesis and layout on the other six cores | 66.5 minutes (3,989 s), every target passed: 242 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
