@@ -56,7 +56,7 @@ m_axis_tready           1     in     output word accepted
 psel                    1     in     APB4 select
 penable                 1     in     APB4 enable
 pwrite                  1     in     APB4 write
-paddr                   12    in     APB4 byte address
+paddr                   13    in     APB4 byte address
 pwdata                  32    in     APB4 write data
 pstrb                   4     in     APB4 write byte strobes
 pprot                   3     in     APB4 protection, ignored
@@ -420,35 +420,115 @@ index. The block bit counts used by the mode decision are exact:
 6. LATENT Arithmetic
 ====================
 
-Each weight bank holds 16 x 64 signed 8-bit weights w_k,i, a 4-bit shift s_k
-per latent and a 4-bit decoder shift t. With the residual d_i = x_i - ref_i
-(11-bit signed), the encoder computes for every latent k
+6.1 Network
+-----------
 
-    a_k   = sum over i of d_i * w_k,i            (25-bit signed, exact)
-    l_k   = sat8((a_k + 2^(s_k - 1)) >> s_k)     if s_k > 0
-    l_k   = sat8(a_k)                            if s_k = 0
+A weight set holds two INT8 matrices, W1 of 32 x 64 and W2 of 16 x 32, and 81
+shifts of 4 bits: s1_j and s3_j for each of the 32 hidden units j, s2_k for
+each of the 16 latents k, and the decoder shift t. The encoder maps the
+block's 64 residuals d_p = x_p - ref_p (11-bit signed, p = 8r + c for line r
+and column c) through 32 hidden units to 16 latents, and the decoder maps the
+latents back through 32 hidden units to 64 residuals, using the same two
+matrices transposed. The four steps are listed in the following table.
 
-where >> is an arithmetic shift and sat8 clamps to -128 to +127. The decoder
-computes for every pixel
+============== ================================================== ===============
+Step           Value                                              Range
+============== ================================================== ===============
+encoder hidden h_j = clamp(rnd(sum over p of W1[j][p] d_p, s1_j),  0 to 255
+               0, 255), j = 0 to 31
+latent         z_k = sat(rnd(sum over j of W2[k][j] h_j, s2_k),    -128 to +127
+               -128, 127), k = 0 to 15
+decoder hidden g_j = clamp(rnd(sum over k of W2[k][j] z_k, s3_j),  0 to 255
+               0, 255), j = 0 to 31
+residual       e_p = sat(rnd(sum over j of W1[j][p] g_j, t),       -1,024 to +1,023
+               -1024, 1023), p = 0 to 63
+============== ================================================== ===============
 
-    b_i   = sum over k of l_k * w_k,i            (20-bit signed, exact)
-    e_i   = (b_i + 2^(t - 1)) >> t               if t > 0
-    e_i   = b_i                                  if t = 0
+Every sum is exact (at most 25 bits signed). rnd(a, s) is (a + 2^(s-1)) >> s
+for s above 0 and a for s = 0, where >> is an arithmetic shift (floor).
+clamp and sat limit a value to the range given, and the clamp at 0 of the
+hidden units is the ReLU. The reconstruction is clamp(ref_p + e_p, 0, 767),
+and LATENT is valid when abs(rec_p - x_p) is at most the slice bound at every
+pixel. The latents are coded as in section 5.7. The encoder and the on-chip
+decoder use the weight bank named in the frame descriptor.
 
-and the reconstruction clamp(ref_i + e_i, 0, 767). LATENT is valid when
-abs(rec_i - x_i) is at most the slice bound at every pixel. The encoder and the
-on-chip decoder use the weight bank named in the frame descriptor.
+6.2 Default set
+---------------
 
-The default weights are the first 16 two-dimensional 8 x 8 DCT-II basis
-functions, taken in the luminance intra zigzag order of the reference document
-(section 9.5.1, Figure 9.1), where the entry in row v and column u of the
-figure gives the scan position of the basis function with vertical frequency v
-and horizontal frequency u. For orthonormal basis function f_k,
+Let D be the 16 x 64 table of the first 16 two-dimensional 8 x 8 DCT-II basis
+functions, taken in the luminance intra zigzag order of the reference
+document (section 9.5.1, Figure 9.1), where the entry in row v and column u of
+the figure gives the scan position of the basis function with vertical
+frequency v and horizontal frequency u. For orthonormal basis function f_k,
+D[k][p] = round(512 * f_k(r, c)), rounded to the nearest integer with halves
+away from zero. Every entry of D lies in -127 to +127. The default set is the
+following.
 
-    w_k,i = round(512 * f_k(r, c))
+======== ===================================================================
+Field    Default
+======== ===================================================================
+W1       W1[k][p] = D[k][p] and W1[16 + k][p] = -D[k][p], k = 0 to 15
+W2       W2[k][k] = 1, W2[k][16 + k] = -1, every other entry 0
+s1       9 for every hidden unit
+s2, s3   0
+t        9
+set ID   0
+======== ===================================================================
 
-rounded to the nearest integer with halves away from zero. The default shifts
-are s_k = 9 and t = 9.
+With the default set, hidden units k and 16 + k carry the positive and the
+negative part of the same projection. The decoder then computes, from any
+latent vector, exactly the residual of the single-layer network of release
+1.0 (one 16 x 64 table D, latent shifts 9 and decoder shift 9). The encoder
+gives the latents of that network too, except at an exact negative half: when
+sum over p of D[k][p] d_p is (n + 1/2) 2^9 for a negative n + 1/2, the latent
+is n rather than n + 1, because the negative half is rounded by the hidden
+unit 16 + k as a positive value.
+
+A weight set of release 1.0 (table w, latent shifts s_k and decoder shift t)
+is carried over the same way: W1 = [w; -w], W2 = [I, -I], s1_k = s1_(16+k)
+= s_k, s2 = s3 = 0 and t unchanged. This needs every entry of w within -127 to
++127, because -(-128) is not an INT8 value. The carried set gives release
+1.0's residual for every latent vector and its latents except at exact
+negative halves.
+
+6.3 Pipeline latencies
+----------------------
+
+A block is admitted every 8 cycles at most, and nothing stalls inside the
+core. Counted from the cycle A in which the sequencer admits the block, the
+latencies that the ports and the registers depend on are listed in the
+following table. They are fixed for every block, mode and build.
+
+======================================= ====== =================================
+Quantity                                Cycles Remark
+======================================= ====== =================================
+reference read of line r                A+1+r
+line r at the encoder and the decoder   A+4+r  first line in
+encoder hidden values                   A+15
+latent pair m to the decoder            A+18+m m = 0 to 7
+decoder hidden values                   A+28
+block result (bound met, latents)       A+39   LATENT veto and step 5 read here
+weight-bank error state (RAD_HARD=0)    A+40   section 11
+reconstructed line r                    A+41+r last line A+48, 44 cycles
+                                               after the first line in
+reference write request of line r       A+43+r
+reference write of line r (D = 43)      A+44+r read-to-write distance D is
+                                               43, odd
+coder FIFO push of line r               A+43+r
+======================================= ====== =================================
+
+Because the read and the write of a line are D = 43 cycles apart, an odd
+number, they never address the same reference bank in one cycle. A block is
+not admitted while a block with the same coordinates was admitted in one of
+the five previous slots (5 = floor(43 / 8)), so a block reads each line after
+the earlier block wrote it. Between admission and the end of its push a
+block spends at most 51 cycles, so at most seven records are in the pipeline
+at once. The coder grants credit for ten records that have not left its FIFO
+(seven in the pipeline plus three), and at steady state a record is admitted
+in every slot. ``pag_mode`` holds every block line for 35 cycles while the
+decision waits for the decoder. A frame uses its weight bank from the
+acceptance of its header until its end record has been coded (section 12.5),
+and at most four frames are in flight.
 
 7. Coding Decisions
 ===================
@@ -476,8 +556,9 @@ applies gives the mode.
 4. Otherwise RAW is compared with INTRA as 134 x bits(RAW) against
    128 x bits(INTRA). INTRA is taken when 128 x bits(INTRA) is less than or
    equal to 134 x bits(RAW), and RAW otherwise.
-5. LATENT, when the build has it, it is valid and its weight bank is not in
-   error (section 11), replaces the winner of step 4 only when bits(LATENT) is
+5. LATENT, when the build has it, it is valid, its weight bank is not in
+   error (section 11) and no weight slice of the block had a parity error
+   (section 11.2), replaces the winner of step 4 only when bits(LATENT) is
    strictly less than the winner's bits.
 
 The slice bound is E at level 0 and max(E, 2^(L-1)) at level L above 0.
@@ -545,11 +626,11 @@ therefore coded INTRA in the first of its present slices whose first block is
 issued after the report.
 
 That slice is always in the next frame that delivers the row, for every ROI.
-The coder grants credit for at most eight records that have not left its
-FIFO, so at most eight records are issued after the failing block before the
-sequencer sees its report. When the failing block's frame has eight or more
+The coder grants credit for at most ten records that have not left its
+FIFO, so at most ten records are issued after the failing block before the
+sequencer sees its report. When the failing block's frame has ten or more
 block rows, the first block of the same row in any later frame is at least
-the tenth record after the failing block. When a frame has fewer than eight
+the twelfth record after the failing block. When a frame has fewer than ten
 block rows, the first record of the frame issued after it waits until every
 earlier record has left the coder FIFO and every report on them has been
 made, so that all of them are seen before the new frame starts. The coder
@@ -735,6 +816,9 @@ coder FIFO full at a push           record refused, row owes an INTRA
                                     IRQ bit 1
 triplicated bit upset               voted out and rewritten, counted
                                     (TMR_CORRECTIONS), IRQ bit 6
+weight slice parity (LATENT=1)      LATENT vetoed for the block, counted
+                                    (SLICE_PARITY), logged, IRQ bit 6,
+                                    section 11.2
 watchdog expiry                     counted, logged, IRQ bit 2, restart
                                     while CTRL.WDOG_RESTART_EN is set
 =================================== ==========================================
@@ -820,9 +904,10 @@ empties, so it withholds one credit until then.
 Every unit with state that outlives a slice reports its voter mismatches, or
 its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no
 state beyond the block in flight and are refilled for every block, so they
-have no protected state and no error source. An upset in ``pag_dec`` can leave
-one block of the reference different from the receiver's copy until the row's
-next refresh.
+have no protected state. Their weights come from the weight slices of
+section 11.2, which carry parity. An upset in the accumulators or hidden
+values of ``pag_dec`` can leave one block of the reference different from
+the receiver's copy until the row's next refresh.
 
 In RAD_HARD=0 builds every SRAM word carries one even-parity bit and every
 protected register one parity bit. A parity error is handled as the
@@ -841,8 +926,8 @@ The chip can also be reset and configured again. A restart (section 10.3)
 keeps configuration and weights, so it repairs neither.
 
 A flipped weight bank is kept out of the LATENT path in RAD_HARD=0 builds.
-Every byte of the bank's 260 register words (section 12.5) has its own parity
-bit, and DEC_SHIFT and SET_ID count as one byte each. A byte is in error from
+Every byte of the bank's 652 register words (section 12.5) has its own parity
+bit, and SH_W_SHIFT[10] and SET_ID count as one byte each. A byte is in error from
 the cycle after its parity error is first seen until it is written, which
 leaves its parity good. A write of its word with the byte's strobe low does
 not clear it, and neither does a second flip that makes its parity good
@@ -854,7 +939,7 @@ that cycle may be LATENT or not. When it is LATENT, all its weight reads were
 made before the flip, so its latents and reconstruction match the
 receiver's copy. A testbench at the ports accepts either outcome for such a
 block. The exact boundary is internal: step 5 (section 7.2) reads the bank's
-error state 28 cycles after the block's record enters the core (Pagosa-AE
+error state 40 cycles after the block's record enters the core (Pagosa-AE
 Microarchitecture, section 3.2). The frames that use the bank are coded
 without LATENT until it is rewritten.
 
@@ -866,11 +951,11 @@ in the following order.
    frame using the flagged bank, which is now the shadow bank. Frames
    accepted before the swap still use it, and every write to it returns
    pslverr until they are coded (section 12.1).
-3. It rewrites all 260 words of the flagged bank with every byte strobe
+3. It rewrites all 652 words of the flagged bank with every byte strobe
    set, after which STATUS bit 4 or 5 reads 0.
 
 The parity error itself is counted, logged and raises IRQ bit 1 as any
-register parity error. The 1,034 error flags of each bank carry no parity
+register parity error. The 2,602 error flags of each bank carry no parity
 of their own. A flag set by an upset stops LATENT for the bank's frames and
 shows in STATUS bit 4 or 5, without a count, log entry or interrupt, and it
 never lets a wrong weight through. A flag cleared by an upset matters only
@@ -934,25 +1019,25 @@ cycle, are listed in the following table.
 ===================== ====== ===============================================
 Term                  Cycles Derivation
 ===================== ====== ===============================================
-output words          465    The coder holds at most eight records under
+output words          568    The coder holds at most ten records under
                              credit and the lines of one more in its
                              stages. A record is at most 51 words: a slice
                              header word and a substituted INTRA block of
                              4 + 16 + 32 x 48 = 1,556 bits, which spans at
                              most 50 words. While the output buffer lacks
-                             room for the 459 words, a packet is in
+                             room for the 561 words, a packet is in
                              progress, and each cycle with the link ready
                              sends one word, 253 payload words in 256
                              cycles.
-coding                144    nine records of eight value lines, each line
+coding                176    eleven records of eight value lines, each line
                              at most 192 bits and at most two cycles at
                              four output words a cycle
-quiet time            73     DRAIN_QUIET (32 cycles) after the last
+quiet time            101    DRAIN_QUIET (44 cycles) after the last
                              admission, 7 cycles for the last line to reach
                              the packer, 2 flag registers, one 8-cycle slot
-                             and 3 slots (24 cycles) of the same-block
-                             hazard (microarchitecture section 3.1)
-total                 682    the legal bound is taken as 700 cycles
+                             and 5 slots (40 cycles) of the same-block
+                             hazard (section 6.3)
+total                 845    the legal bound is taken as 900 cycles
 ===================== ====== ===============================================
 
 The other waits are shorter. In ordinary flow, for example when the line
@@ -967,11 +1052,34 @@ value. An ROI change codes its frame all INTRA, which the 1,556-bit block
 above already assumes. The bound holds at every ROI, E, link rate and
 register setting.
 
-WDOG_LIMIT resets to 0x0001_0000 (65,536 cycles), 93 times the bound of 700
+WDOG_LIMIT resets to 0x0001_0000 (65,536 cycles), 72 times the bound of 900
 cycles, so no legal stall reaches it. With the link ready, a hang is
 detected 65,536 cycles after it starts, 1.02 ms at 64 MHz or eight
-full-ROI frame times. A value written below 700 can restart the block in
+full-ROI frame times. A value written below 900 can restart the block in
 legal operation.
+
+11.2 Weight slices
+------------------
+
+The MAC arrays read the weights of the block's bank one slice at a time: the
+W1 columns of one block line with every s1 for encoder layer 1, the W2 rows
+of one latent pair with their s2 for encoder layer 2, the same W2 rows with
+every s3 for decoder layer 1, and the W1 columns of one block line with t for
+decoder layer 2. Each slice is held in a single register after the weight
+store's voters, with even parity over each 8 weights and each shift computed
+from the voted bits. A block uses 32 slices, eight of each kind.
+
+A parity error in any of the 32 slices of a block vetoes LATENT for that
+block (section 7.2, step 5), whatever the other candidates cost, so a flipped
+slice bit never reaches the reference through a LATENT block. The block is
+counted once in SLICE_PARITY and logged once with code 0x0E, and IRQ_STATUS
+bit 6 is set, whatever mode the block ends in and however many of its
+slices were in error. The count, the log entry and the interrupt come with
+the block's coder push (section 6.3). SKIP, RAW and INTRA use no weights, so
+the stream and the reference of a vetoed block match the receiver's copy.
+A slice register is rewritten for the next line or pair, so a flip affects
+only the block that reads it. LATENT=0 builds have no slices, and
+SLICE_PARITY reads 0.
 
 12. Registers
 =============
@@ -993,11 +1101,12 @@ W1C    write 1 to a bit to clear it
 ====== =====================================================================
 
 An access to an address not listed returns pslverr, reads 0 and has no effect.
-A shadow weight-bank write (address 0x100 to 0x10C, 0x400 to 0x7FC) while the
-shadow bank's frame count is not zero returns pslverr and has no effect. Every
-shadow write (0x040 to 0x054, 0x100 to 0x10C, 0x400 to 0x7FC) while a swap
-request is pending returns pslverr and has no effect. ``paddr[1:0]`` is
-ignored.
+A shadow weight-bank write (address 0x100 to 0x12C, 0x0800 to 0x0FFC, 0x1800
+to 0x19FC) while the shadow bank's frame count is not zero returns pslverr and
+has no effect. Every shadow write (0x040 to 0x054, 0x100 to 0x12C, 0x0800 to
+0x0FFC, 0x1800 to 0x19FC) while a swap request is pending returns pslverr and
+has no effect. ``paddr[1:0]`` is ignored. The map covers 8 KB
+(``paddr[12:0]``) in every build.
 
 12.2 Map
 --------
@@ -1008,7 +1117,7 @@ The registers are listed in the following table.
 Address  Name               Type Reset         Fields
 ======== ================== ==== ============= ===================================
 0x000    ID                 RO   0x5041_4145   block identifier
-0x004    VERSION            RO   0x0001_000x   [31:16] version 1, [1] RAD_HARD,
+0x004    VERSION            RO   0x0002_000x   [31:16] version 2, [1] RAD_HARD,
                                                [0] LATENT
 0x008    CTRL               RW   0x0000_0001   [0] WDOG_RESTART_EN
 0x00C    COMMAND            W1S  0x0000_0000   [0] RESTART, reads 1 while a
@@ -1039,29 +1148,26 @@ Address  Name               Type Reset         Fields
 0x06C    ACT_RC_T34         RO   0x0680_05C0   active copy of SH_RC_T34
 0x070    ACT_RC_T56         RO   0x0780_0700   active copy of SH_RC_T56
 0x074    ACT_RC_T7          RO   0x0000_07D0   active copy of SH_RC_T7
-0x100    SH_W_SHIFT0        RW   0x9999_9999   shift s_k of latent k = 0 to 7 in
-                                               bits 4k+3:4k
-0x104    SH_W_SHIFT1        RW   0x9999_9999   shift s_k of latent k = 8 to 15 in
-                                               bits 4(k-8)+3:4(k-8)
-0x108    SH_W_DEC_SHIFT     RW   0x0000_0009   [3:0] decoder shift t
-0x10C    SH_W_SET_ID        RW   0x0000_0000   [7:0] weight-set ID
-0x110    SH_W_CRC           RO   see 12.5      CRC-32 of the shadow set
-0x120    ACT_W_SHIFT0       RO   0x9999_9999   active copy of SH_W_SHIFT0
-0x124    ACT_W_SHIFT1       RO   0x9999_9999   active copy of SH_W_SHIFT1
-0x128    ACT_W_DEC_SHIFT    RO   0x0000_0009   active copy of SH_W_DEC_SHIFT
-0x12C    ACT_W_SET_ID       RO   0x0000_0000   active copy of SH_W_SET_ID
-0x130    ACT_W_CRC          RO   see 12.5      CRC-32 of the active set
+0x100    SH_W_SHIFT[0..10]  RW   see 12.5      shadow shifts at 0x100 + 4n,
+                                               section 12.5
+0x12C    SH_W_SET_ID        RW   0x0000_0000   [7:0] weight-set ID
+0x130    SH_W_CRC           RO   see 12.5      CRC-32 of the shadow set
+0x140    ACT_W_SHIFT[0..10] RO   see 12.5      active copy of SH_W_SHIFT[n]
+0x16C    ACT_W_SET_ID       RO   0x0000_0000   active copy of SH_W_SET_ID
+0x170    ACT_W_CRC          RO   see 12.5      CRC-32 of the active set
 0x180    IRQ_STATUS         W1C  0x0000_0000   alarm causes, section 12.4
 0x184    IRQ_MASK           RW   0x0000_0007   1 enables the cause onto irq
-0x200    COUNTER[0..29]     RO   0x0000_0000   event counters, section 12.3,
+0x200    COUNTER[0..30]     RO   0x0000_0000   event counters, section 12.3,
                                                at 0x200 + 4n
 0x280    COUNTER_CLEAR      W1S  0x0000_0000   [0] clears every counter
 0x300    LOG[0..15]         RO   0x0000_0000   error log, two words per entry
                                                at 0x300 + 8n, section 12.4
 0x380    LOG_STATUS         RO   0x0000_0000   [4:0] entries held, [8] overflow
 0x384    LOG_CLEAR          W1S  0x0000_0000   [0] empties the log
-0x400    SH_WEIGHT[0..255]  RW   default       shadow weights, section 12.5
-0x800    ACT_WEIGHT[0..255] RO   default       active weights, section 12.5
+0x0800   SH_W1[0..511]      RW   default       shadow W1 words, section 12.5
+0x1000   ACT_W1[0..511]     RO   default       active W1 words, section 12.5
+0x1800   SH_W2[0..127]      RW   default       shadow W2 words, section 12.5
+0x1A00   ACT_W2[0..127]     RO   default       active W2 words, section 12.5
 ======== ================== ==== ============= ===================================
 
 A write of SH_ROI with a width or height of 0, above 256 or not a multiple of 8
@@ -1070,7 +1176,7 @@ register would take, after the byte strobes have merged ``pwdata`` into it.
 In LATENT=0 builds SH_CODING and ACT_CODING read as 0 and writes to SH_CODING
 are accepted and ignored, except while a swap request is pending, when they
 return pslverr like every other shadow write (section 12.1). The VERSION reset
-value is 0x0001_0003 in the default build.
+value is 0x0002_0003 in the default build.
 
 12.3 Counters
 -------------
@@ -1115,6 +1221,8 @@ n   Name                     Counts
 27  WATCHDOG_EXPIRIES        watchdog expiries
 28  CF_CORRECTED             coder FIFO words corrected
 29  CF_UNCORRECTABLE         coder FIFO words uncorrectable
+30  SLICE_PARITY             blocks with a weight slice parity error
+                             (section 11.2), 0 in LATENT=0 builds
 === ======================== ====================================================
 
 12.4 Alarm and error log
@@ -1135,7 +1243,8 @@ Bit  Name                    Set by
 3    DEGRADED                a slice written with L above 0
 4    LOG_OVERFLOW            an error not logged because the log was full
 5    RESTART_DONE            a restart completed
-6    SEU_CORRECTED           a corrected SRAM word or voter mismatch
+6    SEU_CORRECTED           a corrected SRAM word, a voter mismatch or a
+                             weight slice parity error
 ==== ======================= =================================================
 
 The error log holds the first 16 errors since reset or LOG_CLEAR. Entry n is
@@ -1164,20 +1273,42 @@ Code Error                 Detail
 0x0C register parity       0
 0x0D coder FIFO, 2 bits    [4:0] block row, [9:5] block column,
                            [17:10] uncorrectable lines, bit r for line r
+0x0E weight slice parity   [4:0] block row, [9:5] block column,
+                           [10] an encoder slice, [11] a decoder slice
 ==== ===================== ================================================
 
-Codes 0x07, 0x08 and 0x0D are logged once per block, whatever the number of
+Codes 0x07, 0x08, 0x0D and 0x0E are logged once per block, whatever the number of
 its words in error.
 
 12.5 Weight banks
 -----------------
 
-Two weight banks are held, each a full weight set: 16 x 64 weights, 16 latent
-shifts, the decoder shift and the set ID. One bank is active and used by new
-frames, the other is the shadow bank, written by software. SH_WEIGHT word j
-(at 0x400 + 4j) holds the weights w_k,i of latent k = j / 16 for
-i = 4(j mod 16) to 4(j mod 16) + 3, weight i + m in byte m. Both banks reset to
-the default table with shifts 9, decoder shift 9 and set ID 0.
+Two weight banks are held, each a full weight set of section 6.1: W1, W2, the
+81 shifts and the set ID. One bank is active and used by new frames, the
+other is the shadow bank, written by software. A set is 652 register words,
+listed in the following table with their bank index, which gives the CRC
+order.
+
+=========== ============= =====================================================
+Bank index  Shadow word   Contents
+=========== ============= =====================================================
+0 to 511    SH_W1[j]      W1[j / 16][4(j mod 16) + m] in byte m, m = 0 to 3
+512 to 639  SH_W2[j]      W2[j / 8][4(j mod 8) + m] in byte m, m = 0 to 3
+640 to 650  SH_W_SHIFT[n] shift q = 8n + m in bits 4m+3:4m, m = 0 to 7, of
+                          the list s1_0 to s1_31 (q = 0 to 31), s2_0 to s2_15
+                          (q = 32 to 47), s3_0 to s3_31 (q = 48 to 79) and t
+                          (q = 80)
+651         SH_W_SET_ID   [7:0] set ID
+=========== ============= =====================================================
+
+SH_W_SHIFT[10] holds t in bits 3:0. Its bits 31:4 read 0 and ignore writes,
+and so do bits 31:8 of SH_W_SET_ID. The active words (ACT_W1, ACT_W2,
+ACT_W_SHIFT, ACT_W_SET_ID) have the same layout. Both banks reset to the
+default set of section 6.2, so SH_W_SHIFT[0..3] reset to 0x9999_9999,
+SH_W_SHIFT[4..9] to 0 and SH_W_SHIFT[10] to 0x0000_0009.
+
+In LATENT=0 builds both banks and their windows, CRCs and locks work as in
+LATENT=1 builds, but no block reads them.
 
 Each bank has a frame count: the number of frames that use it, from the
 acceptance of the frame's header until the frame's end record has been coded or
@@ -1195,11 +1326,10 @@ COMMAND.SWAP to read 0 before it writes the next set. A second request while
 one is pending has no further effect, and neither has a request written in the
 cycle in which a header takes the pending one.
 
-The CRC registers hold CRC-32 (section 3.2) of the set's 260 register words in
-address order: the 256 weight words, SHIFT0, SHIFT1, DEC_SHIFT and SET_ID, each
-word taken least significant byte first. They are recomputed continuously and
-show the result of a pass that completed at most 600 cycles after the last
-write to the set.
+The CRC registers hold CRC-32 (section 3.2) of the set's 652 register words
+in bank index order, each word taken least significant byte first. They are
+recomputed continuously and show the result of a pass that completed at most
+1,400 cycles after the last write to the set.
 
 12.6 Meeting requests
 ---------------------

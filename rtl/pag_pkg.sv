@@ -52,6 +52,9 @@ package pag_pkg;
   localparam int NUM_THRESH     = 7;
   localparam int THRESH_W       = 12;
   localparam int NUM_LATENTS    = 16;
+  localparam int NUM_HIDDEN     = 32;
+  localparam int NUM_PAIRS      = NUM_LATENTS / 2;  // latent pairs, one per cycle
+  localparam int HIDDEN_W       = 8;   // unsigned hidden value, 0 to 255
   localparam int WEIGHT_W       = 8;
   localparam int SHIFT_W        = 4;
   localparam int SET_ID_W       = 8;
@@ -73,27 +76,33 @@ package pag_pkg;
   // A+1+r and reaches pag_mode in cycle A+LAT_READ+r. The write-back request
   // of line r and the coder push of line r are made in cycle A+LAT_WB+r, and
   // the refstore writes its SRAM one cycle later. Read and write cycles of a
-  // line differ by 31, an odd number, so the two never meet in one bank.
+  // line differ by LAT_WB, an odd number, so the two never meet in one bank.
   localparam int SLOT_CYCLES    = 8;
   localparam int LAT_READ       = 3;
-  localparam int LAT_WB         = 31;
+  localparam int LAT_WB         = 43;
   localparam int SRAM_RD_OFFSET = 1;
   localparam int SRAM_WR_OFFSET = LAT_WB + 1;
-  localparam int HAZARD_SLOTS   = 3;   // earlier slots checked for the same block
-  localparam int CODER_FIFO     = 8;   // records, pipeline (5) plus margin
-  localparam int DRAIN_ROWS     = 8;   // fewer block rows drain the coder before the next frame
+  localparam int HAZARD_SLOTS   = LAT_WB / SLOT_CYCLES;  // earlier slots checked for the same block
+  localparam int CODER_FIFO     = 10;  // credit, records in the pipeline (7) plus margin
+  localparam int CODER_SLOTS    = 16;  // record slots of the coder FIFO
+  localparam int DRAIN_ROWS     = CODER_FIFO;  // fewer block rows drain the coder before the next frame
   localparam int DRAIN_QUIET    = LAT_WB + 1;  // cycles without admission, pipeline to coder empty
 
   // --------------------------------------------------------------------------
   // LATENT path
   // --------------------------------------------------------------------------
-  // Line r of a block reaches pag_enc and pag_dec in cycle A+LAT_ENC_IN+r.
-  // pag_enc hands the latents to pag_dec in cycle A+LAT_LATENTS, and pag_dec
-  // returns the block result in cycle A+LAT_LATENT_OK and reconstructed line
-  // r in cycle A+LAT_LATENT_REC+r, each valid for one cycle.
+  // Line r of a block reaches pag_enc and pag_dec in cycle A+LAT_ENC_IN+r,
+  // and pag_enc requests its weight slice in that cycle. The encoder's hidden
+  // values are registered in cycle A+LAT_HIDDEN. Latent pair m leaves pag_enc
+  // for pag_dec in cycle A+LAT_LATENTS+m, the decoder's hidden values are
+  // registered in cycle A+LAT_DEC_HIDDEN, and pag_dec returns the block result
+  // in cycle A+LAT_LATENT_OK and reconstructed line r in cycle
+  // A+LAT_LATENT_REC+r, each valid for one cycle.
   localparam int LAT_ENC_IN     = 4;
-  localparam int LAT_LATENTS    = 15;
-  localparam int LAT_LATENT_OK  = 27;
+  localparam int LAT_HIDDEN     = 15;
+  localparam int LAT_LATENTS    = 18;
+  localparam int LAT_DEC_HIDDEN = 28;
+  localparam int LAT_LATENT_OK  = 39;
   localparam int LAT_LATENT_REC = LAT_WB - 2;
   localparam int LATENT_W       = 8;
   localparam int BOUND_W        = 7;   // slice bound, at most 64
@@ -117,16 +126,16 @@ package pag_pkg;
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  localparam int APB_ADDR_W     = 12;
+  localparam int APB_ADDR_W     = 13;
   localparam int APB_DATA_W     = 32;
   localparam logic [31:0] BLOCK_ID       = 32'h5041_4145;
-  localparam logic [15:0] BLOCK_VERSION  = 16'h0001;
+  localparam logic [15:0] BLOCK_VERSION  = 16'h0002;
   localparam int IDLE_TIMEOUT_W = 24;
   localparam int FLUSH_TIMEOUT_W = 16;
   localparam int WDOG_LIMIT_W   = 24;
   localparam int BANK_COUNT_W   = 4;
 
-  localparam int NUM_COUNTERS   = 30;
+  localparam int NUM_COUNTERS   = 31;
   localparam int COUNTER_W      = 32;
   localparam int LOG_ENTRIES    = 16;
 
@@ -161,6 +170,7 @@ package pag_pkg;
   localparam int CNT_WATCHDOG_EXPIRIES   = 27;
   localparam int CNT_CF_CORRECTED        = 28;
   localparam int CNT_CF_UNCORRECTABLE    = 29;
+  localparam int CNT_SLICE_PARITY        = 30;
 
   // error log codes
   localparam logic [7:0] LOG_ROW_CRC          = 8'h01;
@@ -176,6 +186,7 @@ package pag_pkg;
   localparam logic [7:0] LOG_RESTART          = 8'h0B;
   localparam logic [7:0] LOG_REG_PARITY       = 8'h0C;
   localparam logic [7:0] LOG_CF_UNCORR        = 8'h0D;
+  localparam logic [7:0] LOG_SLICE_PARITY     = 8'h0E;
 
   // truncation causes in the log detail
   localparam logic [2:0] TRUNC_HEADER  = 3'd1;
@@ -193,46 +204,44 @@ package pag_pkg;
   localparam int IRQ_W                 = 7;
 
   // register addresses
-  localparam logic [11:0] REG_ID              = 12'h000;
-  localparam logic [11:0] REG_VERSION         = 12'h004;
-  localparam logic [11:0] REG_CTRL            = 12'h008;
-  localparam logic [11:0] REG_COMMAND         = 12'h00C;
-  localparam logic [11:0] REG_STATUS          = 12'h010;
-  localparam logic [11:0] REG_BANK_COUNT      = 12'h014;
-  localparam logic [11:0] REG_IDLE_TIMEOUT    = 12'h018;
-  localparam logic [11:0] REG_FLUSH_TIMEOUT   = 12'h01C;
-  localparam logic [11:0] REG_WDOG_LIMIT      = 12'h020;
-  localparam logic [11:0] REG_SH_ROI          = 12'h040;
-  localparam logic [11:0] REG_SH_CODING       = 12'h044;
-  localparam logic [11:0] REG_SH_RC_T12       = 12'h048;
-  localparam logic [11:0] REG_SH_RC_T34       = 12'h04C;
-  localparam logic [11:0] REG_SH_RC_T56       = 12'h050;
-  localparam logic [11:0] REG_SH_RC_T7        = 12'h054;
-  localparam logic [11:0] REG_ACT_ROI         = 12'h060;
-  localparam logic [11:0] REG_ACT_CODING      = 12'h064;
-  localparam logic [11:0] REG_ACT_RC_T12      = 12'h068;
-  localparam logic [11:0] REG_ACT_RC_T34      = 12'h06C;
-  localparam logic [11:0] REG_ACT_RC_T56      = 12'h070;
-  localparam logic [11:0] REG_ACT_RC_T7       = 12'h074;
-  localparam logic [11:0] REG_SH_W_SHIFT0     = 12'h100;
-  localparam logic [11:0] REG_SH_W_SHIFT1     = 12'h104;
-  localparam logic [11:0] REG_SH_W_DEC_SHIFT  = 12'h108;
-  localparam logic [11:0] REG_SH_W_SET_ID     = 12'h10C;
-  localparam logic [11:0] REG_SH_W_CRC        = 12'h110;
-  localparam logic [11:0] REG_ACT_W_SHIFT0    = 12'h120;
-  localparam logic [11:0] REG_ACT_W_SHIFT1    = 12'h124;
-  localparam logic [11:0] REG_ACT_W_DEC_SHIFT = 12'h128;
-  localparam logic [11:0] REG_ACT_W_SET_ID    = 12'h12C;
-  localparam logic [11:0] REG_ACT_W_CRC       = 12'h130;
-  localparam logic [11:0] REG_IRQ_STATUS      = 12'h180;
-  localparam logic [11:0] REG_IRQ_MASK        = 12'h184;
-  localparam logic [11:0] REG_COUNTER_BASE    = 12'h200;
-  localparam logic [11:0] REG_COUNTER_CLEAR   = 12'h280;
-  localparam logic [11:0] REG_LOG_BASE        = 12'h300;
-  localparam logic [11:0] REG_LOG_STATUS      = 12'h380;
-  localparam logic [11:0] REG_LOG_CLEAR       = 12'h384;
-  localparam logic [11:0] REG_SH_WEIGHT_BASE  = 12'h400;
-  localparam logic [11:0] REG_ACT_WEIGHT_BASE = 12'h800;
+  localparam logic [APB_ADDR_W-1:0] REG_ID               = 13'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION          = 13'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL             = 13'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMAND          = 13'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS           = 13'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_BANK_COUNT       = 13'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_IDLE_TIMEOUT     = 13'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_FLUSH_TIMEOUT    = 13'h001C;
+  localparam logic [APB_ADDR_W-1:0] REG_WDOG_LIMIT       = 13'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_ROI           = 13'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_CODING        = 13'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_RC_T12        = 13'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_RC_T34        = 13'h004C;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_RC_T56        = 13'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_RC_T7         = 13'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_ROI          = 13'h0060;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_CODING       = 13'h0064;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_RC_T12       = 13'h0068;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_RC_T34       = 13'h006C;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_RC_T56       = 13'h0070;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_RC_T7        = 13'h0074;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_W_SHIFT_BASE  = 13'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_W_SET_ID      = 13'h012C;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_W_CRC         = 13'h0130;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_W_SHIFT_BASE = 13'h0140;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_W_SET_ID     = 13'h016C;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_W_CRC        = 13'h0170;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS       = 13'h0180;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_MASK         = 13'h0184;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE     = 13'h0200;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_CLEAR    = 13'h0280;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_BASE         = 13'h0300;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS       = 13'h0380;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_CLEAR        = 13'h0384;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_W1_BASE       = 13'h0800;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_W1_BASE      = 13'h1000;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_W2_BASE       = 13'h1800;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_W2_BASE      = 13'h1A00;
 
   // reset values
   localparam logic [23:0] IDLE_TIMEOUT_RESET  = 24'h00_4000;
@@ -270,12 +279,58 @@ package pag_pkg;
     logic                       wdog_restart_en;
   } misc_cfg_t;
 
+  // --------------------------------------------------------------------------
+  // Weight slices, pag_wstore to pag_enc and pag_dec
+  // --------------------------------------------------------------------------
+  // A MAC unit names a bank and an index in cycle X and reads the slice from
+  // the store's register in cycle X+1. The index is a block line r on the two
+  // W1 ports and a latent pair m on the two W2 ports. Each parity bit is the
+  // even parity of the bits it covers, so a good field XORs to 0 with it.
   typedef struct packed {
-    logic [NUM_LATENTS-1:0][BLOCK_PIX-1:0][WEIGHT_W-1:0] weight;  // [k][i]
-    logic [NUM_LATENTS-1:0][SHIFT_W-1:0]                 shift;
-    logic [SHIFT_W-1:0]                                  dec_shift;
-    logic [SET_ID_W-1:0]                                 set_id;
-  } wbank_t;
+    logic                  valid;
+    logic                  bank;
+    logic [LINE_IDX_W-1:0] index;
+  } wslice_req_t;
+
+  // W1 columns of block line r: weight[j][c] = W1[j][8r + c]
+  typedef struct packed {
+    logic [NUM_HIDDEN-1:0][LINE_PIX-1:0][WEIGHT_W-1:0] weight;
+    logic [NUM_HIDDEN-1:0]                             parity;  // [j] over weight[j]
+  } w1_slice_t;
+
+  // W2 rows of latent pair m: weight[i][j] = W2[2m + i][j]
+  typedef struct packed {
+    logic [1:0][NUM_HIDDEN-1:0][WEIGHT_W-1:0] weight;
+    logic [1:0][NUM_HIDDEN/8-1:0]             parity;  // [i][g] over weight[i][8g+7:8g]
+  } w2_slice_t;
+
+  // encoder layer 1: W1 columns of a line and every s1
+  typedef struct packed {
+    w1_slice_t                          w1;
+    logic [NUM_HIDDEN-1:0][SHIFT_W-1:0] shift;         // s1[j]
+    logic [NUM_HIDDEN-1:0]              shift_parity;  // [j] over shift[j]
+  } enc_l1_slice_t;
+
+  // encoder layer 2: W2 rows of a pair and their s2
+  typedef struct packed {
+    w2_slice_t               w2;
+    logic [1:0][SHIFT_W-1:0] shift;         // s2[2m + i]
+    logic [1:0]              shift_parity;  // [i] over shift[i]
+  } enc_l2_slice_t;
+
+  // decoder layer 1: W2 rows of a pair and every s3
+  typedef struct packed {
+    w2_slice_t                          w2;
+    logic [NUM_HIDDEN-1:0][SHIFT_W-1:0] shift;         // s3[j]
+    logic [NUM_HIDDEN-1:0]              shift_parity;  // [j] over shift[j]
+  } dec_l1_slice_t;
+
+  // decoder layer 2: W1 columns of a line and t
+  typedef struct packed {
+    w1_slice_t          w1;
+    logic [SHIFT_W-1:0] shift;         // t
+    logic               shift_parity;  // over shift
+  } dec_l2_slice_t;
 
   // --------------------------------------------------------------------------
   // Frame descriptor
@@ -373,17 +428,21 @@ package pag_pkg;
     line_t                 ref_pix;
   } latent_line_t;
 
-  // latents of one block, pag_enc to pag_dec
+  // latent pair m of one block, pag_enc to pag_dec, in cycle A+LAT_LATENTS+m
   typedef struct packed {
-    logic        valid;
-    logic        bank;
-    latent_vec_t latent;
-  } latent_set_t;
+    logic                             valid;
+    logic [LINE_IDX_W-1:0]            pair;         // m, latents 2m and 2m+1
+    logic                             bank;
+    logic                             slice_error;  // encoder slice parity error in this block so far
+    logic [1:0][LATENT_W-1:0]         latent;       // [i] = z[2m + i], signed
+  } latent_pair_t;
 
   // block result, pag_dec to pag_mode
   typedef struct packed {
     logic        valid;
-    logic        ok;      // reconstruction within the bound at every pixel
+    logic        ok;           // reconstruction within the bound at every pixel
+    logic        enc_error;    // parity error on an encoder slice of the block
+    logic        dec_error;    // parity error on a decoder slice of the block
     latent_vec_t latent;
   } latent_result_t;
 
@@ -475,6 +534,7 @@ package pag_pkg;
   typedef struct packed {
     logic forced_intra_block;
     logic substituted_block;
+    logic slice_parity;        // block with a weight slice parity error
     logic tmr_error;
   } mode_evt_t;
 
