@@ -49,7 +49,7 @@
 #define PAG_WDOG_LIMIT_RESET      0x00010000u
 
 /* a lower limit can restart the block in legal operation */
-#define PAG_WDOG_LIMIT_MIN        700u
+#define PAG_WDOG_LIMIT_MIN        900u
 
 /* ---------------------------------------------------------------------------
  * Frame configuration, shadow and active
@@ -74,26 +74,35 @@
 /* ---------------------------------------------------------------------------
  * Weight sets
  * ------------------------------------------------------------------------- */
-#define PAG_SH_W_SHIFT0           0x100u
-#define PAG_SH_W_SHIFT1           0x104u
-#define PAG_SH_W_DEC_SHIFT        0x108u
-#define PAG_SH_W_SET_ID           0x10Cu
-#define PAG_SH_W_CRC              0x110u
-#define PAG_ACT_W_SHIFT0          0x120u
-#define PAG_ACT_W_SHIFT1          0x124u
-#define PAG_ACT_W_DEC_SHIFT       0x128u
-#define PAG_ACT_W_SET_ID          0x12Cu
-#define PAG_ACT_W_CRC             0x130u
-#define PAG_SH_WEIGHT(j)          (0x400u + 4u * (unsigned)(j))
-#define PAG_ACT_WEIGHT(j)         (0x800u + 4u * (unsigned)(j))
-#define PAG_WEIGHT_WORDS          256u
+#define PAG_SH_W_SHIFT(n)         (0x100u + 4u * (unsigned)(n))
+#define PAG_SH_W_SET_ID           0x12Cu
+#define PAG_SH_W_CRC              0x130u
+#define PAG_ACT_W_SHIFT(n)        (0x140u + 4u * (unsigned)(n))
+#define PAG_ACT_W_SET_ID          0x16Cu
+#define PAG_ACT_W_CRC             0x170u
+#define PAG_SH_W1(j)              (0x0800u + 4u * (unsigned)(j))
+#define PAG_ACT_W1(j)             (0x1000u + 4u * (unsigned)(j))
+#define PAG_SH_W2(j)              (0x1800u + 4u * (unsigned)(j))
+#define PAG_ACT_W2(j)             (0x1A00u + 4u * (unsigned)(j))
 
-/* word j holds weights 4(j % 16) .. 4(j % 16) + 3 of latent j / 16 */
-#define PAG_WEIGHT_WORD(k, i)     (16u * (unsigned)(k) + (unsigned)(i) / 4u)
+#define PAG_W1_WORDS              512u
+#define PAG_W2_WORDS              128u
+#define PAG_W_SHIFT_WORDS         11u
+#define PAG_SET_WORDS             652u
 
-/* shift of latent k in SHIFT0 (k < 8) or SHIFT1 (k >= 8) */
-#define PAG_W_SHIFT(word, k)      (((word) >> (4u * ((unsigned)(k) % 8u))) & 0xFu)
-#define PAG_W_DEC_SHIFT_MASK      0xFu
+/* word of W1[j][p] (hidden unit j, pixel p), byte p % 4 */
+#define PAG_W1_WORD(j, p)         (16u * (unsigned)(j) + (unsigned)(p) / 4u)
+/* word of W2[k][j] (latent k, hidden unit j), byte j % 4 */
+#define PAG_W2_WORD(k, j)         (8u * (unsigned)(k) + (unsigned)(j) / 4u)
+
+/* shift list: s1 of unit j, s2 of latent k, s3 of unit j, then t */
+#define PAG_SHIFT_S1(j)           ((unsigned)(j))
+#define PAG_SHIFT_S2(k)           (32u + (unsigned)(k))
+#define PAG_SHIFT_S3(j)           (48u + (unsigned)(j))
+#define PAG_SHIFT_T               80u
+#define PAG_NUM_SHIFTS            81u
+#define PAG_W_SHIFT_WORD(q)       ((unsigned)(q) / 8u)
+#define PAG_W_SHIFT(word, q)      (((word) >> (4u * ((unsigned)(q) % 8u))) & 0xFu)
 #define PAG_W_SET_ID_MASK         0xFFu
 
 /* ---------------------------------------------------------------------------
@@ -147,7 +156,8 @@
 #define PAG_CNT_WATCHDOG_EXPIRIES    27
 #define PAG_CNT_CF_CORRECTED         28
 #define PAG_CNT_CF_UNCORRECTABLE     29
-#define PAG_NUM_COUNTERS             30
+#define PAG_CNT_SLICE_PARITY         30
+#define PAG_NUM_COUNTERS             31
 
 /* ---------------------------------------------------------------------------
  * Error log
@@ -164,10 +174,13 @@
 #define PAG_LOG_COUNT(status)     ((status) & 0x1Fu)
 #define PAG_LOG_OVERFLOW          (1u << 8)
 
-/* block of codes 0x07, 0x08 and 0x0D, line mask of 0x07 and 0x0D */
+/* block of codes 0x07, 0x08, 0x0D and 0x0E, line mask of 0x07 and 0x0D,
+ * slice sides of 0x0E */
 #define PAG_LOG_BLOCK_ROW(detail) ((detail) & 0x1Fu)
 #define PAG_LOG_BLOCK_COL(detail) (((detail) >> 5) & 0x1Fu)
 #define PAG_LOG_LINES(detail)     (((detail) >> 10) & 0xFFu)
+#define PAG_LOG_SLICE_ENC         (1u << 10)
+#define PAG_LOG_SLICE_DEC         (1u << 11)
 
 #define PAG_LOG_ROW_CRC           0x01u
 #define PAG_LOG_ROW_LENGTH        0x02u
@@ -182,5 +195,6 @@
 #define PAG_LOG_RESTART           0x0Bu
 #define PAG_LOG_REG_PARITY        0x0Cu
 #define PAG_LOG_CF_UNCORRECTABLE  0x0Du
+#define PAG_LOG_SLICE_PARITY      0x0Eu
 
 #endif /* PAG_REGS_H */
