@@ -31,6 +31,13 @@ extern "C" {
 #define PM_MODE_LATENT     3
 #define PM_MODE_SUBST      4
 
+// Bank indices of the words of a weight set
+#define PM_W1_INDEX        0
+#define PM_W2_INDEX        512
+#define PM_SHIFT_INDEX     640
+#define PM_SET_ID_INDEX    651
+#define PM_SET_WORDS       652
+
 // Return values of pm_out_word, the first error found while handling the word.
 #define PM_OK              0
 #define PM_ERR_LINK       -1   // idle fill, sync, length, offset or padding
@@ -80,7 +87,9 @@ extern "C" {
 #define PM_STAT_FRAME_HEADERS   31   // frame headers decoded, entries of pm_frame_note
 #define PM_STAT_LATENT_DEGRADED 32   // LATENT blocks in slices with L above 0
 #define PM_STAT_LATENT_SATURATED 33  // checked LATENT blocks with a latent clamped by sat8
-#define PM_STAT_COUNT           34
+#define PM_STAT_VETOES_MET      34   // blocks decoded with a pm_note_latent_veto note
+#define PM_STAT_VETOES_DECISIVE 35   // of those, blocks that LATENT would have won
+#define PM_STAT_COUNT           36
 
 // ----------------------------------------------------------------------------
 // Lifecycle and input side
@@ -112,9 +121,17 @@ void pm_note_cf_ded(int frame_number, int slice, int bcol);
 // that bank until it is rewritten. Loading the set ID again ends it.
 void pm_note_weight_upset(int set_id, int frame_number);
 
-// Weight set loaded into the shadow bank. index 0 to 255 are the SH_WEIGHT
-// words, 256 SH_W_SHIFT0, 257 SH_W_SHIFT1, 258 SH_W_DEC_SHIFT. Set ID 0 holds
-// the default table after pm_init.
+// Weight slice parity error in block (slice, bcol) of a frame, slice being
+// the block row. The block must not be LATENT, and it is checked against the
+// decision without LATENT. A note that meets no decoded block of a frame
+// that ends without the aborted bit is reported.
+void pm_note_latent_veto(int frame_number, int slice, int bcol);
+
+// One register word of a weight set loaded into the shadow bank, by its bank
+// index: 0 to 511 SH_W1[index], 512 to 639 SH_W2[index - 512], 640 to 650
+// SH_W_SHIFT[index - 640], 651 SH_W_SET_ID. The set is named by set_id, so
+// word 651 is accepted and not used. A set ID seen for the first time starts
+// from the default set, and set ID 0 holds the default set after pm_init.
 void pm_weight_word(int set_id, int index, unsigned int word);
 
 // ----------------------------------------------------------------------------

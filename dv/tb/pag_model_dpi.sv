@@ -42,6 +42,15 @@ package pag_model_dpi;
   localparam int PM_STAT_FRAME_HEADERS   = 31;
   localparam int PM_STAT_LATENT_DEGRADED = 32;
   localparam int PM_STAT_LATENT_SATURATED = 33;
+  localparam int PM_STAT_VETOES_MET      = 34;
+  localparam int PM_STAT_VETOES_DECISIVE = 35;
+
+  // weight-set bank indices of pm_weight_word
+  localparam int PM_W1_INDEX             = 0;
+  localparam int PM_W2_INDEX             = 512;
+  localparam int PM_SHIFT_INDEX          = 640;
+  localparam int PM_SET_ID_INDEX         = 651;
+  localparam int PM_SET_WORDS            = 652;
 
   // workload kinds
   localparam int PM_WL_BEAMLINE          = 0;
@@ -62,6 +71,8 @@ package pag_model_dpi;
   import "DPI-C" function void pm_note_ob_ded();
   import "DPI-C" function void pm_note_cf_ded(input int frame_number, input int slice, input int bcol);
   import "DPI-C" function void pm_note_weight_upset(input int set_id, input int frame_number);
+  import "DPI-C" function void pm_note_latent_veto(input int frame_number, input int slice,
+                                                   input int bcol);
   import "DPI-C" function void pm_weight_word(input int set_id, input int index,
                                               input int unsigned word);
 
