@@ -45,6 +45,7 @@ void pm_init(int latent_build, int rad_hard) {
   for (int k = 0; k < PMI_MAX_ERRORS; k++) free(pmi.error_text[k]);
   pmi_in_reset();
   free(pmi.lb_notes);
+  free(pmi.veto_notes);
   memset(&pmi, 0, sizeof pmi);
 
   pmi.latent_build = latent_build != 0;
@@ -63,29 +64,32 @@ const pmi_weights* pmi_weight_set(int set_id) {
 }
 
 void pm_weight_word(int set_id, int index, unsigned int word) {
-  pmi_weights* w;
-
-  if (set_id < 0 || set_id > 255 || index < 0 || index > 258) return;
-  w = &pmi.wset[set_id];
+  if (set_id < 0 || set_id > 255 || index < 0 || index >= PM_SET_WORDS) return;
   pmi.wset_upset[set_id] = 0;
   if (!pmi.wset_known[set_id]) {
-    pmi_weights_default(w);
+    pmi_weights_default(&pmi.wset[set_id]);
     pmi.wset_known[set_id] = 1;
   }
-  if (index < 256) {
-    int k = index / 16;
-    for (int m = 0; m < 4; m++) w->w[k][4 * (index % 16) + m] = (int8_t)((word >> (8 * m)) & 0xFFu);
-  } else if (index < 258) {
-    for (int j = 0; j < 8; j++) w->s[8 * (index - 256) + j] = (uint8_t)((word >> (4 * j)) & 0xFu);
-  } else {
-    w->t = (uint8_t)(word & 0xFu);
-  }
+  pmi_weights_word(&pmi.wset[set_id], index, word);
 }
 
 void pm_note_weight_upset(int set_id, int frame_number) {
   if (set_id < 0 || set_id > 255) return;
   pmi.wset_upset[set_id]    = 1;
   pmi.wset_upset_fn[set_id] = (uint32_t)frame_number;
+}
+
+void pm_note_latent_veto(int frame_number, int slice, int bcol) {
+  if (slice < 0 || slice >= PMI_BLOCKS || bcol < 0 || bcol >= PMI_BLOCKS) return;
+  if (pmi.nveto == pmi.cap_veto) {
+    pmi.cap_veto   = pmi.cap_veto ? 2 * pmi.cap_veto : 64;
+    pmi.veto_notes = (pmi_veto_note*)realloc(pmi.veto_notes,
+                                             (size_t)pmi.cap_veto * sizeof *pmi.veto_notes);
+  }
+  pmi.veto_notes[pmi.nveto].frame_number = (uint32_t)frame_number;
+  pmi.veto_notes[pmi.nveto].slice        = slice;
+  pmi.veto_notes[pmi.nveto].bcol         = bcol;
+  pmi.nveto++;
 }
 
 // ----------------------------------------------------------------------------

@@ -182,7 +182,9 @@ static double cos_pi16(int m) {
   return cos16[m];
 }
 
-void pmi_weights_default(pmi_weights* w) {
+// D[k][p] = round(512 f_k(r, c)) with halves away from zero, for the first
+// 16 basis functions in scan order
+static void dct_table(int8_t table[16][64]) {
   const double c0 = 0.35355339059327376220;  // sqrt(1/8)
 
   for (int v = 0; v < 8; v++) {
@@ -195,35 +197,97 @@ void pmi_weights_default(pmi_weights* w) {
                      cos_pi16((2 * c + 1) * u);
           double s = 512.0 * f;
           int    q = s >= 0 ? (int)(s + 0.5) : -(int)(-s + 0.5);
-          w->w[k][8 * r + c] = (int8_t)q;
+          table[k][8 * r + c] = (int8_t)q;
         }
       }
     }
   }
-  for (int k = 0; k < 16; k++) w->s[k] = 9;
+}
+
+void pmi_weights_default(pmi_weights* w) {
+  int8_t table[16][64];
+
+  memset(w, 0, sizeof *w);
+  dct_table(table);
+  for (int k = 0; k < 16; k++) {
+    for (int p = 0; p < 64; p++) {
+      w->w1[k][p]      = table[k][p];
+      w->w1[16 + k][p] = (int8_t)-table[k][p];
+    }
+    w->w2[k][k]      = 1;
+    w->w2[k][16 + k] = -1;
+  }
+  memset(w->s1, 9, sizeof w->s1);
   w->t = 9;
+}
+
+// One register word of a set by its bank index
+void pmi_weights_word(pmi_weights* w, int index, uint32_t word) {
+  if (index < 0) return;
+  if (index < 512) {
+    for (int m = 0; m < 4; m++) w->w1[index / 16][4 * (index % 16) + m] = (int8_t)(word >> (8 * m));
+  } else if (index < 640) {
+    int j = index - 512;
+    for (int m = 0; m < 4; m++) w->w2[j / 8][4 * (j % 8) + m] = (int8_t)(word >> (8 * m));
+  } else if (index < 651) {
+    for (int m = 0; m < 8; m++) {
+      int     q     = 8 * (index - 640) + m;
+      uint8_t shift = (uint8_t)((word >> (4 * m)) & 0xFu);
+      if (q < 32) w->s1[q] = shift;
+      else if (q < 48) w->s2[q - 32] = shift;
+      else if (q < 80) w->s3[q - 48] = shift;
+      else if (q == 80) w->t = shift;
+    }
+  }
 }
 
 // ----------------------------------------------------------------------------
 // LATENT arithmetic
 // ----------------------------------------------------------------------------
-void pmi_latents(const int d[64], const pmi_weights* w, int l[16]) {
-  for (int k = 0; k < 16; k++) {
-    long a = 0;
-    long v;
-    for (int i = 0; i < 64; i++) a += (long)d[i] * w->w[k][i];
-    v = w->s[k] ? pmi_asr(a + (1L << (w->s[k] - 1)), w->s[k]) : a;
-    if (v > 127) v = 127;
-    if (v < -128) v = -128;
-    l[k] = (int)v;
+static int64_t round_shift(int64_t a, int s) {
+  int64_t v;
+  if (s == 0) return a;
+  v = a + ((int64_t)1 << (s - 1));
+  return v >= 0 ? v >> s : -((-v - 1) >> s) - 1;
+}
+
+static int limit(int64_t v, int low, int high) {
+  return v < low ? low : v > high ? high : (int)v;
+}
+
+// Returns the number of latents that sat clamped.
+int pmi_latents(const int d[64], const pmi_weights* w, int l[16]) {
+  int h[32];
+  int saturated = 0;
+
+  for (int j = 0; j < 32; j++) {
+    int64_t a = 0;
+    for (int p = 0; p < 64; p++) a += (int64_t)w->w1[j][p] * d[p];
+    h[j] = limit(round_shift(a, w->s1[j]), 0, 255);
   }
+  for (int k = 0; k < 16; k++) {
+    int64_t a = 0;
+    int64_t v;
+    for (int j = 0; j < 32; j++) a += (int64_t)w->w2[k][j] * h[j];
+    v    = round_shift(a, w->s2[k]);
+    l[k] = limit(v, -128, 127);
+    saturated += v != l[k];
+  }
+  return saturated;
 }
 
 void pmi_latent_error(const int l[16], const pmi_weights* w, int e[64]) {
-  for (int i = 0; i < 64; i++) {
-    long b = 0;
-    for (int k = 0; k < 16; k++) b += (long)l[k] * w->w[k][i];
-    e[i] = (int)(w->t ? pmi_asr(b + (1L << (w->t - 1)), w->t) : b);
+  int g[32];
+
+  for (int j = 0; j < 32; j++) {
+    int64_t a = 0;
+    for (int k = 0; k < 16; k++) a += (int64_t)w->w2[k][j] * l[k];
+    g[j] = limit(round_shift(a, w->s3[j]), 0, 255);
+  }
+  for (int p = 0; p < 64; p++) {
+    int64_t a = 0;
+    for (int j = 0; j < 32; j++) a += (int64_t)w->w1[j][p] * g[j];
+    e[p] = limit(round_shift(a, w->t), -1024, 1023);
   }
 }
 

@@ -39,6 +39,8 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
   pmi_block blocks[PMI_BLOCKS];
   pmi_bw    bw;
 
+  memset(enc->last_mode, 0xFF, sizeof enc->last_mode);
+
   // frame header
   pmi_frame_header(header, f->set_id, f->e, f->causes, f->frame_number, f->timestamp, wb, hb);
   for (int k = 0; k < 4; k++) emit(enc, header[k], k == 0);
@@ -88,8 +90,9 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
       }
       forced = enc->owed[s] || f->bad_mask[s] || f->ref_ded[s][c];
       pmi_block_decide(x, ref, pmi_slice_bound(f->e, level), level, forced, f->subst[s][c],
-                       f->latent, f->w, &blocks[c]);
+                       f->latent && !f->latent_veto[s][c], f->w, &blocks[c]);
       enc->modes[blocks[c].mode]++;
+      enc->last_mode[s][c] = (uint8_t)blocks[c].mode;
       for (int r = 0; r < 8; r++) {
         memcpy(&enc->ref[(8 * s + r) * PMI_PIC + 8 * c], &blocks[c].rec[8 * r],
                8 * sizeof(uint16_t));

@@ -38,8 +38,11 @@
 // Coding primitives
 // ----------------------------------------------------------------------------
 typedef struct {
-  int8_t  w[16][64];
-  uint8_t s[16];
+  int8_t  w1[32][64];        // hidden unit j, pixel p
+  int8_t  w2[16][32];        // latent k, hidden unit j
+  uint8_t s1[32];
+  uint8_t s2[16];
+  uint8_t s3[32];
   uint8_t t;
 } pmi_weights;
 
@@ -69,7 +72,8 @@ int      pmi_slice_bound(int e, int level);
 long     pmi_asr(long v, int s);
 int      pmi_quant(int v, int level);
 void     pmi_weights_default(pmi_weights* w);
-void     pmi_latents(const int d[64], const pmi_weights* w, int l[16]);
+void     pmi_weights_word(pmi_weights* w, int index, uint32_t word);
+int      pmi_latents(const int d[64], const pmi_weights* w, int l[16]);
 void     pmi_latent_error(const int l[16], const pmi_weights* w, int e[64]);
 void     pmi_block_decide(const uint16_t x[64], const uint16_t ref[64], int bound,
                           int level, int forced, int subst, int latent,
@@ -148,6 +152,7 @@ typedef struct {
   uint8_t            subst[32][32];
   uint8_t            ref_ded[32][32];
   uint8_t            cf_ded[32][32];  // value 9 leaves wrong, row owed after
+  uint8_t            latent_veto[32][32];
   int                abort_slice;     // -1 when the frame ends normally
   int                abort_block;     // 0: abort_slice onward missing
   int                truncated;
@@ -163,6 +168,7 @@ typedef struct {
   int       nwords;
   int       cap;
   long long modes[5];
+  uint8_t   last_mode[32][32];        // modes of the last frame coded
 } pmi_enc;
 
 void pmi_enc_init(pmi_enc* enc);
@@ -242,6 +248,12 @@ typedef struct {
   uint32_t frame_number;
   int      slice;
   int      bcol;
+} pmi_veto_note;
+
+typedef struct {
+  uint32_t frame_number;
+  int      slice;
+  int      bcol;
   int      met;
 } pmi_cf_note;
 
@@ -279,6 +291,9 @@ typedef struct {
   pmi_lb_note*  lb_notes;
   int           nlb;
   int           cap_lb;
+  pmi_veto_note* veto_notes;
+  int           nveto;
+  int           cap_veto;
   int           ob_ded;
 
   // frame numbers below 64 decoded since pm_init

@@ -44,6 +44,7 @@ typedef struct {
   pmi_lb_note*       lb;
   int                loss;
   uint32_t           cf_owe;        // slices with a coder-FIFO note met
+  int                veto;          // block in decode has a LATENT veto note
 
   // slice in progress
   int                slice;
@@ -290,6 +291,35 @@ static void cf_notes_unmet(uint32_t fn) {
 }
 
 // ----------------------------------------------------------------------------
+// LATENT veto notes
+// ----------------------------------------------------------------------------
+// Removes every note of the block and returns 1 when there was one.
+static int veto_take(uint32_t fn, int s, int c) {
+  int found = 0;
+  for (int k = pmi.nveto - 1; k >= 0; k--) {
+    pmi_veto_note* note = &pmi.veto_notes[k];
+    if (note->frame_number != fn || note->slice != s || note->bcol != c) continue;
+    *note = pmi.veto_notes[--pmi.nveto];
+    found = 1;
+  }
+  return found;
+}
+
+// Notes of a frame that ends: unmet ones are reported unless the frame lost
+// blocks to an abort or a lost packet.
+static void veto_notes_end(uint32_t fn, int report) {
+  for (int k = pmi.nveto - 1; k >= 0; k--) {
+    pmi_veto_note* note = &pmi.veto_notes[k];
+    if (note->frame_number != fn) continue;
+    if (report) {
+      pmi_error(PM_ERR_ORDER, "frame %u: LATENT veto note of slice %d block %d met no coded block",
+                fn, note->slice, note->bcol);
+    }
+    *note = pmi.veto_notes[--pmi.nveto];
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Reference snapshots
 // ----------------------------------------------------------------------------
 static int block_planted(int y, int x) {
@@ -510,14 +540,10 @@ static void note_block(const pmi_block* rb, const uint16_t ref[64], const uint16
   if (rb->mode != PM_MODE_LATENT) return;
   if (rx.f.level > 0) pmi.stat[PM_STAT_LATENT_DEGRADED]++;
   if (checked) {
-    for (int k = 0; k < 16; k++) {
-      long a = 0;
-      long v;
-      int  s = rx.f.w->s[k];
-      for (int i = 0; i < 64; i++) a += ((long)x[i] - (long)ref[i]) * rx.f.w->w[k][i];
-      v = s ? pmi_asr(a + (1L << (s - 1)), s) : a;
-      if (v > 127 || v < -128) saturated = 1;
-    }
+    int d[64];
+    int l[16];
+    for (int i = 0; i < 64; i++) d[i] = (int)x[i] - (int)ref[i];
+    saturated = pmi_latents(d, rx.f.w, l) > 0;
     pmi.stat[PM_STAT_LATENT_SATURATED] += saturated;
   }
   if (!note) return;
@@ -671,6 +697,7 @@ static void end_frame(uint32_t w) {
       pmi.stat[PM_STAT_DROPPED_BEATS] += f->in->dropped;
     }
     cf_notes_unmet(f->fn);
+    veto_notes_end(f->fn, !aborted && !f->loss);
     pmi.stat[PM_STAT_FRAMES]++;
     if (f->fn < 64) pmi.decoded_numbers |= 1ull << f->fn;
     pmi.stat[PM_STAT_ROI_PIXELS] += 64LL * f->wb * f->hb;
@@ -713,6 +740,7 @@ static void finish_interrupted(void) {
     }
     snapshot_compare(f->fn, f->wb, f->hb);
     history_push(f->fn, f->wb, f->hb);
+    veto_notes_end(f->fn, 0);
   }
   retire_input();
   f->active = 0;
@@ -838,7 +866,7 @@ static int weight_upset(void) {
 }
 
 static int latent_allowed(void) {
-  return pmi.latent_build && !weight_upset();
+  return pmi.latent_build && !weight_upset() && !rx.f.veto;
 }
 
 static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_known,
@@ -867,6 +895,11 @@ static void check_block(int c, pmi_block* rb, const uint16_t ref[64], int ref_kn
   }
   pmi_block_decide(x, ref, f->bound, f->level, forced, subst, latent_allowed(), f->w, mb);
   pmi.stat[PM_STAT_BLOCKS_CHECKED]++;
+  if (f->veto && pmi.latent_build && !weight_upset()) {
+    pmi_block unvetoed;
+    pmi_block_decide(x, ref, f->bound, f->level, forced, subst, 1, f->w, &unvetoed);
+    pmi.stat[PM_STAT_VETOES_DECISIVE] += unvetoed.mode == PM_MODE_LATENT;
+  }
 
   same = rb->mode == mb->mode && rb->subst == mb->subst;
   if (same && rb->mode != PM_MODE_SKIP) {
@@ -965,6 +998,12 @@ static void decode_block(int c, pmi_block* rb) {
   }
   if (rb->mode == PM_MODE_LATENT && !pmi.latent_build && !f->provisional) {
     pmi_error(PM_ERR_SYNTAX, "frame %u slice %d block %d: LATENT block in a LATENT=0 build", f->fn, s, c);
+  }
+  f->veto = !f->provisional && veto_take(f->fn, s, c);
+  pmi.stat[PM_STAT_VETOES_MET] += f->veto;
+  if (f->veto && rb->mode == PM_MODE_LATENT) {
+    pmi_error(PM_ERR_CODE, "frame %u slice %d block %d: LATENT after a weight slice parity error",
+              f->fn, s, c);
   }
   pmi.stat[PM_STAT_BLK_INTRA + rb->mode]++;
 

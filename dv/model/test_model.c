@@ -169,27 +169,32 @@ static void test_weights(void) {
   int         dc   = 1;
   pmi_weights_default(&w);
 
-  for (int i = 0; i < 64; i++) dc &= w.w[0][i] == 64;
-  check(dc, "latent 0 weights are all 64");
+  for (int i = 0; i < 64; i++) dc &= w.w1[0][i] == 64;
+  check(dc, "unit 0 weights are all 64");
   for (int k = 1; k < 16; k++) {
     int s = 0;
-    for (int i = 0; i < 64; i++) s += w.w[k][i];
+    for (int i = 0; i < 64; i++) s += w.w1[k][i];
     sums &= s == 0;
   }
-  check(sums, "latents 1 to 15 have zero-sum weights");
+  check(sums, "units 1 to 15 have zero-sum weights");
 
   // scan position 1 is vertical frequency 1: 512 x 0.5 x sqrt(1/8) x cos(pi/16) = 88.8
-  check(w.w[1][0] == 89 && w.w[1][7] == 89 && w.w[1][56] == -89, "w(1) rows, got %d %d %d",
-        w.w[1][0], w.w[1][7], w.w[1][56]);
+  check(w.w1[1][0] == 89 && w.w1[1][7] == 89 && w.w1[1][56] == -89, "W1 row 1, got %d %d %d",
+        w.w1[1][0], w.w1[1][7], w.w1[1][56]);
   // scan position 2 is horizontal frequency 1
-  check(w.w[2][0] == 89 && w.w[2][7] == -89 && w.w[2][56] == 89, "w(2) columns, got %d %d %d",
-        w.w[2][0], w.w[2][7], w.w[2][56]);
+  check(w.w1[2][0] == 89 && w.w1[2][7] == -89 && w.w1[2][56] == 89, "W1 row 2, got %d %d %d",
+        w.w1[2][0], w.w1[2][7], w.w1[2][56]);
   // scan position 5 is (1, 1): 512 x 0.25 x cos(pi/16)^2 = 123.1
-  check(w.w[5][0] == 123 && w.w[5][63] == 123 && w.w[5][7] == -123, "w(5) corners, got %d %d %d",
-        w.w[5][0], w.w[5][63], w.w[5][7]);
+  check(w.w1[5][0] == 123 && w.w1[5][63] == 123 && w.w1[5][7] == -123, "W1 row 5, got %d %d %d",
+        w.w1[5][0], w.w1[5][63], w.w1[5][7]);
   // scan position 3 is vertical frequency 2: 512 x 0.5 x sqrt(1/8) x cos(pi/8) = 83.6
-  check(w.w[3][0] == 84 && w.w[3][8] == 35, "w(3), got %d %d", w.w[3][0], w.w[3][8]);
-  check(w.s[0] == 9 && w.s[15] == 9 && w.t == 9, "default shifts");
+  check(w.w1[3][0] == 84 && w.w1[3][8] == 35, "W1 row 3, got %d %d", w.w1[3][0], w.w1[3][8]);
+  check(w.w1[21][0] == -123 && w.w1[17][56] == 89, "W1 rows 16 to 31 negated, got %d %d",
+        w.w1[21][0], w.w1[17][56]);
+  check(w.s1[0] == 9 && w.s1[31] == 9 && w.s2[0] == 0 && w.s3[31] == 0 && w.t == 9,
+        "default shifts");
+  check(w.w2[3][3] == 1 && w.w2[3][19] == -1 && w.w2[3][4] == 0 && w.w2[15][31] == -1,
+        "default W2 is [I, -I]");
 }
 
 static void test_blocks(void) {
@@ -233,8 +238,8 @@ static void test_blocks(void) {
   check(b.mode == PM_MODE_RAW && b.bits == 68, "single residual RAW block: mode %d bits %d", b.mode, b.bits);
 
   // LATENT of a flat residual of 2:
-  //   a0 = 2 x 64 x 64 = 8,192, l0 = (8,192 + 256) >> 9 = 16, other latents 0
-  //   b = 16 x 64 = 1,024, e = (1,024 + 256) >> 9 = 2, exact
+  //   a0 = 2 x 64 x 64 = 8,192, h0 = (8,192 + 256) >> 9 = 16, h16 = 0, l0 = 16
+  //   g0 = 16, b = 16 x 64 = 1,024, e = (1,024 + 256) >> 9 = 2, exact
   //   bits 4 + sb(16) 10 + 15 x 2 = 44 against RAW 2 + 32 x 8 = 258
   for (int i = 0; i < 64; i++) {
     x[i]   = (uint16_t)(300 + 5 * (i % 13));
@@ -246,7 +251,7 @@ static void test_blocks(void) {
   for (int i = 0; i < 64; i++) ref[i] = (uint16_t)(x[i] + 2);
   pmi_block_decide(x, ref, 0, 0, 0, 0, 1, &w, &b);
   check(b.mode == PM_MODE_LATENT && b.val[0] == -16 && b.rec[0] == x[0],
-        "negative flat residual: l0 %d (floor of -15.5), rec exact", b.val[0]);
+        "negative flat residual: l0 %d from unit 16, rec exact", b.val[0]);
 
   // saturation of latents
   {
@@ -271,6 +276,471 @@ static void test_blocks(void) {
     }
     check(worst <= 2 && b.rec[63] == 756, "INTRA at L = 2 within 2, rec[63] %d", b.rec[63]);
   }
+}
+
+// ----------------------------------------------------------------------------
+// Network: release 1.0 table and a plain two-layer implementation
+// ----------------------------------------------------------------------------
+static uint64_t net_state;
+
+static void net_seed(uint64_t seed) {
+  net_state = seed * 0x9E3779B97F4A7C15ull + 1;
+}
+
+static uint32_t net_rand(void) {
+  uint64_t z = (net_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return (uint32_t)((z ^ (z >> 31)) >> 32);
+}
+
+static int net_range(int low, int high) {
+  return low + (int)(net_rand() % (uint32_t)(high - low + 1));
+}
+
+// (vertical, horizontal) frequency of luminance intra scan positions 0 to 15
+static const int scan_frequency[16][2] = {
+  {0, 0}, {1, 0}, {0, 1}, {2, 0}, {3, 0}, {1, 1}, {0, 2}, {2, 1},
+  {4, 0}, {5, 0}, {3, 1}, {1, 2}, {0, 3}, {2, 2}, {4, 1}, {6, 0},
+};
+
+static double series_cos(double x) {
+  const double pi   = 3.14159265358979323846;
+  double       term = 1.0;
+  double       sum  = 1.0;
+  while (x > pi) x -= 2.0 * pi;
+  for (int n = 1; n < 30; n++) {
+    term *= -x * x / ((2.0 * n - 1.0) * (2.0 * n));
+    sum += term;
+  }
+  return sum;
+}
+
+static int table_d[16][64];
+
+static void build_table_d(void) {
+  const double pi = 3.14159265358979323846;
+  for (int k = 0; k < 16; k++) {
+    int    v  = scan_frequency[k][0];
+    int    u  = scan_frequency[k][1];
+    double cv = v ? 0.5 : 0.35355339059327376220;
+    double cu = u ? 0.5 : 0.35355339059327376220;
+    for (int p = 0; p < 64; p++) {
+      double f = 512.0 * cv * cu * series_cos((2 * (p / 8) + 1) * v * pi / 16.0) *
+                 series_cos((2 * (p % 8) + 1) * u * pi / 16.0);
+      table_d[k][p] = f < 0 ? -(int)(0.5 - f) : (int)(f + 0.5);
+    }
+  }
+}
+
+static long long floor_div(long long a, long long b) {
+  long long q = a / b;
+  if (a % b != 0 && (a < 0) != (b < 0)) q--;
+  return q;
+}
+
+static long long plain_rnd(long long a, int s) {
+  long long unit = 1;
+  if (s == 0) return a;
+  for (int i = 0; i < s; i++) unit *= 2;
+  return floor_div(a + unit / 2, unit);
+}
+
+static int plain_limit(long long v, int low, int high) {
+  if (v < low) return low;
+  if (v > high) return high;
+  return (int)v;
+}
+
+// release 1.0 latent and residual from the table
+static long long release_sum(const int d[64], int k) {
+  long long a = 0;
+  for (int p = 63; p >= 0; p--) a += (long long)table_d[k][p] * d[p];
+  return a;
+}
+
+static void release_residual(const int z[16], int e[64]) {
+  for (int p = 0; p < 64; p++) {
+    long long b = 0;
+    for (int k = 0; k < 16; k++) b += (long long)z[k] * table_d[k][p];
+    e[p] = plain_limit(plain_rnd(b, 9), -1024, 1023);
+  }
+}
+
+// A set in the register layout of the bank, kept beside its plain arrays
+typedef struct {
+  int      w1[32][64];
+  int      w2[16][32];
+  int      shift[81];            // s1 of the units, s2 of the latents, s3, t
+  uint32_t words[652];
+} plain_set;
+
+static void plain_pack(plain_set* ps, int set_id) {
+  memset(ps->words, 0, sizeof ps->words);
+  for (int n = 0; n < 512; n++) {
+    for (int m = 0; m < 4; m++) {
+      ps->words[n] |= (uint32_t)(ps->w1[n / 16][4 * (n % 16) + m] & 0xFF) << (8 * m);
+    }
+  }
+  for (int n = 0; n < 128; n++) {
+    for (int m = 0; m < 4; m++) {
+      ps->words[512 + n] |= (uint32_t)(ps->w2[n / 8][4 * (n % 8) + m] & 0xFF) << (8 * m);
+    }
+  }
+  for (int q = 0; q < 81; q++) ps->words[640 + q / 8] |= (uint32_t)ps->shift[q] << (4 * (q % 8));
+  ps->words[651] = (uint32_t)set_id;
+}
+
+static void plain_load(const plain_set* ps, int set_id) {
+  for (int n = 0; n < PM_SET_WORDS; n++) pm_weight_word(set_id, n, ps->words[n]);
+}
+
+static void plain_default(plain_set* ps) {
+  memset(ps, 0, sizeof *ps);
+  for (int k = 0; k < 16; k++) {
+    for (int p = 0; p < 64; p++) {
+      ps->w1[k][p]      = table_d[k][p];
+      ps->w1[16 + k][p] = -table_d[k][p];
+    }
+    ps->w2[k][k]      = 1;
+    ps->w2[k][16 + k] = -1;
+  }
+  for (int j = 0; j < 32; j++) ps->shift[j] = 9;
+  ps->shift[80] = 9;
+  plain_pack(ps, 0);
+}
+
+// Corner counts of the network tests. Every named count must be reached.
+enum {
+  NC_H_ZERO, NC_H_FULL, NC_H_INSIDE, NC_Z_LOW, NC_Z_HIGH, NC_G_ZERO, NC_G_FULL, NC_E_LOW,
+  NC_E_HIGH, NC_S1_0, NC_S1_15, NC_S2_0, NC_S2_15, NC_S3_0, NC_S3_15, NC_T_0, NC_T_15,
+  NC_COUNT
+};
+
+static const char* corner_names[NC_COUNT] = {
+  "hidden clipped at 0", "hidden clamped at 255", "hidden not clamped", "latent sat at -128",
+  "latent sat at +127", "decoder hidden clipped at 0", "decoder hidden clamped at 255",
+  "residual sat at -1024", "residual sat at +1023", "units with s1 = 0", "units with s1 = 15",
+  "latents with s2 = 0", "latents with s2 = 15", "units with s3 = 0", "units with s3 = 15",
+  "blocks with t = 0", "blocks with t = 15",
+};
+
+static long long corners[NC_COUNT];
+
+static void plain_encode(const plain_set* ps, const int d[64], int z[16]) {
+  long long sum[32] = {0};
+  int       h[32];
+
+  for (int p = 0; p < 64; p++) {
+    for (int j = 0; j < 32; j++) sum[j] += (long long)ps->w1[j][p] * d[p];
+  }
+  for (int j = 0; j < 32; j++) {
+    long long v = plain_rnd(sum[j], ps->shift[j]);
+    h[j] = plain_limit(v, 0, 255);
+    corners[v < 0 ? NC_H_ZERO : v > 255 ? NC_H_FULL : NC_H_INSIDE]++;
+    corners[NC_S1_0] += ps->shift[j] == 0;
+    corners[NC_S1_15] += ps->shift[j] == 15;
+  }
+  for (int k = 0; k < 16; k++) {
+    long long a = 0;
+    long long v;
+    for (int j = 31; j >= 0; j--) a += (long long)ps->w2[k][j] * h[j];
+    v    = plain_rnd(a, ps->shift[32 + k]);
+    z[k] = plain_limit(v, -128, 127);
+    corners[NC_Z_LOW] += v < -128;
+    corners[NC_Z_HIGH] += v > 127;
+    corners[NC_S2_0] += ps->shift[32 + k] == 0;
+    corners[NC_S2_15] += ps->shift[32 + k] == 15;
+  }
+}
+
+static void plain_decode(const plain_set* ps, const int z[16], int e[64]) {
+  long long sum[64] = {0};
+  int       g[32];
+
+  for (int j = 0; j < 32; j++) {
+    long long a = 0;
+    long long v;
+    for (int k = 15; k >= 0; k--) a += (long long)ps->w2[k][j] * z[k];
+    v    = plain_rnd(a, ps->shift[48 + j]);
+    g[j] = plain_limit(v, 0, 255);
+    corners[NC_G_ZERO] += v < 0;
+    corners[NC_G_FULL] += v > 255;
+    corners[NC_S3_0] += ps->shift[48 + j] == 0;
+    corners[NC_S3_15] += ps->shift[48 + j] == 15;
+  }
+  for (int j = 0; j < 32; j++) {
+    for (int p = 0; p < 64; p++) sum[p] += (long long)g[j] * ps->w1[j][p];
+  }
+  for (int p = 0; p < 64; p++) {
+    long long v = plain_rnd(sum[p], ps->shift[80]);
+    e[p] = plain_limit(v, -1024, 1023);
+    corners[NC_E_LOW] += v < -1024;
+    corners[NC_E_HIGH] += v > 1023;
+  }
+  corners[NC_T_0] += ps->shift[80] == 0;
+  corners[NC_T_15] += ps->shift[80] == 15;
+}
+
+// ----------------------------------------------------------------------------
+// Default set against release 1.0
+// ----------------------------------------------------------------------------
+static int compare_decoder_release(const pmi_weights* w, const int z[16]) {
+  int e_model[64];
+  int e_release[64];
+  pmi_latent_error(z, w, e_model);
+  release_residual(z, e_release);
+  return memcmp(e_model, e_release, sizeof e_model) == 0;
+}
+
+typedef struct {
+  long long blocks;
+  long long positive_halves;
+  long long negative_halves;
+  long long rounded_away;        // negative halves where the latent differs
+  long long saturated_low;
+  long long saturated_high;
+  long long hidden_clamped;      // |rnd(a, 9)| above 255
+  long long hidden_clipped;      // unit k or 16 + k clipped at 0
+  long long mismatches;
+} release_counts;
+
+static void compare_encoder_release(const pmi_weights* w, const int d[64], release_counts* rc) {
+  int l[16];
+  int bad = 0;
+
+  pmi_latents(d, w, l);
+  rc->blocks++;
+  for (int k = 0; k < 16; k++) {
+    long long a        = release_sum(d, k);
+    long long r        = plain_rnd(a, 9);
+    int       release  = plain_limit(r, -128, 127);
+    int       half     = floor_div(a, 512) * 512 + 256 == a;
+    int       expected = release;
+    if (half && a < 0) {
+      expected = plain_limit(r - 1, -128, 127);
+      rc->negative_halves++;
+      rc->rounded_away += expected != release;
+    } else if (half) {
+      rc->positive_halves++;
+    }
+    rc->saturated_low += r < -128;
+    rc->saturated_high += r > 127;
+    rc->hidden_clamped += r > 255 || plain_rnd(-a, 9) > 255;
+    rc->hidden_clipped += r < 0 || plain_rnd(-a, 9) < 0;
+    if (l[k] != expected && !bad) {
+      bad = 1;
+      printf("  latent %d is %d, release 1.0 %d, expected %d (sum %lld)\n", k, l[k], release,
+             expected, a);
+    }
+  }
+  rc->mismatches += bad;
+}
+
+static int search_half(int k, long long low, long long high, int d[64]) {
+  for (int attempt = 0; attempt < 400000; attempt++) {
+    long long target = low + (long long)(net_rand() % (uint32_t)(high - low + 1));
+    double    alpha  = (double)target / 262144.0;
+    long long a;
+    for (int p = 0; p < 64; p++) {
+      double v = alpha * table_d[k][p] + net_range(-3, 3);
+      int    q = v < 0 ? -(int)(0.5 - v) : (int)(v + 0.5);
+      d[p]     = plain_limit(q, -767, 767);
+    }
+    a = release_sum(d, k);
+    if (floor_div(a, 512) * 512 + 256 == a && a >= low && a <= high) return 1;
+  }
+  return 0;
+}
+
+static void test_network_release(void) {
+  pmi_weights     model_default;
+  plain_set       spec_default;
+  int             in_range = 1;
+  int             z[16];
+  int             d[64];
+  long long       vectors = 0;
+  long long       vector_mismatches = 0;
+  release_counts  rc;
+  long long       targets_missed = 0;
+
+  build_table_d();
+  for (int k = 0; k < 16; k++) {
+    for (int p = 0; p < 64; p++) in_range &= table_d[k][p] >= -127 && table_d[k][p] <= 127;
+  }
+  check(in_range, "every entry of D lies in -127 to +127");
+
+  // default set of the model against the specification's, through the bank words
+  plain_default(&spec_default);
+  check(spec_default.words[640] == 0x99999999u && spec_default.words[643] == 0x99999999u &&
+            spec_default.words[644] == 0 && spec_default.words[649] == 0 &&
+            spec_default.words[650] == 9 && spec_default.words[651] == 0,
+        "default shift words 0x9999_9999, 0 and 9");
+  pm_init(1, 1);
+  plain_load(&spec_default, 0x42);
+  pmi_weights_default(&model_default);
+  check(memcmp(pmi_weight_set(0x42), &model_default, sizeof model_default) == 0,
+        "model default set equals the set built from D and loaded by bank index");
+  check(memcmp(pmi_weight_set(0), &model_default, sizeof model_default) == 0,
+        "set ID 0 holds the default set after pm_init");
+
+  // decoder: single latents over the whole range, extremes in every position
+  for (int k = 0; k < 16; k++) {
+    for (int v = -128; v <= 127; v++) {
+      memset(z, 0, sizeof z);
+      z[k] = v;
+      vectors++;
+      vector_mismatches += !compare_decoder_release(&model_default, z);
+    }
+  }
+  for (int pattern = 0; pattern < 4; pattern++) {
+    for (int k = 0; k < 16; k++) z[k] = pattern == 0 ? -128 : pattern == 1 ? 127 :
+                                        ((k ^ pattern) & 1) ? 127 : -128;
+    vectors++;
+    vector_mismatches += !compare_decoder_release(&model_default, z);
+  }
+  net_seed(2);
+  for (int n = 0; n < 100000; n++) {
+    for (int k = 0; k < 16; k++) z[k] = net_range(-128, 127);
+    z[n % 16] = n & 16 ? 127 : -128;
+    vectors++;
+    vector_mismatches += !compare_decoder_release(&model_default, z);
+  }
+  printf("network H2: decoder, %lld latent vectors against release 1.0, %lld mismatches\n",
+         vectors, vector_mismatches);
+  check(vector_mismatches == 0, "default decoder equals release 1.0 on %lld of %lld vectors",
+        vectors - vector_mismatches, vectors);
+
+  // encoder: halves of latent 0 by the sum of the block, searched halves of
+  // every latent near 0, near saturation and past the hidden clamp, random
+  memset(&rc, 0, sizeof rc);
+  for (int n = -132; n <= 131; n++) {
+    int total = 8 * n + 4;
+    for (int p = 0; p < 64; p++) d[p] = floor_div(total, 64) + (p < total - 64 * floor_div(total, 64));
+    compare_encoder_release(&model_default, d, &rc);
+  }
+  net_seed(3);
+  for (int k = 0; k < 16; k++) {
+    static const long long bands[6][2] = {
+      {256, 2048}, {-2048, -256}, {120 * 512, 136 * 512}, {-136 * 512, -120 * 512},
+      {256 * 512, 300 * 512}, {-300 * 512, -256 * 512},
+    };
+    for (int b = 0; b < 6; b++) {
+      if (search_half(k, bands[b][0], bands[b][1], d)) {
+        compare_encoder_release(&model_default, d, &rc);
+      } else {
+        targets_missed++;
+      }
+    }
+  }
+  check(targets_missed == 0, "%lld searched exact halves not found", targets_missed);
+  for (int n = 0; n < 200000; n++) {
+    int spread = n % 3 == 0 ? 767 : n % 3 == 1 ? 40 : 4;
+    for (int p = 0; p < 64; p++) d[p] = net_range(-spread, spread);
+    compare_encoder_release(&model_default, d, &rc);
+  }
+  printf("network H2: encoder, %lld blocks: %lld positive halves, %lld negative halves "
+         "(%lld rounded away from zero), %lld hidden clips at 0, %lld hidden clamps at 255, "
+         "%lld sat low, %lld sat high, %lld mismatches\n", rc.blocks, rc.positive_halves,
+         rc.negative_halves, rc.rounded_away, rc.hidden_clipped, rc.hidden_clamped,
+         rc.saturated_low, rc.saturated_high, rc.mismatches);
+  check(rc.mismatches == 0, "default encoder equals release 1.0 outside negative halves, %lld blocks differ",
+        rc.mismatches);
+  check(rc.positive_halves > 0 && rc.negative_halves > 0 && rc.rounded_away > 0 &&
+            rc.hidden_clamped > 0 && rc.hidden_clipped > 0 && rc.saturated_low > 0 &&
+            rc.saturated_high > 0,
+        "every H2 encoder corner reached");
+}
+
+// ----------------------------------------------------------------------------
+// Random sets against the plain implementation
+// ----------------------------------------------------------------------------
+static int random_shift(int n) {
+  int r = net_range(0, 7);
+  if (n == 0) return 0;
+  if (n == 1) return 15;
+  return r == 0 ? 0 : r == 1 ? 15 : net_range(6, 13);
+}
+
+static void random_set(plain_set* ps, int index, int set_id) {
+  for (int j = 0; j < 32; j++) {
+    for (int p = 0; p < 64; p++) ps->w1[j][p] = net_range(-128, 127);
+  }
+  for (int k = 0; k < 16; k++) {
+    for (int j = 0; j < 32; j++) ps->w2[k][j] = net_range(-128, 127);
+  }
+  for (int q = 0; q < 80; q++) ps->shift[q] = random_shift(q % 11 == 0 ? index % 2 : 2);
+  ps->shift[80] = index % 4 == 0 ? 0 : index % 4 == 1 ? 15 : net_range(8, 14);
+  plain_pack(ps, set_id);
+}
+
+static void test_network_random(void) {
+  plain_set set;
+  long long blocks = 0;
+  long long enc_bad = 0;
+  long long dec_bad = 0;
+  long long reached = 0;
+  long long layout_bad = 0;
+
+  memset(corners, 0, sizeof corners);
+  pm_init(1, 1);
+  for (int index = 0; index < 24; index++) {
+    const pmi_weights* w;
+    int                set_id = 100 + index;
+
+    net_seed(1000 + (uint64_t)index);
+    random_set(&set, index, set_id);
+    plain_load(&set, set_id);
+    w = pmi_weight_set(set_id);
+    for (int j = 0; j < 32; j++) {
+      for (int p = 0; p < 64; p++) layout_bad += w->w1[j][p] != set.w1[j][p];
+      layout_bad += w->s1[j] != set.shift[j] || w->s3[j] != set.shift[48 + j];
+    }
+    for (int k = 0; k < 16; k++) {
+      for (int j = 0; j < 32; j++) layout_bad += w->w2[k][j] != set.w2[k][j];
+      layout_bad += w->s2[k] != set.shift[32 + k];
+    }
+    layout_bad += w->t != set.shift[80];
+
+    for (int n = 0; n < 300; n++) {
+      int d[64];
+      int z_model[16];
+      int z_plain[16];
+      int e_model[64];
+      int e_plain[64];
+      int spread = n % 3 == 0 ? 767 : n % 3 == 1 ? 60 : 6;
+
+      for (int p = 0; p < 64; p++) d[p] = net_range(-spread, spread);
+      pmi_latents(d, w, z_model);
+      plain_encode(&set, d, z_plain);
+      enc_bad += memcmp(z_model, z_plain, sizeof z_model) != 0;
+
+      // decoder on the encoder's latents and on independent ones
+      for (int pass = 0; pass < 2; pass++) {
+        if (pass == 1) {
+          for (int k = 0; k < 16; k++) {
+            int r      = net_range(0, 5);
+            z_plain[k] = r == 0 ? -128 : r == 1 ? 127 : net_range(-128, 127);
+          }
+        }
+        pmi_latent_error(z_plain, w, e_model);
+        plain_decode(&set, z_plain, e_plain);
+        dec_bad += memcmp(e_model, e_plain, sizeof e_model) != 0;
+      }
+      blocks++;
+    }
+  }
+
+  printf("network random sets: 24 sets, %lld blocks, %lld encoder and %lld decoder mismatches\n",
+         blocks, enc_bad, dec_bad);
+  for (int c = 0; c < NC_COUNT; c++) {
+    printf("  %-32s %lld\n", corner_names[c], corners[c]);
+    reached += corners[c] > 0;
+  }
+  check(layout_bad == 0, "random sets read back from the bank words, %lld fields differ", layout_bad);
+  check(enc_bad == 0, "encoder equals the plain implementation, %lld blocks differ", enc_bad);
+  check(dec_bad == 0, "decoder equals the plain implementation, %lld vectors differ", dec_bad);
+  check(reached == NC_COUNT, "%lld of %d network corners reached", reached, NC_COUNT);
 }
 
 // ----------------------------------------------------------------------------
@@ -650,10 +1120,20 @@ static void error_run(void) {
   fn++, frame++;
 
   // 7 custom weight set and E = 2
-  for (int j = 0; j < 256; j++) pm_weight_word(9, j, 0x01020304u * (uint32_t)((j % 5) + 1));
-  pm_weight_word(9, 256, 0x88888888u);
-  pm_weight_word(9, 257, 0x99999999u);
-  pm_weight_word(9, 258, 8);
+  // a release 1.0 set carried over, finer shifts on the first eight latents
+  {
+    plain_set carried;
+    plain_default(&carried);
+    for (int k = 0; k < 8; k++) carried.shift[k] = carried.shift[16 + k] = 8;
+    carried.shift[80] = 10;
+    for (int k = 0; k < 16; k++) carried.shift[32 + k] = k < 8 ? 0 : 1;
+    for (int k = 8; k < 16; k++) {
+      carried.w2[k][k]      = 2;
+      carried.w2[k][16 + k] = -2;
+    }
+    plain_pack(&carried, 9);
+    plain_load(&carried, 9);
+  }
   rc.set_id = 9;
   rc.e      = 2;
   for (int k = 0; k < 3; k++) {
@@ -858,6 +1338,95 @@ static void broken_run(break_kind what, const char* name, int expect_code) {
 }
 
 // ----------------------------------------------------------------------------
+// LATENT veto notes
+// ----------------------------------------------------------------------------
+#define VETO_FRAME 2
+
+// First block that the model codes LATENT in frame VETO_FRAME of the run
+static int find_latent_block(const run_config* rc, int* slice, int* bcol) {
+  pmi_enc_frame ef;
+  int           found = 0;
+
+  pmi_enc_init(&enc);
+  for (int i = 0; i <= VETO_FRAME; i++) {
+    pm_wl_frame(rc->kind, rc->seed, i, rc->width, rc->height);
+    frame_defaults(&ef, rc);
+    for (int y = 0; y < rc->height; y++) {
+      for (int x = 0; x < rc->width; x++) current[y * PMI_PIC + x] = (uint16_t)pm_compand(pm_wl_container(y, x));
+    }
+    for (int s = 0; s < rc->height / 8; s++) ef.present[s] = 1;
+    ef.frame_number = 10u + (uint32_t)i;
+    ef.width        = rc->width;
+    ef.height       = rc->height;
+    ef.x            = current;
+    ef.causes       = i == 0 ? PMI_CAUSE_RESET : 0;
+    pmi_enc_code_frame(&enc, &ef);
+  }
+  for (int s = 0; s < rc->height / 8 && !found; s++) {
+    for (int c = 0; c < rc->width / 8 && !found; c++) {
+      if (enc.last_mode[s][c] != PM_MODE_LATENT) continue;
+      *slice = s;
+      *bcol  = c;
+      found  = 1;
+    }
+  }
+  pmi_enc_free(&enc);
+  return found;
+}
+
+// note: the block is announced to the model; veto: the encoder leaves
+// LATENT out for it; slice_offset moves the note off the block.
+static void veto_run(const char* name, int note, int veto, int slice_offset, int expect_code) {
+  run_config    rc = {0, 3, 64, 64, 1, 1, 0, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+  int           slice = 0;
+  int           bcol  = 0;
+  long long     met;
+  long long     decisive;
+
+  if (!find_latent_block(&rc, &slice, &bcol)) {
+    check(0, "%s: no LATENT block in frame %d of the run", name, VETO_FRAME);
+    return;
+  }
+  pm_init(1, 1);
+  pmi_enc_init(&enc);
+  memset(kinds_returned, 0, sizeof kinds_returned);
+  for (int i = 0; i < 4; i++) {
+    uint32_t fn = 10u + (uint32_t)i;
+    pm_wl_frame(rc.kind, rc.seed, i, rc.width, rc.height);
+    spec_defaults(&fs, fn, &rc);
+    frame_defaults(&ef, &rc);
+    feed_frame(&fs, &ef);
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
+    if (i == VETO_FRAME && note) pm_note_latent_veto((int)fn, slice + slice_offset, bcol);
+    if (i == VETO_FRAME && veto) ef.latent_veto[slice][bcol] = 1;
+    pmi_enc_code_frame(&enc, &ef);
+    if (i == VETO_FRAME) {
+      int latent = enc.last_mode[slice][bcol] == PM_MODE_LATENT;
+      check(veto ? !latent : latent, "%s: block (%d, %d) coded in mode %d", name, slice, bcol,
+            enc.last_mode[slice][bcol]);
+    }
+    snapshot(fn, rc.width, rc.height, 0);
+    drain(1, -1, 0);
+  }
+  pm_stat(PM_STAT_VETOES_MET, &met);
+  pm_stat(PM_STAT_VETOES_DECISIVE, &decisive);
+  if (expect_code == 0) {
+    check(pm_errors() == 0, "%s: %d model errors", name, pm_errors());
+    if (pm_errors()) show_errors(5);
+    check(met == 1 && decisive == 1, "%s: %lld notes met, %lld decisive, 1 of each planted", name,
+          met, decisive);
+  } else {
+    int found = 0;
+    for (int k = 0; k < 16; k++) found |= kinds_returned[k] && -k == expect_code;
+    check(pm_errors() > 0, "%s: found (%d errors)", name, pm_errors());
+    check(found, "%s: pm_out_word returned code %d", name, expect_code);
+  }
+  pmi_enc_free(&enc);
+}
+
+// ----------------------------------------------------------------------------
 // Compression ratio of the beamline workload
 // ----------------------------------------------------------------------------
 static void ratio_run(int latent, int e, double* ratio, long long* peak_words) {
@@ -902,6 +1471,8 @@ int main(void) {
   test_quantizer();
   test_weights();
   test_blocks();
+  test_network_release();
+  test_network_random();
 
   {
     run_config a = {0, 11, 64, 64, 1, 1, 0, 0, 0};
@@ -931,6 +1502,11 @@ int main(void) {
   broken_run(BREAK_TRUNCATED, "truncated bit missing", PM_ERR_HEADER);
   broken_run(BREAK_CF_UNNOTED, "coder FIFO error not announced", 0);
   broken_run(BREAK_CF_NOT_OWED, "coder FIFO error without the owed refresh", PM_ERR_HEADER);
+
+  veto_run("LATENT vetoed for a noted block", 1, 1, 0, 0);
+  veto_run("LATENT kept after a veto note", 1, 0, 0, PM_ERR_CODE);
+  veto_run("LATENT vetoed without a note", 0, 1, 0, PM_ERR_CODE);
+  veto_run("veto note off the ROI", 1, 0, 8, PM_ERR_ORDER);
 
   ratio_run(0, 1, &ratio, &peak);
   printf("beamline 200 frames 256x256, E=1, LATENT off, L=0: ratio %.3f (16-bit), %.3f (12-bit), "
