@@ -29,9 +29,11 @@ watchdog and alarm.
    APB ──► pag_wstore (registers, config, weight banks) ◄──► pag_mon (counters, log, watchdog) ──► irq
 
 In the LATENT=1 build (the product), ``pag_mode`` also sends every block line
-to ``pag_enc`` and ``pag_dec``. ``pag_enc`` computes the 16 latents, and
-``pag_dec`` rebuilds the block from them, checks it against the slice bound
-and returns the result and the reconstruction to ``pag_mode``. The LATENT=0
+to ``pag_enc`` and ``pag_dec``. ``pag_enc`` computes 32 hidden values and the
+16 latents, and streams the latents in pairs to ``pag_dec``, which rebuilds
+the block through its own 32 hidden values, checks it against the slice bound
+and returns the result and the reconstruction to ``pag_mode``. Both read their
+weights one slice at a time from ``pag_wstore`` (section 7). The LATENT=0
 build leaves both units out, and ``pag_mode`` then has no LATENT logic. The
 two builds share one slot schedule, so the reference is written in the same
 cycles in both.
@@ -52,13 +54,15 @@ pag_seq          rtl/seq        descriptor table, admission, refresh and owed
 pag_refstore     rtl/refstore   two reference banks, SECDED, poison map
 pag_mode         rtl/mode       bit counts, decision, rate control,
                                 reconstruction
-pag_enc          rtl/enc        128 MACs, latents with rounding, saturation
-                                and shift (LATENT=1)
-pag_dec          rtl/dec        128 MACs, clamped reconstruction, bound check
+pag_enc          rtl/enc        320 MACs, hidden layer with ReLU, latents
+                                with rounding, saturation and shift
                                 (LATENT=1)
+pag_dec          rtl/dec        320 MACs, hidden layer with ReLU, clamped
+                                reconstruction, bound check (LATENT=1)
 pag_bcode        rtl/bcode      record FIFO, B-Code coder, bit packer
 pag_link         rtl/link       output buffer, packetizer, idle fill, flush
-pag_wstore       rtl/wstore     APB slave, configuration, weight banks, CRCs
+pag_wstore       rtl/wstore     APB slave, configuration, weight banks, CRCs,
+                                four weight slice ports
 pag_mon          rtl/mon        counters, error log, watchdog, alarm
 shared           rtl/common     SECDED, TMR register and voter, RAM wrappers,
                                 reset synchronizer, CRC-32 step
@@ -75,15 +79,15 @@ record, either a block or a control record (frame start, missing slice, frame
 end). It issues the next record of the slice queue when ``pag_bcode`` grants
 credit and, for a block, when no block with the same coordinates was issued in
 the three previous slots. A frame-start record that follows a frame of fewer
-than eight block rows also waits for the coder to drain (section 3.3). A
+than ten block rows (DRAIN_ROWS) also waits for the coder to drain (section 3.3). A
 present slice reaches the queue only when its line-buffer half is complete,
 so that condition is implicit. Otherwise the slot is a bubble. Once issued, a
 record moves through the pipeline without stalling, so every stall in the core
 is a bubble at admission.
 
-The three-slot window is the read-to-write distance of a block: a block
-issued 32 cycles after another with the same coordinates reads each line one
-cycle after the earlier block wrote it. This replaces the in-flight limit of
+The five-slot window (HAZARD_SLOTS) is the read-to-write distance of a
+block: a block issued 48 cycles after another with the same coordinates reads
+each line five cycles after the earlier block wrote it. This replaces the in-flight limit of
 the plan, which let a block of the next frame overtake the write-back of a
 block of the same coordinates when most slices of a frame were missing.
 
@@ -99,34 +103,47 @@ A                    record issued, coordinates and flags registered
 A+1+r                line r read from the line buffer and the reference
 A+3+r                line r corrected and presented to ``pag_mode``
 A+3 to A+19          residuals, bit counts, decision steps 1 to 4
-A+4+r                line r sent to ``pag_enc`` and ``pag_dec``
-A+15                 latents passed from ``pag_enc`` to ``pag_dec``
-A+27                 LATENT result returned by ``pag_dec``
-A+27 to A+28         LATENT bit count and step 5
-A+28                 weight-bank error state read (RAD_HARD=0)
-A+29                 decision handed to the output stage
-A+29+r               reconstructed line r returned by ``pag_dec``
-A+31                 coder header pushed
-A+31+r               write-back request and coder push of line r
-A+32+r               reference SRAM write of line r
+A+4+r                line r sent to ``pag_enc`` and ``pag_dec``, and
+                     its W1 slice requested by ``pag_enc``
+A+5+r to A+7+r       encoder layer 1: products, group sums, accumulators
+A+15                 encoder hidden values registered
+A+14+m               W2 slice of latent pair m requested by ``pag_enc``
+A+18+m               latent pair m passed from ``pag_enc`` to ``pag_dec``,
+                     which requests its W2 slice in the same cycle
+A+19+m               decoder layer 1 accumulates pair m
+A+28                 decoder hidden values registered
+A+27+r               W1 slice of line r requested by ``pag_dec``
+A+28+r to A+31+r     decoder layer 2: products, group sums, shift and
+                     clamp, reconstruction of line r
+A+39                 LATENT result and slice parity returned by ``pag_dec``
+A+39 to A+40         LATENT bit count and step 5
+A+40                 weight-bank error state read (RAD_HARD=0)
+A+41                 decision handed to the output stage
+A+41+r               reconstructed line r returned by ``pag_dec``
+A+43                 coder header pushed
+A+43+r               write-back request and coder push of line r
+A+44+r               reference SRAM write of line r
 ==================== ===================================================
 
-The read and the write of a line are 31 cycles apart, an odd number, and the
+The read and the write of a line are 43 cycles apart, an odd number, and the
 reference is banked by picture-row parity, so a read and a write never address
 the same bank in one cycle. An assertion in ``pag_refstore`` checks it.
 
-The LATENT rows apply to the LATENT=1 build only. A block that ends as LATENT
-is written back with the lines returned by ``pag_dec``, and its coder lines 0
-and 1 carry latents 0 to 7 and 8 to 15, sign-extended. The other six coder
-lines of the block are zero, and the coder skips them.
+The LATENT rows apply to the LATENT=1 build only. The LATENT=0 build keeps
+the same slot schedule, so the reference is written in the same cycles in
+both. A block that ends as LATENT is written back with the lines returned by
+``pag_dec``, and its coder lines 0 and 1 carry latents 0 to 7 and 8 to 15,
+sign-extended. The other six coder lines of the block are zero, and the coder
+skips them.
 
 3.3 Credit
 ----------
 
-A record is pushed into the coder FIFO 31 to 38 cycles after admission, so at
-most five records are between admission and the end of their push. The FIFO
-holds eight, and ``pag_bcode`` grants credit while fewer than eight records are
-admitted and not yet taken from the FIFO. Credit is registered. At steady state
+A record is pushed into the coder FIFO 43 to 50 cycles after admission, so at
+most seven records are between admission and the end of their push.
+``pag_bcode`` grants credit while fewer than ten records (CODER_FIFO) are
+admitted and not yet taken from the FIFO, and the FIFO has sixteen record
+slots (CODER_SLOTS) so that its pointers stay powers of two. Credit is registered. At steady state
 a record is admitted in every slot.
 
 The FIFO keeps each record's value lines in SRAM and its header in
@@ -139,24 +156,24 @@ line is read in the cycle of its pop, and reaches the sequencer state one
 cycle later.
 
 The report must be seen before the first block of the same row in the next
-frame is issued. The block's record holds one of the eight credits until its
-pop, so the eighth record after it is issued no earlier than the cycle after
-the pop and the ninth no earlier than nine cycles after it, six cycles after
-the report is seen. In a frame of eight or more block rows the first block of
-the row in the next frame is at least the tenth record after the failing
-block. After a frame of fewer rows, the sequencer holds the next frame-start
+frame is issued. The block's record holds one of the ten credits until its
+pop, so the tenth record after it is issued no earlier than the cycle after
+the pop and the eleventh no earlier than nine cycles after it, six cycles
+after the report is seen. In a frame of ten or more block rows the first
+block of the row in the next frame is at least the twelfth record after the
+failing block. After a frame of fewer rows, the sequencer holds the next frame-start
 record until ``pag_bcode`` signals that it is drained. The drained flag is
 registered from four conditions: no record admitted in the last DRAIN_QUIET
-(32) cycles, so none is between admission and its push at A+31, equal FIFO
+(44) cycles, so none is between admission and its push at A+43, equal FIFO
 pointers, no value line in the check stage and no report of a refused record
 waiting (below). A frame start issued in cycle c then follows every report
-made up to cycle c-1. The flag rises 34 cycles after the last admission at
+made up to cycle c-1. The flag rises 46 cycles after the last admission at
 the earliest, the same cycle that a credit count of zero would give. The
 credit count is not used, because a transient in its output voter reaches
 the sequencer, and in RAD_HARD=0 an upset leaves its single copy wrong. The
 admission timer counts down to 0 by itself, so an upset in it delays the
 flag by at most 64 cycles. The sequencer keeps one state bit for this, set
-when it issues the start of a frame of fewer than eight rows. A restart
+when it issues the start of a frame of fewer than ten rows. A restart
 leaves the bit as it is, because the discarded frame start no longer waits
 and the next one waits only for the coder to empty.
 
@@ -171,12 +188,12 @@ asserts that no header is pushed while the timer is 0 and that the count
 equals the occupancy from the second quiet cycle on.
 
 A transient in the output voter of the count can still show credit for one
-cycle with eight records outstanding, and a fault in the sequencer can issue
+cycle with ten records outstanding, and a fault in the sequencer can issue
 a record without credit. Such a record meets a full FIFO and is refused. Its
 header and value lines are not written, and it is reported like an
 uncorrectable value line, with an empty line mask (interface section 11).
 When it was the last block of its slice, the newest queued block of the
-slice, seven records behind the head, gets its last flag, so that the walker
+slice, nine records behind the head, gets its last flag, so that the walker
 still closes the skip run and pads the slice. The refused record stays in
 the count, which corrects a count left too low, and the next rebuild removes
 it. Its report waits in a register while a line report takes the same
@@ -201,10 +218,11 @@ Memory         Words x bits  Wrapper          Protection
 line buffer    512 x 88      two-port         SECDED 80 + 8, parity in RAD_HARD=0
 reference      2 x 4096 x 88 single-port      SECDED 80 + 8, parity in RAD_HARD=0
 output buffer  4 x 512 x 39  two-port         SECDED 32 + 7, parity in RAD_HARD=0
-coder FIFO     64 x 96       two-port         SECDED 88 + 8 on value lines, parity
+coder FIFO     128 x 96      two-port         SECDED 88 + 8 on value lines, parity
                                               in RAD_HARD=0, record headers TMR
 poison map     1,024 bits    flops            TMR
-weights        2 banks       flops            TMR
+weights        2 x 652 words flops            TMR, parity in RAD_HARD=0
+weight slices  4 registers   flops            parity from the voted bits
 ============== ============= ================ ===================================
 
 5. Flow Control
@@ -314,11 +332,68 @@ like an uncorrectable memory word. The copy is not repaired, so the error is
 reported once per flip rather than in every cycle (interface section 11).
 
 Each weight bank of the RAD_HARD=0 build keeps one error flag per parity
-register (1,034 flags a bank), set by the register's error report and
+register (2,602 flags a bank), set by the register's error report and
 cleared by its write enable, and a registered OR of the next flag values. The
-OR goes to ``pag_mode``, which refuses LATENT in cycle A+28 when the block's
+OR goes to ``pag_mode``, which refuses LATENT in cycle A+40 when the block's
 bank is flagged, and to STATUS. A retiming register on this path would move
 the boundary, which the specification states only at the ports, so the
-``pag_mode`` checker asserts the A+28 rule (``a_latent_bank_clean``). The flags
+``pag_mode`` checker asserts the A+40 rule (``a_latent_bank_clean``). The flags
 are single flops without parity (interface section 11). They are absent from
 the RAD_HARD=1 build, where the OR is tied low.
+
+7. Network and Weight Slices
+============================
+
+7.1 MAC units
+-------------
+
+``pag_enc`` and ``pag_dec`` compute the network of interface section 6.1 at
+one block every 8 cycles, and each holds 320 multipliers. The four matrix
+products are given in the following table.
+
+===================== ========================== ===== ========================
+Product               Rate                       MACs  Stages
+===================== ========================== ===== ========================
+encoder layer 1       one residual line a cycle  256   slice, products in two
+                      into 32 accumulators              groups of four pixels,
+                                                        accumulate, shift and
+                                                        clamp
+encoder layer 2       one latent pair a cycle    64    slice, products in
+                      from all 32 hidden values         groups of eight, sum,
+                                                        shift and saturate
+decoder layer 1       one latent pair a cycle    64    slice, two products
+                      into 32 accumulators              and accumulate, shift
+                                                        and clamp
+decoder layer 2       one residual line a cycle  256   slice, products in
+                      from all 32 hidden values         groups of eight, sum,
+                                                        shift, saturate and
+                                                        reconstruct
+===================== ========================== ===== ========================
+
+The latents leave the encoder in pairs as they are computed, so the decoder's
+first layer runs one pair behind the encoder's second and the decoder adds
+about 20 cycles to release 1.0's block latency, not a whole slot per layer.
+The hidden values of each layer and the accumulators are reloaded exactly
+every 8 cycles, so a block's values stay until the next block's arrive.
+
+7.2 Weight slices
+-----------------
+
+``pag_wstore`` holds both weight banks (652 words each, 41.6 kbit for the
+two) and sends no whole bank out. Each MAC layer names a bank and an index
+one cycle before it needs the weights, and the store loads the selected
+slice into a register of its own after the output voters: the W1 columns of
+a block line (256 weights) for encoder layer 1 and decoder layer 2, and the W2
+rows of a latent pair (64 weights) for encoder layer 2 and decoder layer 1.
+The selection multiplexers therefore sit behind the voters and inside the
+store, and the top level carries four slices of at most 2,176 bits.
+
+A slice register is a single copy, so it carries one even-parity bit for
+each eight weights and for each shift, computed from the voted bits in front
+of it. The MAC unit checks the parity in the cycle in which it uses the
+slice and carries the error with the block: the encoder hands its errors on
+with each latent pair, and the decoder returns both sides with the block
+result. ``pag_mode`` takes LATENT off a block with any slice error in step 5,
+counts the block and logs it at the header push. A flipped slice bit can
+therefore change a latent or a reconstruction only of a block that is not
+LATENT, which the receiver never rebuilds from those weights.

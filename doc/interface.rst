@@ -482,7 +482,8 @@ latent vector, exactly the residual of the single-layer network of release
 gives the latents of that network too, except at an exact negative half: when
 sum over p of D[k][p] d_p is (n + 1/2) 2^9 for a negative n + 1/2, the latent
 is n rather than n + 1, because the negative half is rounded by the hidden
-unit 16 + k as a positive value.
+unit 16 + k as a positive value. Where n + 1 is already below -128, both
+networks saturate to -128.
 
 A weight set of release 1.0 (table w, latent shifts s_k and decoder shift t)
 is carried over the same way: W1 = [w; -w], W2 = [I, -I], s1_k = s1_(16+k)
