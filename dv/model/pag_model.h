@@ -89,7 +89,8 @@ extern "C" {
 #define PM_STAT_LATENT_SATURATED 33  // checked LATENT blocks with a latent clamped by sat8
 #define PM_STAT_VETOES_MET      34   // blocks decoded with a pm_note_latent_veto note
 #define PM_STAT_VETOES_DECISIVE 35   // of those, blocks that LATENT would have won
-#define PM_STAT_COUNT           36
+#define PM_STAT_HIDDEN_CLIPPED  36   // encoder hidden values clamped to 0 or 255 in checked blocks
+#define PM_STAT_COUNT           37
 
 // ----------------------------------------------------------------------------
 // Lifecycle and input side

@@ -276,6 +276,20 @@ int pmi_latents(const int d[64], const pmi_weights* w, int l[16]) {
   return saturated;
 }
 
+// Encoder hidden values that the clamp to 0..255 changed
+int pmi_hidden_clipped(const int d[64], const pmi_weights* w) {
+  int clipped = 0;
+
+  for (int j = 0; j < 32; j++) {
+    int64_t a = 0;
+    int64_t v;
+    for (int p = 0; p < 64; p++) a += (int64_t)w->w1[j][p] * d[p];
+    v = round_shift(a, w->s1[j]);
+    clipped += v != limit(v, 0, 255);
+  }
+  return clipped;
+}
+
 void pmi_latent_error(const int l[16], const pmi_weights* w, int e[64]) {
   int g[32];
 

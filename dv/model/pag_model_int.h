@@ -74,6 +74,7 @@ int      pmi_quant(int v, int level);
 void     pmi_weights_default(pmi_weights* w);
 void     pmi_weights_word(pmi_weights* w, int index, uint32_t word);
 int      pmi_latents(const int d[64], const pmi_weights* w, int l[16]);
+int      pmi_hidden_clipped(const int d[64], const pmi_weights* w);
 void     pmi_latent_error(const int l[16], const pmi_weights* w, int e[64]);
 void     pmi_block_decide(const uint16_t x[64], const uint16_t ref[64], int bound,
                           int level, int forced, int subst, int latent,

@@ -537,6 +537,11 @@ static void note_block(const pmi_block* rb, const uint16_t ref[64], const uint16
   frame_note* note = current_note();
   int         saturated = 0;
 
+  if (checked) {
+    int d[64];
+    for (int i = 0; i < 64; i++) d[i] = (int)x[i] - (int)ref[i];
+    pmi.stat[PM_STAT_HIDDEN_CLIPPED] += pmi_hidden_clipped(d, rx.f.w);
+  }
   if (rb->mode != PM_MODE_LATENT) return;
   if (rx.f.level > 0) pmi.stat[PM_STAT_LATENT_DEGRADED]++;
   if (checked) {

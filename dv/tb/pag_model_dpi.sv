@@ -44,6 +44,7 @@ package pag_model_dpi;
   localparam int PM_STAT_LATENT_SATURATED = 33;
   localparam int PM_STAT_VETOES_MET      = 34;
   localparam int PM_STAT_VETOES_DECISIVE = 35;
+  localparam int PM_STAT_HIDDEN_CLIPPED  = 36;
 
   // weight-set bank indices of pm_weight_word
   localparam int PM_W1_INDEX             = 0;
