@@ -1,18 +1,25 @@
 // ============================================================================
-// pag_enc_assert.sv : line and latent timing checks
+// pag_enc_assert.sv : line, slice request and latent pair checks
 // ============================================================================
 
 module pag_enc_assert
   import pag_pkg::*;
 (
-    input logic         clk,
-    input logic         rst_n,
-    input latent_line_t mode_enc_line,
-    input latent_set_t  enc_dec_set
+    input logic          clk,
+    input logic          rst_n,
+    input latent_line_t  mode_enc_line,
+    input wslice_req_t   enc_wstore_l1_req,
+    input enc_l1_slice_t wstore_enc_l1_slice,
+    input wslice_req_t   enc_wstore_l2_req,
+    input enc_l2_slice_t wstore_enc_l2_slice,
+    input latent_pair_t  enc_dec_pair
 );
 
-  localparam int SetDelay = LAT_LATENTS - LAT_ENC_IN;
+  localparam int L2ReqDelay = LAT_HIDDEN - 1 - LAT_ENC_IN;
+  localparam int PairDelay = LAT_LATENTS - LAT_ENC_IN;
+  localparam int L2ErrorDelay = LAT_LATENTS - LAT_HIDDEN;
   localparam logic [LINE_IDX_W-1:0] LastLine = LINE_IDX_W'(BLK_DIM - 1);
+  localparam logic [LINE_IDX_W-1:0] LastPair = LINE_IDX_W'(NUM_PAIRS - 1);
 
   // Disable from a flop that reset sets and the first edge after release
   // clears. Read straight from rst_n, the condition is already off at the
@@ -35,20 +42,52 @@ module pag_enc_assert
 
   default disable iff (in_reset);
 
+  // even parity, a good field XORs to 0 with its bit
+  function automatic logic l1_slice_bad(input enc_l1_slice_t slice);
+    logic bad;
+    bad = 1'b0;
+    for (int j = 0; j < NUM_HIDDEN; j++) begin
+      bad |= ^{slice.w1.weight[j], slice.w1.parity[j]};
+      bad |= ^{slice.shift[j], slice.shift_parity[j]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic l2_slice_bad(input enc_l2_slice_t slice);
+    logic bad;
+    bad = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      for (int g = 0; g < NUM_HIDDEN / 8; g++) begin
+        bad |= ^{slice.w2.weight[i][g*8+:8], slice.w2.parity[i][g]};
+      end
+      bad |= ^{slice.shift[i], slice.shift_parity[i]};
+    end
+    return bad;
+  endfunction
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
-  logic                  line_first;
-  logic                  line_more;
-  logic                  more_q;
-  logic [LINE_IDX_W-1:0] next_line_q;
-  logic                  bank_q;
-  logic [   BOUND_W-1:0] bound_q;
-  logic [  SetDelay-1:0] first_hist_q;
-  logic [  SetDelay-1:0] bank_hist_q;
+  logic                          line_first;
+  logic                          line_more;
+  logic                          more_q;
+  logic         [LINE_IDX_W-1:0] next_line_q;
+  logic                          bank_q;
+  logic         [   BOUND_W-1:0] bound_q;
+  logic         [ PairDelay-1:0] first_hist_q;
+  logic         [ PairDelay-1:0] bank_hist_q;
+  wslice_req_t                   l2_req_q;
+  latent_pair_t                  pair_q;
+  logic                          l1_read_q;
+  logic         [LINE_IDX_W-1:0] l1_line_q;
+  logic                          l2_read_q;
+  logic                          l1_read_bad;
+  logic                          l2_read_bad;
 
-  assign line_first = mode_enc_line.valid && (mode_enc_line.line == '0);
-  assign line_more  = mode_enc_line.valid && (mode_enc_line.line != LastLine);
+  assign line_first  = mode_enc_line.valid && (mode_enc_line.line == '0);
+  assign line_more   = mode_enc_line.valid && (mode_enc_line.line != LastLine);
+  assign l1_read_bad = l1_read_q && l1_slice_bad(wstore_enc_l1_slice);
+  assign l2_read_bad = l2_read_q && l2_slice_bad(wstore_enc_l2_slice);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,13 +97,23 @@ module pag_enc_assert
       bound_q      <= '0;
       first_hist_q <= '0;
       bank_hist_q  <= '0;
+      l2_req_q     <= '0;
+      pair_q       <= '0;
+      l1_read_q    <= 1'b0;
+      l1_line_q    <= '0;
+      l2_read_q    <= 1'b0;
     end else begin
       more_q       <= line_more;
       next_line_q  <= mode_enc_line.line + LINE_IDX_W'(1);
       bank_q       <= mode_enc_line.bank;
       bound_q      <= mode_enc_line.bound;
-      first_hist_q <= {first_hist_q[SetDelay-2:0], line_first};
-      bank_hist_q  <= {bank_hist_q[SetDelay-2:0], mode_enc_line.bank};
+      first_hist_q <= {first_hist_q[PairDelay-2:0], line_first};
+      bank_hist_q  <= {bank_hist_q[PairDelay-2:0], mode_enc_line.bank};
+      l2_req_q     <= enc_wstore_l2_req;
+      pair_q       <= enc_dec_pair;
+      l1_read_q    <= enc_wstore_l1_req.valid;
+      l1_line_q    <= enc_wstore_l1_req.index;
+      l2_read_q    <= enc_wstore_l2_req.valid;
     end
   end
 
@@ -73,7 +122,8 @@ module pag_enc_assert
     mode_enc_line.diff,
     mode_enc_line.cur,
     mode_enc_line.ref_pix,
-    enc_dec_set.latent
+    pair_q.latent,
+    enc_dec_pair.latent
   };
 
   // ==========================================================================
@@ -94,18 +144,84 @@ module pag_enc_assert
                    |-> (mode_enc_line.bank == bank_q) && (mode_enc_line.bound == bound_q));
 
   // ==========================================================================
-  // Latents
+  // Layer 1 requests
   // ==========================================================================
-  a_set_time :
-  assert property (line_first |-> ##SetDelay enc_dec_set.valid);
+  a_l1_req_valid :
+  assert property (enc_wstore_l1_req.valid == mode_enc_line.valid);
 
-  a_set_source :
-  assert property (enc_dec_set.valid |-> first_hist_q[SetDelay-1]);
+  a_l1_req_fields :
+  assert property (mode_enc_line.valid
+                   |-> (enc_wstore_l1_req.index == mode_enc_line.line)
+                       && (enc_wstore_l1_req.bank == mode_enc_line.bank));
 
-  a_set_bank :
-  assert property (enc_dec_set.valid |-> (enc_dec_set.bank == bank_hist_q[SetDelay-1]));
+  // ==========================================================================
+  // Layer 2 requests
+  // ==========================================================================
+  a_l2_req_time :
+  assert property (line_first
+                   |-> ##L2ReqDelay enc_wstore_l2_req.valid && (enc_wstore_l2_req.index == '0));
 
+  a_l2_req_source :
+  assert property (enc_wstore_l2_req.valid && (enc_wstore_l2_req.index == '0)
+                   |-> first_hist_q[L2ReqDelay-1]
+                       && (enc_wstore_l2_req.bank == bank_hist_q[L2ReqDelay-1]));
+
+  a_l2_req_run :
+  assert property (l2_req_q.valid && (l2_req_q.index != LastPair)
+                   |-> enc_wstore_l2_req.valid
+                       && (enc_wstore_l2_req.index == l2_req_q.index + LINE_IDX_W'(1))
+                       && (enc_wstore_l2_req.bank == l2_req_q.bank));
+
+  a_l2_req_follows :
+  assert property (enc_wstore_l2_req.valid && (enc_wstore_l2_req.index != '0)
+                   |-> l2_req_q.valid
+                       && (enc_wstore_l2_req.index == l2_req_q.index + LINE_IDX_W'(1)));
+
+  // ==========================================================================
+  // Latent pairs
+  // ==========================================================================
+  a_pair_time :
+  assert property (line_first |-> ##PairDelay enc_dec_pair.valid && (enc_dec_pair.pair == '0));
+
+  a_pair_source :
+  assert property (enc_dec_pair.valid && (enc_dec_pair.pair == '0)
+                   |-> first_hist_q[PairDelay-1]
+                       && (enc_dec_pair.bank == bank_hist_q[PairDelay-1]));
+
+  a_pair_run :
+  assert property (pair_q.valid && (pair_q.pair != LastPair)
+                   |-> enc_dec_pair.valid
+                       && (enc_dec_pair.pair == pair_q.pair + LINE_IDX_W'(1))
+                       && (enc_dec_pair.bank == pair_q.bank));
+
+  a_pair_follows :
+  assert property (enc_dec_pair.valid && (enc_dec_pair.pair != '0)
+                   |-> pair_q.valid && (enc_dec_pair.pair == pair_q.pair + LINE_IDX_W'(1)));
+
+  a_pair_error_held :
+  assert property (pair_q.valid && (pair_q.pair != LastPair) && pair_q.slice_error
+                   |-> enc_dec_pair.slice_error);
+
+  // ==========================================================================
+  // Slice parity
+  // ==========================================================================
+  // A bad layer-1 slice of line r flags the block from its pair 0 on.
+  for (genvar r = 0; r < BLK_DIM; r++) begin : g_l1_error
+    a_l1_slice_error :
+    assert property (l1_read_bad && (l1_line_q == LINE_IDX_W'(r))
+                     |-> ##(PairDelay - 1 - r) enc_dec_pair.valid && enc_dec_pair.slice_error);
+  end
+
+  a_l2_slice_error :
+  assert property (l2_read_bad |-> ##L2ErrorDelay enc_dec_pair.valid && enc_dec_pair.slice_error);
+
+  // ==========================================================================
+  // Cover
+  // ==========================================================================
   c_back_to_back :
   cover property (line_first ##SLOT_CYCLES line_first);
+
+  c_pair_error :
+  cover property (enc_dec_pair.valid && enc_dec_pair.slice_error);
 
 endmodule
