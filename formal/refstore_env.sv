@@ -58,7 +58,7 @@ module refstore_env
   end
 
   // ==========================================================================
-  // Write-back lines 31 + r cycles after their block
+  // Write-back lines LAT_WB + r cycles after their block
   // ==========================================================================
   // Any line of a writing block may be left out, which covers every
   // subset the mode decision can send.

@@ -99,6 +99,11 @@ module pag_bcode_assert
   assert property (@(posedge clk) disable iff (in_reset) PTR_W'(fifo_outstanding) >= fifo_used)
   else $error("FIFO holds records that were never admitted");
 
+  // refusal keeps the FIFO at CODER_FIFO records, below its CODER_SLOTS slots
+  a_fifo_used_bound :
+  assert property (@(posedge clk) disable iff (in_reset) fifo_used <= PTR_W'(CODER_FIFO))
+  else $error("coder FIFO holds more records than its credit");
+
   // the drained flag and the count rebuild rely on the push latency
   a_push_within_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) mode_bcode_hdr_valid |-> !fifo_quiet)

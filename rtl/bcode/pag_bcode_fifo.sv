@@ -45,26 +45,29 @@ module pag_bcode_fifo
   // copy, each fed by its own copy's feedback voter, so that a transient in
   // one voter or adder reaches one copy only. The credit reload of copy c
   // reads the timer and pointers of copy c.
-  logic [           2:0][2*PTR_W-1:0] ptr_state;
-  logic [           2:0][2*PTR_W-1:0] ptr_next;
-  logic [           2:0][  COUNT_W:0] credit_state;
-  logic [           2:0][  COUNT_W:0] credit_next;
-  logic [           2:0][QUIET_W-1:0] quiet_state;
-  logic [           2:0][QUIET_W-1:0] quiet_next;
-  logic [     PTR_W-1:0]              write_ptr_q;
-  logic [     PTR_W-1:0]              read_ptr_q;
-  logic [   COUNT_W-1:0]              outstanding_q;
-  logic                               credit_q;
-  logic [   QUIET_W-1:0]              quiet_q;
-  logic                               block_hdr;
-  logic                               fifo_full;
-  logic                               push;
-  logic                               block_push;
-  logic [           3:0]              tmr_errors;
-  logic [CODER_FIFO-1:0]              hdr_errors;
+  logic [            2:0][2*PTR_W-1:0] ptr_state;
+  logic [            2:0][2*PTR_W-1:0] ptr_next;
+  logic [            2:0][  COUNT_W:0] credit_state;
+  logic [            2:0][  COUNT_W:0] credit_next;
+  logic [            2:0][QUIET_W-1:0] quiet_state;
+  logic [            2:0][QUIET_W-1:0] quiet_next;
+  logic [      PTR_W-1:0]              write_ptr_q;
+  logic [      PTR_W-1:0]              read_ptr_q;
+  logic [    COUNT_W-1:0]              outstanding_q;
+  logic                                credit_q;
+  logic [    QUIET_W-1:0]              quiet_q;
+  logic                                block_hdr;
+  logic                                fifo_full;
+  logic                                push;
+  logic                                block_push;
+  logic [            3:0]              tmr_errors;
+  logic [CODER_SLOTS-1:0]              hdr_errors;
 
-  // A record that meets a full FIFO is refused and reported, never written.
-  // Credit keeps this from happening unless a fault let a record in.
+  // A record that meets CODER_FIFO held records is refused and reported,
+  // never written. Credit keeps this from happening unless a fault let a
+  // record in. At most CODER_FIFO of the CODER_SLOTS slots are held at once,
+  // and the others only let the pointers and line addresses wrap at a power
+  // of two.
   assign fifo_full    = (write_ptr_q - read_ptr_q) >= PTR_W'(CODER_FIFO);
   assign block_hdr    = mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_BLOCK);
   assign push         = mode_bcode_hdr_valid && !fifo_full;
@@ -211,12 +214,12 @@ module pag_bcode_fifo
   // queued end record would lose the end word and never retire the frame.
   // A refused block that ends its slice moves the slice end to the newest
   // queued block of the slice, so that the walker still closes the skip run
-  // and pads the slice. That block waits seven records behind the head.
-  sym_hdr_t [CODER_FIFO-1:0] hdr_slot_q;
-  logic     [    SLOT_W-1:0] newest_slot;
-  sym_hdr_t                  newest_hdr;
-  sym_hdr_t                  newest_closed;
-  logic                      close_newest;
+  // and pads the slice. That block waits nine records behind the head.
+  sym_hdr_t [CODER_SLOTS-1:0] hdr_slot_q;
+  logic     [     SLOT_W-1:0] newest_slot;
+  sym_hdr_t                   newest_hdr;
+  sym_hdr_t                   newest_closed;
+  logic                       close_newest;
 
   assign newest_slot   = write_ptr_q[SLOT_W-1:0] - SLOT_W'(1);
   assign newest_hdr    = hdr_slot_q[newest_slot];
@@ -228,7 +231,7 @@ module pag_bcode_fifo
     newest_closed.last = 1'b1;
   end
 
-  for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_hdr
+  for (genvar slot = 0; slot < CODER_SLOTS; slot++) begin : g_hdr
     logic slot_write;
 
     assign slot_write = (push && (write_ptr_q[SLOT_W-1:0] == SLOT_W'(slot)))

@@ -10,12 +10,12 @@ package pag_bcode_pkg;
   // --------------------------------------------------------------------------
   // Input FIFO
   // --------------------------------------------------------------------------
-  localparam int SLOT_W         = $clog2(CODER_FIFO);
+  localparam int SLOT_W         = $clog2(CODER_SLOTS);
   localparam int PTR_W          = SLOT_W + 1;              // slot and wrap bit
   localparam int COUNT_W        = $clog2(CODER_FIFO + 1);
   localparam int QUIET_W        = $clog2(DRAIN_QUIET + 1);
   localparam int LINE_ADDR_W    = SLOT_W + LINE_IDX_W;
-  localparam int LINE_DEPTH     = CODER_FIFO * BLK_DIM;
+  localparam int LINE_DEPTH     = CODER_SLOTS * BLK_DIM;
   localparam int LINE_DATA_W    = LINE_PIX * RES_W;        // 88
 
   // --------------------------------------------------------------------------

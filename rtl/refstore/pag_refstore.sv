@@ -81,8 +81,8 @@ module pag_refstore
   logic [BlockIndexWidth-1:0] poison_set_index;
 
   // Only line 0 of an INTRA write-back clears the bit. The next block at these
-  // coordinates reads each line right after it is rewritten, so an error it
-  // finds while lines 1 to 7 are still arriving must stay set.
+  // coordinates can read its first lines while the later ones are still
+  // being written back, so an error it finds then must stay set.
   assign poison_clear = mode_refstore_wb.valid && mode_refstore_wb.intra
       && (mode_refstore_wb.line == '0);
 
@@ -169,7 +169,7 @@ module pag_refstore
   assign read_addr = bank_address(read_brow_q, read_line_q[LINE_IDX_W-1:1], read_bcol_q);
 
   // ==========================================================================
-  // Write-back, request in A+31+r, SRAM write in A+32+r
+  // Write-back, request in A+LAT_WB+r, SRAM write one cycle later
   // ==========================================================================
   logic                        write_valid_q;
   logic       [  BCOORD_W-1:0] write_brow_q;
@@ -216,9 +216,9 @@ module pag_refstore
   // ==========================================================================
   // Banks by picture-row parity
   // ==========================================================================
-  // Read and write of one cycle are 31 cycles apart in the slot schedule, so
-  // they always address opposite banks. Should they ever meet, the write is
-  // kept and the checker flags the cycle.
+  // Read and write of one cycle are LAT_WB cycles apart in the slot schedule,
+  // an odd number, so they always address opposite banks. Should they ever
+  // meet, the write is kept and the checker flags the cycle.
   logic       [NumBanks-1:0] bank_read_en;
   logic       [NumBanks-1:0] bank_write_en;
   logic       [NumBanks-1:0] bank_en;

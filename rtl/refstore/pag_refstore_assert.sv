@@ -92,7 +92,7 @@ module pag_refstore_assert
     end
   end
 
-  // write-back line r belongs to a writing block admitted 31 + r cycles earlier
+  // write-back line r belongs to a writing block admitted LAT_WB + r cycles earlier
   for (genvar line = 0; line < BLK_DIM; line++) begin : g_wb_line
     a_wb_timing :
     assert property (@(posedge clk) disable iff (in_reset)

@@ -264,7 +264,7 @@ module pag_seq
       candidate.valid = candidate_valid;
     end
 
-    // a block waits while the same block is in one of the three previous slots
+    // a block waits while the same block is in one of the HAZARD_SLOTS previous slots
     always_comb begin
       candidate_hazard = 1'b0;
       for (int slot = 0; slot < HAZARD_SLOTS; slot++) begin
