@@ -13,7 +13,9 @@ module tb_bcode;
   localparam string Name = "tb_bcode";
   localparam realtime ClockPeriod = 15.625ns;
   localparam int WatchdogCycles = 2_000_000;
-  localparam int PushDelay = 31;  // admission to coder push
+  localparam int PushDelay = 43;  // admission to coder push
+  localparam int CreditRecords = 10;  // records granted credit
+  localparam int DrainQuiet = 44;  // cycles without admission before drained
   localparam int Lines = 8;
   localparam int BlockValues = 64;
   localparam int LinkDepth = 2048;
@@ -135,6 +137,8 @@ module tb_bcode;
     bit          block;
     int          gap_slots;
     tb_slice     closes;
+    tb_frame     frame;
+    tb_slice     slice;
     value_line_t lines     [Lines];
   endclass
 
@@ -338,6 +342,8 @@ module tb_bcode;
         record.hdr.tag  = TAG_W'(frame.tag);
         record.hdr.brow = BCOORD_W'(slice.index);
         record.hdr.owed = slice.owed;
+        record.frame    = frame;
+        record.slice    = slice;
         records.push_back(record);
         continue;
       end
@@ -345,6 +351,8 @@ module tb_bcode;
         block                  = slice.blocks[b];
         record                 = new();
         record.block           = 1'b1;
+        record.frame           = frame;
+        record.slice           = slice;
         record.hdr             = junk_hdr();
         record.hdr.kind        = REC_BLOCK;
         record.hdr.mode        = mode_e'(block.mode);
@@ -405,9 +413,13 @@ module tb_bcode;
   // ==========================================================================
   // Sequencer and mode decision stand-ins
   // ==========================================================================
-  int      skip_slots;
-  tb_slice closed_slice;
-  bit      stimulus_on;
+  int       skip_slots;
+  tb_slice  closed_slice;
+  bit       stimulus_on;
+  bit       admit_hold;  // no admission while set
+  bit       admit_forced;  // the next admission ignores credit
+  tb_record forced_record;
+  longint   forced_push_cycle = -1;
 
   always @(negedge clk) begin
     tb_record record;
@@ -431,14 +443,19 @@ module tb_bcode;
 
       if (stimulus_on && phase_slot == 0) begin
         refill();
-        if (records.size() != 0) begin
+        if (records.size() != 0 && !admit_hold) begin
           if (skip_slots != 0) begin
             skip_slots--;
           end else if (bubble_percent != 0 && chance(bubble_percent)) begin
-          end else if (!bcode_seq_credit) begin
+          end else if (!bcode_seq_credit && !admit_forced) begin
             lost_slots++;
           end else begin
             record                                 = records.pop_front();
+            if (admit_forced) begin
+              admit_forced      = 1'b0;
+              forced_record     = record;
+              forced_push_cycle = cycle + longint'(PushDelay);
+            end
             seq_core_rec.valid                     = 1'b1;
             seq_core_rec.kind                      = record.hdr.kind;
             seq_core_rec.tag                       = record.hdr.tag;
@@ -470,6 +487,7 @@ module tb_bcode;
   // packetizer read in one cycle both show in the space of the next cycle.
   int link_occupancy;
   bit link_stall;
+  bit link_hold;
   int full_cycles;
   int low_space_cycles;
   int filling_writes;
@@ -497,7 +515,7 @@ module tb_bcode;
         filling_writes++;
 
       drained = 0;
-      if (!link_stall) begin
+      if (!link_stall && !link_hold) begin
         for (int i = 0; i < drain_per_cycle; i++) begin
           if (link_occupancy > drained && chance(drain_percent)) drained++;
         end
@@ -685,6 +703,7 @@ module tb_bcode;
     int             mode;
     int             run;
     int             last_mode;
+    int             width;
     tb_block        expected;
 
     word = read_header_word({where, " header"}, 1'b1);
@@ -700,15 +719,17 @@ module tb_bcode;
     expect_field({where, " bad-row mask"}, int'(word[7:0]), slice.bad_rows);
     if (slice.missing) return;
 
+    // a refused block leaves its slice one block short
+    width     = slice.blocks.size();
     block     = 0;
     last_mode = -1;
-    while (block < frame.width && errors < MaxErrors && !read_overrun) begin
+    while (block < width && errors < MaxErrors && !read_overrun) begin
       mode     = read_ub();
       expected = slice.blocks[block];
       if (mode == ModeSkip) begin
         run = read_ub() + 1;
         if (last_mode == ModeSkip) fail($sformatf("%s block %0d: run follows a run", where, block));
-        if (block + run > frame.width) begin
+        if (block + run > width) begin
           fail($sformatf("%s block %0d: run of %0d passes the slice end", where, block, run));
           return;
         end
@@ -716,7 +737,7 @@ module tb_bcode;
           if (slice.blocks[i].mode != ModeSkip)
             fail($sformatf("%s block %0d is not SKIP", where, i));
         end
-        if (block + run < frame.width && slice.blocks[block+run].mode == ModeSkip) begin
+        if (block + run < width && slice.blocks[block+run].mode == ModeSkip) begin
           fail($sformatf("%s block %0d: run of %0d ends early", where, block, run));
         end
         block = block + run;
@@ -848,7 +869,7 @@ module tb_bcode;
 
   // forced values must be static
   logic [4:0] upset_credit;
-  logic [7:0] upset_pointers;
+  logic [9:0] upset_pointers;
   logic [6:0] upset_end;
   logic       upset_bit;
 
@@ -906,7 +927,7 @@ module tb_bcode;
               #1 release dut.u_fifo.u_credit_reg.g_tmr.copy1_q;
             end
             1: begin
-              upset_pointers = dut.u_fifo.u_ptr_reg.g_tmr.copy2_q ^ 8'(1 << rand_range(0, 7));
+              upset_pointers = dut.u_fifo.u_ptr_reg.g_tmr.copy2_q ^ 10'(1 << rand_range(0, 9));
               force dut.u_fifo.u_ptr_reg.g_tmr.copy2_q = upset_pointers;
               #1 release dut.u_fifo.u_ptr_reg.g_tmr.copy2_q;
             end
@@ -939,17 +960,17 @@ module tb_bcode;
     int read_slot;
     int used;
     int slot;
-    read_slot = int'(dut.u_fifo.read_ptr_q) % CODER_FIFO;
+    read_slot = int'(dut.u_fifo.read_ptr_q) % CODER_SLOTS;
     used      = int'(dut.fifo_used);
     for (int i = 0; i < used; i++) begin
-      slot = (read_slot + i) % CODER_FIFO;
+      slot = (read_slot + i) % CODER_SLOTS;
       if (dut.u_fifo.hdr_slot_q[slot].kind == REC_FRAME_END) return slot;
     end
     return -1;
   endfunction
 
   if (RAD_HARD) begin : g_hdr_upsets
-    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+    for (genvar slot = 0; slot < CODER_SLOTS; slot++) begin : g_slot
       logic [HdrW-1:0] upset_hdr;
       always @(hdr_upset_now) begin
         if (hdr_upset_slot == slot) begin
@@ -979,7 +1000,7 @@ module tb_bcode;
   // push writes is reported once and leaves the stream unchanged. A slot is
   // hit again only after a push, so that no flip undoes an earlier one.
   if (!RAD_HARD) begin : g_hdr_parity
-    for (genvar slot = 0; slot < CODER_FIFO; slot++) begin : g_slot
+    for (genvar slot = 0; slot < CODER_SLOTS; slot++) begin : g_slot
       logic [HdrW-1:0] upset_hdr;
       always @(hdr_upset_now) begin
         if (hdr_upset_slot == slot) begin
@@ -996,10 +1017,10 @@ module tb_bcode;
       forever begin
         repeat (rand_range(20, 400)) @(posedge clk);
         #1;
-        if (parity_flips < parity_wanted && rst_n && dut.fifo_used < CODER_FIFO &&
+        if (parity_flips < parity_wanted && rst_n && dut.fifo_used < CreditRecords &&
             int'(dut.u_fifo.write_ptr_q) != last_write) begin
           last_write     = int'(dut.u_fifo.write_ptr_q);
-          hdr_upset_slot = last_write % CODER_FIFO;
+          hdr_upset_slot = last_write % CODER_SLOTS;
           hdr_upset_bit  = rand_range(0, HdrW - 1);
           ->hdr_upset_now;
           parity_flips++;
@@ -1141,7 +1162,10 @@ module tb_bcode;
   end
 
   // Events and reports as they leave the coder
-  bit [1:0] fifo_final_read;
+  bit       [1:0] fifo_final_read;
+  int             refusals;
+  int             refusal_reports;
+  sym_hdr_t       refusal_hdr;
 
   always @(posedge clk) begin
     tb_fifo_report report;
@@ -1157,7 +1181,27 @@ module tb_bcode;
         fail($sformatf("owed row %b and log request %b apart", bcode_seq_owe.valid,
                        bcode_mon_log.valid));
       end
-      if (bcode_mon_log.valid) begin
+      if (forced_push_cycle >= 0 && cycle == forced_push_cycle) begin
+        if (dut.fifo_refused !== 1'b1) fail("record pushed into a full coder FIFO not refused");
+      end else if (dut.fifo_refused === 1'b1) begin
+        fail("coder FIFO refused a record that was admitted with credit");
+      end
+      if (dut.fifo_refused === 1'b1) begin
+        refusals++;
+        refusal_hdr = mode_bcode_hdr;
+      end
+      if (forced_push_cycle >= 0 && cycle == forced_push_cycle + 2) begin
+        if (!bcode_mon_log.valid) begin
+          fail("refused record not reported two cycles after its push");
+        end else begin
+          refusal_reports++;
+          detail = int'(bcode_mon_log.detail);
+          expect_field("refusal log code", int'(bcode_mon_log.code), CodeFifoUncorrectable);
+          expect_field("refusal owed row", int'(bcode_seq_owe.brow), int'(refusal_hdr.brow));
+          expect_field("refusal log detail", detail,
+                       (int'(refusal_hdr.bcol) << 5) | int'(refusal_hdr.brow));
+        end
+      end else if (bcode_mon_log.valid) begin
         fifo_got_reports++;
         detail = int'(bcode_mon_log.detail);
         if (!fifo_errors_on) fail("coder FIFO report with no error injected");
@@ -1179,7 +1223,7 @@ module tb_bcode;
   end
 
   // Drained two cycles after the last pop and the last line read, and one
-  // cycle after DRAIN_QUIET cycles without admission, so that no report is
+  // cycle after DrainQuiet cycles without admission, so that no report is
   // left to come while it is high
   int       drain_outstanding;
   bit [1:0] drain_expect;
@@ -1227,9 +1271,10 @@ module tb_bcode;
           drained_after_report++;
       end
       if (bcode_seq_owe.valid) last_report_cycle = cycle;
-      drain_outstanding += int'(seq_core_rec.valid) - int'(dut.walk_fifo_pop);
+      drain_outstanding += int'(seq_core_rec.valid) - int'(dut.walk_fifo_pop)
+          - int'(dut.fifo_refused === 1'b1);
       drain_expect = {
-        drain_expect[0] && (drain_cycle - last_admit_cycle > DRAIN_QUIET),
+        drain_expect[0] && (drain_cycle - last_admit_cycle > DrainQuiet),
         drain_outstanding == 0 && !dut.walk_fifo_read
       };
     end
@@ -1317,7 +1362,7 @@ module tb_bcode;
         #2;
         waited++;
         count = int'(dut.u_fifo.outstanding_q);
-      end while ((count == 0 || count >= CODER_FIFO - 1 || seq_core_rec.valid) && waited < 10_000);
+      end while ((count == 0 || count >= CreditRecords - 1 || seq_core_rec.valid) && waited < 10_000);
       if (waited >= 10_000) begin
         fail("no cycle found for the credit count deposit");
         break;
@@ -1347,6 +1392,160 @@ module tb_bcode;
     end
     check_epoch("credit count one too high");
     if (deposits != 5) fail($sformatf("%0d of 5 credit count deposits made", deposits));
+  endtask
+
+  // ==========================================================================
+  // Refused records
+  // ==========================================================================
+  // With the link held the coder FIFO fills, and credit must close with
+  // exactly ten records held. The link then lets one record go at a time
+  // until the next record is of the wanted kind, which is admitted on a
+  // forced credit, as a transient in the credit output would. It meets ten
+  // held records and must be refused and reported with an empty line mask,
+  // two cycles after its push. The stream lacks it. A refused last block
+  // leaves the newest queued block of its slice to end the slice.
+  typedef enum int {
+    REFUSE_MIDDLE,
+    REFUSE_LAST,
+    REFUSE_MISSING,
+    REFUSE_POINTS
+  } refuse_point_e;
+
+  localparam int RefuseSettle = 32;
+  localparam int RefuseSteps = 3000;
+
+  function automatic bit refuse_target(input refuse_point_e point);
+    sym_hdr_t hdr;
+    if (records.size() == 0) return 1'b0;
+    hdr = records[0].hdr;
+    case (point)
+      REFUSE_MIDDLE:  return hdr.kind == REC_BLOCK && !hdr.first && !hdr.last;
+      REFUSE_LAST:    return hdr.kind == REC_BLOCK && !hdr.first && hdr.last;
+      REFUSE_MISSING: return hdr.kind == REC_MISSING;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // Admissions go on until credit closes or no record is left, every
+  // admitted record has been pushed and the walker has not moved for a while
+  task automatic refuse_settle(output bit settled);
+    int waited;
+    int still;
+    int read_ptr;
+    admit_hold = 1'b0;
+    waited     = 0;
+    still      = 0;
+    read_ptr   = -1;
+    while (still < RefuseSettle && waited < 20_000) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      if (int'(dut.u_fifo.read_ptr_q) == read_ptr && push_hdr_at.size() == 0
+          && push_line_at.size() == 0 && (records.size() == 0 || !bcode_seq_credit)) begin
+        still++;
+      end else begin
+        still = 0;
+      end
+      read_ptr = int'(dut.u_fifo.read_ptr_q);
+    end
+    admit_hold = 1'b1;
+    settled    = (still >= RefuseSettle);
+    if (!settled) fail("coder did not settle with the link held");
+  endtask
+
+  task automatic run_refusal(input refuse_point_e point);
+    string    label;
+    bit       settled;
+    bit       found;
+    int       steps;
+    int       full_checks;
+    tb_record record;
+
+    label = point.name();
+    clear_model();
+    refusals               = 0;
+    refusal_reports        = 0;
+    fifo_got_uncorrectable = 0;
+    phase                  = PHASE_RANDOM;
+    bubble_percent         = 0;
+    drain_per_cycle        = 1;
+    drain_percent          = 90;
+    link_depth             = 64;
+    link_hold              = 1'b1;
+    frames_to_make         = 40;
+    stimulus_on            = 1'b1;
+
+    found                  = 1'b0;
+    full_checks            = 0;
+    for (steps = 0; steps < RefuseSteps && errors < MaxErrors; steps++) begin
+      refuse_settle(settled);
+      if (!settled) break;
+      if (!bcode_seq_credit) begin
+        full_checks++;
+        expect_field({label, ": records held when credit closed"}, int'(dut.fifo_used),
+                     CreditRecords);
+      end
+      if (!bcode_seq_credit && refuse_target(point)) begin
+        found = 1'b1;
+        break;
+      end
+      // the link takes a few words
+      link_hold = 1'b0;
+      repeat (8) @(posedge clk);
+      #1;
+      link_hold = 1'b1;
+    end
+    if (!found) begin
+      fail($sformatf("%s: no record of the kind met a full coder FIFO in %0d steps", label, steps));
+    end else begin
+      // The forced credit breaks the handshake checks, which stay off until
+      // the coder has emptied. The write side checks stay on.
+      $assertoff(0, dut.u_assert.a_admit_with_credit);
+      $assertoff(0, dut.u_assert.a_fifo_no_overflow);
+      $assertoff(0, dut.u_assert.a_outstanding_bound);
+      record = records[0];
+      admit_forced = 1'b1;
+      admit_hold = 1'b0;
+      while (admit_forced) @(posedge clk);
+      admit_hold = 1'b1;
+
+      // the stream lacks the refused record
+      if (record.hdr.kind == REC_BLOCK) begin
+        foreach (record.slice.blocks[b]) begin
+          if (b == int'(record.hdr.bcol)) begin
+            record.slice.blocks.delete(b);
+            break;
+          end
+        end
+      end else begin
+        foreach (record.frame.slices[i]) begin
+          if (record.frame.slices[i] == record.slice) begin
+            record.frame.slices.delete(i);
+            break;
+          end
+        end
+        expected_missing--;
+      end
+
+      while (cycle <= forced_push_cycle + 3) @(posedge clk);
+      #1;
+    end
+
+    link_hold  = 1'b0;
+    admit_hold = 1'b0;
+    run_frames(1, 400_000);
+    link_depth = LinkDepth;
+    check_epoch({"refused ", label});
+    expect_field({label, ": records refused"}, refusals, found ? 1 : 0);
+    expect_field({label, ": refusal reports"}, refusal_reports, found ? 1 : 0);
+    expect_field({label, ": CF_UNCORRECTABLE events"}, fifo_got_uncorrectable, found ? 1 : 0);
+    $display("%s: refused %s after %0d steps, %0d checks of the held count at closed credit", Name,
+             label, steps, full_checks);
+    if (full_checks == 0) fail($sformatf("%s: credit never closed", label));
+    forced_push_cycle = -1;
+    $asserton(0, dut.u_assert.a_admit_with_credit);
+    $asserton(0, dut.u_assert.a_fifo_no_overflow);
+    $asserton(0, dut.u_assert.a_outstanding_bound);
   endtask
 
   // ==========================================================================
@@ -1387,6 +1586,7 @@ module tb_bcode;
     expected_degraded = 0;
     lost_slots        = 0;
     admissions        = 0;
+    forced_push_cycle = -1;
   endtask
 
   task automatic check_epoch(input string label);
@@ -1411,6 +1611,11 @@ module tb_bcode;
     latent_extremes = 0;
     upsets_wanted   = 0;
     fifo_errors_on  = 1'b0;
+    admit_hold      = 1'b0;
+    admit_forced    = 1'b0;
+    link_hold       = 1'b0;
+    refusals        = 0;
+    refusal_reports = 0;
     lines_corrected = 0;
     tmr_events      = 0;
     phase           = PHASE_RANDOM;
@@ -1533,6 +1738,7 @@ module tb_bcode;
       fail($sformatf("%0d slots lost to credit at 1,022 bits per block", lost_slots));
 
     run_fifo_errors();
+    for (int point = 0; point < REFUSE_POINTS; point++) run_refusal(refuse_point_e'(point));
     if (RAD_HARD) begin
       clear_model();
       run_wrong_count();

@@ -20,8 +20,10 @@ module tb_refstore;
   localparam int WordWidth = LINE_W + CheckWidth;
   localparam int Rows = MAX_BLOCKS * BLK_DIM;
   localparam int Words = Rows * MAX_BLOCKS;
+  localparam int WriteBack = 43;  // admission to write-back request, and D
+  localparam int HazardSlots = 5;  // floor(D / 8) earlier slots
   localparam int Flights = 8;
-  localparam int FlightCycles = LAT_WB + 1 + BLK_DIM + 2;
+  localparam int FlightCycles = WriteBack + 1 + BLK_DIM + 2;
   localparam int PoolSize = 4;
 
   typedef logic [WordWidth-1:0] word_t;
@@ -160,9 +162,9 @@ module tb_refstore;
   bit          reset_pending;
   int          reset_countdown;
   bit          first_after_reset;
-  int          history_brow         [           HAZARD_SLOTS];
-  int          history_bcol         [           HAZARD_SLOTS];
-  bit          history_valid        [           HAZARD_SLOTS];
+  int          history_brow         [           HazardSlots];
+  int          history_bcol         [           HazardSlots];
+  bit          history_valid        [           HazardSlots];
   bit          slot_block_valid;
   int          slot_block_brow;
   int          slot_block_bcol;
@@ -172,7 +174,7 @@ module tb_refstore;
   longint      last_admit           [MAX_BLOCKS * MAX_BLOCKS];
 
   int          cover_blocks;
-  int          cover_repeat4;
+  int          cover_repeat_next;
   int          cover_corrected;
   int          cover_uncorrectable;
   int          cover_ignored_errors;
@@ -225,8 +227,8 @@ module tb_refstore;
         expect_en[bank]   = 1'b1;
         expect_addr[bank] = address_of(flight_brow[f], line_index, flight_bcol[f]);
       end
-      if (!flight_abort[f] && offset >= LAT_WB + 1 && offset <= LAT_WB + BLK_DIM) begin
-        line_index = offset - LAT_WB - 1;
+      if (!flight_abort[f] && offset >= WriteBack + 1 && offset <= WriteBack + BLK_DIM) begin
+        line_index = offset - WriteBack - 1;
         bank = bank_of(line_index);
         if (expect_en[bank]) fail("schedule puts two accesses in one bank");
         expect_en[bank]   = 1'b1;
@@ -264,8 +266,8 @@ module tb_refstore;
     for (int f = 0; f < Flights; f++) begin
       if (!flight_active[f] || flight_abort[f]) continue;
       offset = int'(cycle - flight_admit[f]);
-      if (offset >= LAT_WB + 2 && offset <= LAT_WB + BLK_DIM + 1) begin
-        line_index = offset - LAT_WB - 2;
+      if (offset >= WriteBack + 2 && offset <= WriteBack + BLK_DIM + 1) begin
+        line_index = offset - WriteBack - 2;
         index = word_index(flight_brow[f], line_index, flight_bcol[f]);
         stored = memory_word(bank_of(line_index),
                              address_of(flight_brow[f], line_index, flight_bcol[f]));
@@ -323,7 +325,7 @@ module tb_refstore;
 
   task automatic clear_flights();
     for (int f = 0; f < Flights; f++) flight_active[f] = 1'b0;
-    for (int h = 0; h < HAZARD_SLOTS; h++) history_valid[h] = 1'b0;
+    for (int h = 0; h < HazardSlots; h++) history_valid[h] = 1'b0;
     for (int b = 0; b < MAX_BLOCKS * MAX_BLOCKS; b++) model_poison[b] = 1'b0;
   endtask
 
@@ -501,13 +503,13 @@ module tb_refstore;
       end
 
       // first write-back line of an INTRA block clears poison
-      if (!flight_abort[f] && offset == LAT_WB && flight_intra[f]) begin
+      if (!flight_abort[f] && offset == WriteBack && flight_intra[f]) begin
         clear_mask[block] = 1'b1;
       end
 
       // SRAM write of this cycle
-      if (!flight_abort[f] && offset >= LAT_WB + 1 && offset <= LAT_WB + BLK_DIM) begin
-        line_index = offset - LAT_WB - 1;
+      if (!flight_abort[f] && offset >= WriteBack + 1 && offset <= WriteBack + BLK_DIM) begin
+        line_index = offset - WriteBack - 1;
         index = word_index(flight_brow[f], line_index, flight_bcol[f]);
         if (model_state[index] == WORD_SINGLE && flight_wb_data[f][line_index] == model_data[index]) begin
           cover_rewrites++;
@@ -532,7 +534,7 @@ module tb_refstore;
   // Stimulus for the next cycle
   // ==========================================================================
   function automatic bit hazard(input int brow, input int bcol);
-    for (int h = 0; h < HAZARD_SLOTS; h++) begin
+    for (int h = 0; h < HazardSlots; h++) begin
       if (history_valid[h] && history_brow[h] == brow && history_bcol[h] == bcol) return 1'b1;
     end
     return 1'b0;
@@ -585,8 +587,8 @@ module tb_refstore;
     flight_had_ded[f] = 1'b0;
 
     block = brow * MAX_BLOCKS + bcol;
-    if (last_admit[block] >= 0 && admit - last_admit[block] == (HAZARD_SLOTS + 1) * SLOT_CYCLES) begin
-      cover_repeat4++;
+    if (last_admit[block] >= 0 && admit - last_admit[block] == (HazardSlots + 1) * SLOT_CYCLES) begin
+      cover_repeat_next++;
     end
     last_admit[block] = admit;
     cover_blocks++;
@@ -640,8 +642,8 @@ module tb_refstore;
     for (int f = 0; f < Flights; f++) begin
       if (!flight_active[f] || flight_abort[f]) continue;
       offset = int'(next - flight_admit[f]);
-      if (offset < LAT_WB || offset >= LAT_WB + BLK_DIM) continue;
-      line_index = offset - LAT_WB;
+      if (offset < WriteBack || offset >= WriteBack + BLK_DIM) continue;
+      line_index = offset - WriteBack;
       if (line_index == 0 && flight_had_ded[f]) begin
         // uncorrectable blocks are mostly rewritten INTRA, sometimes left poisoned
         flight_intra[f] = ($urandom_range(99) < 70);
@@ -674,7 +676,7 @@ module tb_refstore;
       return;
     end
 
-    // blocks of the previous HAZARD_SLOTS slots are excluded
+    // blocks of the previous HazardSlots slots are excluded
     slot_block_valid = 1'b0;
     choice = $urandom_range(99);
     if (first_after_reset || choice >= 25) begin
@@ -684,7 +686,7 @@ module tb_refstore;
     end
     first_after_reset = 1'b0;
 
-    for (int h = HAZARD_SLOTS - 1; h > 0; h--) begin
+    for (int h = HazardSlots - 1; h > 0; h--) begin
       history_valid[h] = history_valid[h-1];
       history_brow[h]  = history_brow[h-1];
       history_bcol[h]  = history_bcol[h-1];
@@ -780,7 +782,7 @@ module tb_refstore;
     final_sweep();
 
     require("blocks", cover_blocks, 3000);
-    require("same block 4 slots apart", cover_repeat4, 50);
+    require("same block in the first slot after the hazard", cover_repeat_next, 50);
     require("corrected reads", cover_corrected, RAD_HARD ? 50 : 0);
     require("uncorrectable reads", cover_uncorrectable, 50);
     require("errors under ecc_ignore", cover_ignored_errors, 10);

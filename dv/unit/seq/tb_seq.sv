@@ -17,6 +17,8 @@ module tb_seq;
   localparam int ResetCycles = 3;
   localparam longint WatchdogCycles = 400_000;
   localparam int QueueLimit = SLICE_QUEUE;
+  localparam int HazardSlots = 5;  // floor(43 / 8) earlier slots
+  localparam int DrainRows = 10;  // fewer block rows wait for the coder to drain
 
   typedef enum int {
     M_RUN,
@@ -112,9 +114,9 @@ module tb_seq;
   int          m_refresh;
   bit          m_owed         [  MAX_BLOCKS];
   bit          m_fresh        [  MAX_BLOCKS];
-  bit          m_history_valid[HAZARD_SLOTS];
-  int          m_history_brow [HAZARD_SLOTS];
-  int          m_history_bcol [HAZARD_SLOTS];
+  bit          m_history_valid[HazardSlots];
+  int          m_history_brow [HazardSlots];
+  int          m_history_bcol [HazardSlots];
   bit          m_busy         [    NUM_TAGS];
   bit          m_started      [    NUM_TAGS];
   bit          m_ended        [    NUM_TAGS];
@@ -143,7 +145,7 @@ module tb_seq;
       m_owed[row]  = 1'b0;
       m_fresh[row] = 1'b0;
     end
-    for (int h = 0; h < HAZARD_SLOTS; h++) m_history_valid[h] = 1'b0;
+    for (int h = 0; h < HazardSlots; h++) m_history_valid[h] = 1'b0;
     for (int t = 0; t < NUM_TAGS; t++) begin
       m_busy[t]    = 1'b0;
       m_started[t] = 1'b0;
@@ -193,6 +195,9 @@ module tb_seq;
   int         cover_discarded;
   int         cover_kept_started;
   int         cover_hazard_bubbles;
+  int         cover_oldest_hazards;
+  int         cover_drain_edge_small;
+  int         cover_drain_edge_large;
   int         cover_credit_bubbles;
   int         cover_refresh_all;
   int         cover_refresh_wrap;
@@ -239,9 +244,12 @@ module tb_seq;
     end else if (shape < 45) begin
       width  = $urandom_range(1, 2);
       height = $urandom_range(1, 2);
-    end else if (shape < 93) begin
+    end else if (shape < 88) begin
       width  = $urandom_range(1, 6);
       height = $urandom_range(1, 6);
+    end else if (shape < 93) begin
+      width  = $urandom_range(1, 3);
+      height = $urandom_range(DrainRows - 1, DrainRows);
     end else begin
       width  = $urandom_range(1, MAX_BLOCKS);
       height = $urandom_range(1, MAX_BLOCKS);
@@ -302,6 +310,7 @@ module tb_seq;
     bit         candidate_valid;
     bit         from_event;
     bit         hazard;
+    bit         oldest_hazard;
     bit         start_wait;
     bit         sweep;
     bit         issue;
@@ -375,14 +384,16 @@ module tb_seq;
     candidate.valid = 1'b1;
 
     hazard = 1'b0;
-    for (int h = 0; h < HAZARD_SLOTS; h++) begin
+    oldest_hazard = 1'b0;
+    for (int h = 0; h < HazardSlots; h++) begin
       if (m_history_valid[h] && m_history_brow[h] == candidate.brow
           && m_history_bcol[h] == candidate.bcol) begin
         hazard = 1'b1;
+        oldest_hazard = (h == HazardSlots - 1);
       end
     end
     hazard = hazard && candidate.kind == REC_BLOCK;
-    // a frame after one of fewer than DRAIN_ROWS block rows starts drained,
+    // a frame after one of fewer than DrainRows block rows starts drained,
     // and the first after a restart once the coder is idle
     start_wait = candidate.kind == REC_FRAME_START && ((m_drain_wait && !drained) || m_sweep_wait);
     sweep  = m_sweep_wait && idle;
@@ -395,7 +406,10 @@ module tb_seq;
       else if (!drained) cover_undrained_starts++;
     end
     if (slot_edge && candidate_valid && !credit) cover_credit_bubbles++;
-    if (slot_edge && candidate_valid && credit && hazard) cover_hazard_bubbles++;
+    if (slot_edge && candidate_valid && credit && hazard) begin
+      cover_hazard_bubbles++;
+      if (oldest_hazard) cover_oldest_hazards++;
+    end
 
     // outputs of this cycle
     expect_ready = restart_active || (issue && from_event);
@@ -452,7 +466,9 @@ module tb_seq;
           m_next_slice = 0;
           m_in_slice = 1'b0;
           m_started[tag] = 1'b1;
-          m_drain_wait = roi_height(tag) < DRAIN_ROWS;
+          m_drain_wait = roi_height(tag) < DrainRows;
+          if (roi_height(tag) == DrainRows - 1) cover_drain_edge_small++;
+          if (roi_height(tag) == DrainRows) cover_drain_edge_large++;
           refresh_all = m_desc[tag].causes.reset || m_desc[tag].causes.restart
               || m_desc[tag].causes.roi_change;
           if (refresh_all) begin
@@ -524,7 +540,7 @@ module tb_seq;
     end
 
     if (slot_edge) begin
-      for (int h = HAZARD_SLOTS - 1; h > 0; h--) begin
+      for (int h = HazardSlots - 1; h > 0; h--) begin
         m_history_valid[h] = m_history_valid[h-1];
         m_history_brow[h]  = m_history_brow[h-1];
         m_history_bcol[h]  = m_history_bcol[h-1];
@@ -841,6 +857,7 @@ module tb_seq;
     require("discarded frames", cover_discarded, 3);
     require("started frames kept", cover_kept_started, 3);
     require("hazard bubbles", cover_hazard_bubbles, 10);
+    require("hazard bubbles from the oldest slot alone", cover_oldest_hazards, 5);
     require("credit bubbles", cover_credit_bubbles, 100);
     require("first cycle after reset", cover_first_cycle, 2);
     require("state copy upsets", cover_upsets, RAD_HARD ? 20 : 0);
@@ -851,6 +868,8 @@ module tb_seq;
     require("frame starts waiting for the coder to drain", cover_drain_waits, 100);
     require("frame starts after a small frame", cover_drain_starts, 100);
     require("frame starts undrained after a large frame", cover_undrained_starts, 5);
+    require("frames one row short of the drain limit", cover_drain_edge_small, 5);
+    require("frames at the drain limit", cover_drain_edge_large, 5);
     require("sweeps after a restart", cover_sweeps, 5);
     require("frame starts waiting for the sweep", cover_sweep_waits, 3);
     require("lost frame ends", cover_lost_dones, 3);
