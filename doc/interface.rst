@@ -1011,7 +1011,7 @@ Every wait of the core in legal operation ends in an admission, which
 clears the count. The longest wait without an admission is a coder drain,
 in which the sequencer issues nothing until the coder has coded every
 record that it holds. Three waits are coder drains: the frame start held
-after a frame of fewer than eight block rows (section 8.3), the first frame
+after a frame of fewer than ten block rows (section 8.3), the first frame
 start after a restart (section 10.3), and a header held for a free frame
 tag, which waits until the oldest frame's end record has been coded. The
 terms of the longest drain, counted as if every cycle were a counted
