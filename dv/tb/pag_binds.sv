@@ -9,7 +9,7 @@ bind pag_ingest pag_ingest_assert u_assert (.*);
 bind pag_blockscan pag_blockscan_assert u_assert (.*);
 bind pag_seq pag_seq_assert u_assert (.*);
 bind pag_refstore pag_refstore_assert u_assert (.*);
-bind pag_mode pag_mode_assert u_assert (.*);
+bind pag_mode pag_mode_assert #(.LATENT(LATENT)) u_assert (.*);
 bind pag_bcode pag_bcode_assert u_assert (.*);
 bind pag_link pag_link_assert u_assert (.*);
 bind pag_wstore pag_wstore_assert u_assert (.*);

@@ -38,7 +38,8 @@ module pag_mode
     output logic                          mode_bcode_line_valid,
     output value_line_t                   mode_bcode_line,
     // monitor
-    output mode_evt_t                     mode_mon_evt
+    output mode_evt_t                     mode_mon_evt,
+    output log_req_t                      mode_mon_log
 );
 
   // slot cycles, counted from the record (cycle A)
@@ -48,6 +49,7 @@ module pag_mode
   localparam int HandCycle1 = LevelCycle + SLOT_CYCLES;
   localparam int HandCycle2 = HandCycle1 + SLOT_CYCLES;
   localparam int DecisionCycle = HandCycle2 + SLOT_CYCLES;
+  localparam int HandCycle3 = DecisionCycle + SLOT_CYCLES;
   localparam int FinalCycle = LAT_WB - 2;
   localparam int HeaderCycle = LAT_WB - 1;
 
@@ -126,15 +128,16 @@ module pag_mode
   // Records are at least a slot apart, so each context register is read for
   // at most the eight cycles after it loads and hands on before it is reused.
   // The decision is ready from cycle A+20. The LATENT comparison, taken in
-  // cycles A+27 and A+28, enters in the last hand-on in cycle A+29.
+  // cycles A+39 and A+40, enters in the last hand-on in cycle A+41.
   slot_ctx_t                    ctx_d3;
   slot_ctx_t                    ctx_s3;
   slot_ctx_t                    ctx_s11;
   slot_ctx_t                    ctx_s19;
   slot_ctx_t                    ctx_d27;
   slot_ctx_t                    ctx_s27;
-  slot_ctx_t                    ctx_d30;
-  slot_ctx_t                    ctx_s30;
+  slot_ctx_t                    ctx_s35;
+  slot_ctx_t                    ctx_d42;
+  slot_ctx_t                    ctx_s42;
   logic      [         E_W-1:0] e_s3;
   mode_e                        decide_mode;
   logic      [     BLK_DIM-1:0] decide_subst_lines;
@@ -171,9 +174,9 @@ module pag_mode
   end
 
   always_comb begin
-    ctx_d30 = ctx_s27;
+    ctx_d42 = ctx_s35;
     if (latent_wins) begin
-      ctx_d30.hdr.mode = MODE_LATENT;
+      ctx_d42.hdr.mode = MODE_LATENT;
     end
   end
 
@@ -184,7 +187,8 @@ module pag_mode
       ctx_s11 <= '0;
       ctx_s19 <= '0;
       ctx_s27 <= '0;
-      ctx_s30 <= '0;
+      ctx_s35 <= '0;
+      ctx_s42 <= '0;
     end else begin
       if (slot_q[LevelCycle]) begin
         ctx_s3 <= ctx_d3;
@@ -199,8 +203,11 @@ module pag_mode
       if (slot_q[DecisionCycle]) begin
         ctx_s27 <= ctx_d27;
       end
+      if (slot_q[HandCycle3]) begin
+        ctx_s35 <= ctx_s27;
+      end
       if (slot_q[FinalCycle]) begin
-        ctx_s30 <= ctx_d30;
+        ctx_s42 <= ctx_d42;
       end
     end
   end
@@ -350,7 +357,7 @@ module pag_mode
   );
 
   // ==========================================================================
-  // Write-back pass: line ring (cycles A+3 to A+26)
+  // Write-back pass: line ring (cycles A+3 to A+38)
   // ==========================================================================
   // The decision needs every line of the block, so lines are kept as indices
   // and coded a second time on their way out. This stores 166 bits a line
@@ -382,15 +389,15 @@ module pag_mode
   );
 
   // ==========================================================================
-  // Write-back pass: values (cycles A+26 to A+29)
+  // Write-back pass: values (cycles A+38 to A+41)
   // ==========================================================================
-  logic                         out_valid_s29;
-  logic        [LINE_IDX_W-1:0] out_line_s29;
-  logic        [   LEVEL_W-1:0] out_level_s29;
-  value_line_t                  out_raw_s29;
-  value_line_t                  out_intra_s29;
-  line_t                        out_quant_s29;
-  line_t                        out_ref_s29;
+  logic                         out_valid_s41;
+  logic        [LINE_IDX_W-1:0] out_line_s41;
+  logic        [   LEVEL_W-1:0] out_level_s41;
+  value_line_t                  out_raw_s41;
+  value_line_t                  out_intra_s41;
+  line_t                        out_quant_s41;
+  line_t                        out_ref_s41;
 
   pag_mode_values u_out_values (
       .clk    (clk),
@@ -400,100 +407,110 @@ module pag_mode
       .level_i(ring_out.level),
       .cur_i  (ring_out.cur),
       .ref_i  (ring_out.ref_pix),
-      .valid_o(out_valid_s29),
-      .line_o (out_line_s29),
-      .level_o(out_level_s29),
-      .raw_o  (out_raw_s29),
-      .intra_o(out_intra_s29),
-      .quant_o(out_quant_s29),
-      .ref_o  (out_ref_s29)
+      .valid_o(out_valid_s41),
+      .line_o (out_line_s41),
+      .level_o(out_level_s41),
+      .raw_o  (out_raw_s41),
+      .intra_o(out_intra_s41),
+      .quant_o(out_quant_s41),
+      .ref_o  (out_ref_s41)
   );
 
   // ==========================================================================
-  // Write-back pass: reconstruction candidates (cycle A+29)
+  // Write-back pass: reconstruction candidates (cycle A+41)
   // ==========================================================================
-  logic                         out_valid_s30;
-  logic        [LINE_IDX_W-1:0] out_line_s30;
-  value_line_t                  out_raw_s30;
-  value_line_t                  out_intra_s30;
-  line_t                        out_ref_s30;
-  line_t                        out_rec_raw_s30;
-  line_t                        out_rec_intra_s30;
-  line_t                        rec_raw_d30;
-  line_t                        rec_intra_d30;
+  logic                         out_valid_s42;
+  logic        [LINE_IDX_W-1:0] out_line_s42;
+  value_line_t                  out_raw_s42;
+  value_line_t                  out_intra_s42;
+  line_t                        out_ref_s42;
+  line_t                        out_rec_raw_s42;
+  line_t                        out_rec_intra_s42;
+  line_t                        rec_raw_d42;
+  line_t                        rec_intra_d42;
 
   always_comb begin
     for (int c = 0; c < LINE_PIX; c++) begin
       wide_t raw_sum;
       wide_t intra_rec;
-      raw_sum = wide_t'({1'b0, out_ref_s29[c]})
-              + (wide_t'(signed'(out_raw_s29[c])) <<< out_level_s29);
+      raw_sum = wide_t'({1'b0, out_ref_s41[c]})
+              + (wide_t'(signed'(out_raw_s41[c])) <<< out_level_s41);
       if (raw_sum < 0) begin
-        rec_raw_d30[c] = '0;
+        rec_raw_d42[c] = '0;
       end else if (raw_sum > wide_t'(IDX_MAX)) begin
-        rec_raw_d30[c] = IDX_W'(IDX_MAX);
+        rec_raw_d42[c] = IDX_W'(IDX_MAX);
       end else begin
-        rec_raw_d30[c] = IDX_W'(raw_sum);
+        rec_raw_d42[c] = IDX_W'(raw_sum);
       end
-      intra_rec = wide_t'({1'b0, out_quant_s29[c]}) << out_level_s29;
-      rec_intra_d30[c] = (intra_rec > wide_t'(IDX_MAX)) ? IDX_W'(IDX_MAX) : IDX_W'(intra_rec);
+      intra_rec = wide_t'({1'b0, out_quant_s41[c]}) << out_level_s41;
+      rec_intra_d42[c] = (intra_rec > wide_t'(IDX_MAX)) ? IDX_W'(IDX_MAX) : IDX_W'(intra_rec);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_s30 <= 1'b0;
-      out_line_s30  <= '0;
+      out_valid_s42 <= 1'b0;
+      out_line_s42  <= '0;
     end else begin
-      out_valid_s30 <= out_valid_s29;
-      if (out_valid_s29) begin
-        out_line_s30 <= out_line_s29;
+      out_valid_s42 <= out_valid_s41;
+      if (out_valid_s41) begin
+        out_line_s42 <= out_line_s41;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_valid_s29) begin
-      out_raw_s30       <= out_raw_s29;
-      out_intra_s30     <= out_intra_s29;
-      out_ref_s30       <= out_ref_s29;
-      out_rec_raw_s30   <= rec_raw_d30;
-      out_rec_intra_s30 <= rec_intra_d30;
+    if (out_valid_s41) begin
+      out_raw_s42       <= out_raw_s41;
+      out_intra_s42     <= out_intra_s41;
+      out_ref_s42       <= out_ref_s41;
+      out_rec_raw_s42   <= rec_raw_d42;
+      out_rec_intra_s42 <= rec_intra_d42;
     end
   end
 
-  // LATENT candidates, from the LATENT path below
-  value_line_t latent_values_s30;
-  line_t       latent_rec_s30;
+  // LATENT candidates and the block's slice errors, from the LATENT path below
+  value_line_t        latent_values_s42;
+  line_t              latent_rec_s42;
+  logic        [ 1:0] slice_error_s42;  // [0] encoder, [1] decoder
 
   // ==========================================================================
-  // Outputs (cycle A+30, seen from A+31)
+  // Outputs (cycle A+42, seen from A+43)
   // ==========================================================================
-  mode_e       out_mode;
-  logic        out_intra;
-  value_line_t out_values;
-  line_t       out_pix;
+  mode_e              out_mode;
+  logic               out_intra;
+  value_line_t        out_values;
+  line_t              out_pix;
+  logic               slice_report;
+  logic        [23:0] slice_detail;
 
-  assign out_mode  = ctx_s30.hdr.mode;
+  assign out_mode = ctx_s42.hdr.mode;
   assign out_intra = (out_mode == MODE_INTRA) || (out_mode == MODE_SUBST);
+
+  // one report per block, at its header push
+  assign slice_report = slot_q[HeaderCycle] && (ctx_s42.hdr.kind == REC_BLOCK)
+                     && (slice_error_s42 != '0);
+  assign slice_detail = {
+    12'd0, slice_error_s42[1], slice_error_s42[0], ctx_s42.hdr.bcol, ctx_s42.hdr.brow
+  };
 
   always_comb begin
     case (out_mode)
       MODE_RAW: begin
-        out_values = out_raw_s30;
-        out_pix    = out_rec_raw_s30;
+        out_values = out_raw_s42;
+        out_pix    = out_rec_raw_s42;
       end
       MODE_INTRA, MODE_SUBST: begin
-        out_values = out_intra_s30;
-        out_pix    = out_rec_intra_s30;
+        out_values = out_intra_s42;
+        out_pix    = out_rec_intra_s42;
       end
       MODE_LATENT: begin
-        out_values = latent_values_s30;
-        out_pix    = latent_rec_s30;
+        out_values = latent_values_s42;
+        out_pix    = latent_rec_s42;
       end
       default: begin
         out_values = '0;
-        out_pix    = out_ref_s30;
+        out_pix    = out_ref_s42;
       end
     endcase
   end
@@ -506,30 +523,38 @@ module pag_mode
       mode_bcode_line       <= '0;
       mode_refstore_wb      <= '0;
       mode_mon_evt          <= '0;
+      mode_mon_log          <= '0;
     end else begin
       mode_bcode_hdr_valid <= slot_q[HeaderCycle];
       if (slot_q[HeaderCycle]) begin
-        mode_bcode_hdr <= ctx_s30.hdr;
+        mode_bcode_hdr <= ctx_s42.hdr;
       end
 
-      mode_bcode_line_valid <= out_valid_s30;
-      if (out_valid_s30) begin
+      mode_bcode_line_valid <= out_valid_s42;
+      if (out_valid_s42) begin
         mode_bcode_line <= out_values;
       end
 
-      mode_refstore_wb.valid <= out_valid_s30 && !ctx_s30.abort_skip;
-      if (out_valid_s30) begin
-        mode_refstore_wb.brow  <= ctx_s30.hdr.brow;
-        mode_refstore_wb.bcol  <= ctx_s30.hdr.bcol;
-        mode_refstore_wb.line  <= out_line_s30;
+      mode_refstore_wb.valid <= out_valid_s42 && !ctx_s42.abort_skip;
+      if (out_valid_s42) begin
+        mode_refstore_wb.brow  <= ctx_s42.hdr.brow;
+        mode_refstore_wb.bcol  <= ctx_s42.hdr.bcol;
+        mode_refstore_wb.line  <= out_line_s42;
         mode_refstore_wb.pix   <= out_pix;
         mode_refstore_wb.intra <= out_intra;
       end
 
-      mode_mon_evt.forced_intra_block <= slot_q[HeaderCycle] && ctx_s30.forced;
-      mode_mon_evt.substituted_block  <= slot_q[HeaderCycle] && (ctx_s30.hdr.kind == REC_BLOCK)
+      mode_mon_evt.forced_intra_block <= slot_q[HeaderCycle] && ctx_s42.forced;
+      mode_mon_evt.substituted_block  <= slot_q[HeaderCycle] && (ctx_s42.hdr.kind == REC_BLOCK)
                                       && (out_mode == MODE_SUBST);
+      mode_mon_evt.slice_parity <= slice_report;
       mode_mon_evt.tmr_error <= level_err || ring_err;
+
+      mode_mon_log.valid <= slice_report;
+      if (slice_report) begin
+        mode_mon_log.code   <= LOG_SLICE_PARITY;
+        mode_mon_log.detail <= slice_detail;
+      end
     end
   end
 
@@ -537,9 +562,9 @@ module pag_mode
   // LATENT path
   // ==========================================================================
   // pag_enc and pag_dec take every line of every block record in cycle
-  // A+4+r. pag_dec returns the block result in cycle A+27 and reconstructed
-  // line r in cycle A+29+r, and step 5 of the decision is taken in A+27 and
-  // A+28 so that it enters the context in the hand-on of A+29.
+  // A+4+r. pag_dec returns the block result in cycle A+39 and reconstructed
+  // line r in cycle A+41+r, and step 5 of the decision is taken in A+39 and
+  // A+40 so that it enters the context in the hand-on of A+41.
 
   if (LATENT) begin : g_latent
     localparam int Quads = NUM_LATENTS / 4;
@@ -599,18 +624,49 @@ module pag_mode
       end
     end
 
-    // winner's bits of step 4, held beside the context
+    // winner's bits of step 4 and the block's bank, held beside the context
     block_bits_t winner_bits_s27;
+    block_bits_t winner_bits_s35;
+    logic        bank_s11;
+    logic        bank_s19;
+    logic        bank_s27;
+    logic        bank_s35;
 
     always_ff @(posedge clk) begin
       if (slot_q[DecisionCycle]) begin
         winner_bits_s27 <= decide_bits;
       end
+      if (slot_q[HandCycle3]) begin
+        winner_bits_s35 <= winner_bits_s27;
+      end
     end
 
-    // latent word lengths (cycle A+27)
-    logic                    result_ok_s28;
-    quad_bits_t  [Quads-1:0] quad_bits_s28;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_s11 <= 1'b0;
+        bank_s19 <= 1'b0;
+        bank_s27 <= 1'b0;
+        bank_s35 <= 1'b0;
+      end else begin
+        if (slot_q[HandCycle1]) begin
+          bank_s11 <= bank_s3;
+        end
+        if (slot_q[HandCycle2]) begin
+          bank_s19 <= bank_s11;
+        end
+        if (slot_q[DecisionCycle]) begin
+          bank_s27 <= bank_s19;
+        end
+        if (slot_q[HandCycle3]) begin
+          bank_s35 <= bank_s27;
+        end
+      end
+    end
+
+    // latent word lengths and slice errors (cycle A+39)
+    logic                    result_ok_s40;
+    logic        [      1:0] result_error_s40;
+    quad_bits_t  [Quads-1:0] quad_bits_s40;
     latent_vec_t             latents_q;
     quad_bits_t  [Quads-1:0] quad_bits_d;
 
@@ -625,84 +681,77 @@ module pag_mode
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        result_ok_s28 <= 1'b0;
+        result_ok_s40    <= 1'b0;
+        result_error_s40 <= '0;
       end else begin
-        result_ok_s28 <= dec_mode_result.valid && dec_mode_result.ok;
+        result_ok_s40       <= dec_mode_result.valid && dec_mode_result.ok;
+        result_error_s40[0] <= dec_mode_result.valid && dec_mode_result.enc_error;
+        result_error_s40[1] <= dec_mode_result.valid && dec_mode_result.dec_error;
       end
     end
 
     always_ff @(posedge clk) begin
       if (dec_mode_result.valid) begin
-        quad_bits_s28 <= quad_bits_d;
+        quad_bits_s40 <= quad_bits_d;
         latents_q     <= dec_mode_result.latent;
       end
     end
 
-    // step 5, strictly fewer bits than the winner of step 4 (cycle A+28)
-    block_bits_t latent_bits;
-    logic        step4_reached;
-    logic        bank_error_s28;
-    logic        latent_wins_s29;
+    // step 5, strictly fewer bits than the winner of step 4 (cycle A+40)
+    block_bits_t       latent_bits;
+    logic              step4_reached;
+    logic              bank_error_s40;
+    logic              latent_wins_s41;
+    logic        [1:0] slice_error_s41;
 
-    assign latent_bits = block_bits_t'(LATENT_MODE_BITS) + block_bits_t'(quad_bits_s28[0])
-                       + block_bits_t'(quad_bits_s28[1]) + block_bits_t'(quad_bits_s28[2])
-                       + block_bits_t'(quad_bits_s28[3]);
-    assign step4_reached = (ctx_s27.hdr.kind == REC_BLOCK) && !ctx_s27.forced
-                        && (ctx_s27.hdr.mode inside {MODE_INTRA, MODE_RAW});
+    assign latent_bits = block_bits_t'(LATENT_MODE_BITS) + block_bits_t'(quad_bits_s40[0])
+                       + block_bits_t'(quad_bits_s40[1]) + block_bits_t'(quad_bits_s40[2])
+                       + block_bits_t'(quad_bits_s40[3]);
+    assign step4_reached = (ctx_s35.hdr.kind == REC_BLOCK) && !ctx_s35.forced
+                        && (ctx_s35.hdr.mode inside {MODE_INTRA, MODE_RAW});
 
-    // the block's bank follows the context, and a bank with a weight parity
-    // error in RAD_HARD=0 gives no LATENT
-    logic bank_s11;
-    logic bank_s19;
-    logic bank_s27;
+    // a bank with a weight parity error in RAD_HARD=0 gives no LATENT
+    assign bank_error_s40 = wstore_mode_bank_error[bank_s35];
 
+    // no LATENT after a slice parity error
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        bank_s11 <= 1'b0;
-        bank_s19 <= 1'b0;
-        bank_s27 <= 1'b0;
+        latent_wins_s41 <= 1'b0;
+        slice_error_s41 <= '0;
       end else begin
-        if (slot_q[HandCycle1]) begin
-          bank_s11 <= bank_s3;
-        end
-        if (slot_q[HandCycle2]) begin
-          bank_s19 <= bank_s11;
-        end
-        if (slot_q[DecisionCycle]) begin
-          bank_s27 <= bank_s19;
-        end
+        latent_wins_s41 <= result_ok_s40 && (result_error_s40 == '0) && step4_reached
+                        && !bank_error_s40 && (latent_bits < winner_bits_s35);
+        slice_error_s41 <= result_error_s40;
       end
     end
 
-    assign bank_error_s28 = wstore_mode_bank_error[bank_s27];
+    assign latent_wins = latent_wins_s41;
 
+    // slice errors of the block beside the final context
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        latent_wins_s29 <= 1'b0;
-      end else begin
-        latent_wins_s29 <= result_ok_s28 && step4_reached && !bank_error_s28
-                        && (latent_bits < winner_bits_s27);
+        slice_error_s42 <= '0;
+      end else if (slot_q[FinalCycle]) begin
+        slice_error_s42 <= slice_error_s41;
       end
     end
-
-    assign latent_wins = latent_wins_s29;
 
     // coder lines 0 and 1 carry the latents, the rest are zero
     always_comb begin
-      latent_values_s30 = '0;
+      latent_values_s42 = '0;
       for (int c = 0; c < LINE_PIX; c++) begin
-        if (out_line_s30 == LINE_IDX_W'(0)) begin
-          latent_values_s30[c] = value_t'(signed'(latents_q[c]));
-        end else if (out_line_s30 == LINE_IDX_W'(1)) begin
-          latent_values_s30[c] = value_t'(signed'(latents_q[LINE_PIX+c]));
+        if (out_line_s42 == LINE_IDX_W'(0)) begin
+          latent_values_s42[c] = value_t'(signed'(latents_q[c]));
+        end else if (out_line_s42 == LINE_IDX_W'(1)) begin
+          latent_values_s42[c] = value_t'(signed'(latents_q[LINE_PIX+c]));
         end
       end
     end
 
-    // reconstruction of line r, A+29+r
+    // reconstruction of line r, A+41+r
     always_ff @(posedge clk) begin
       if (dec_mode_rec.valid) begin
-        latent_rec_s30 <= dec_mode_rec.pix;
+        latent_rec_s42 <= dec_mode_rec.pix;
       end
     end
 
@@ -712,8 +761,9 @@ module pag_mode
   end else begin : g_no_latent
     assign mode_latent_line  = '0;
     assign latent_wins       = 1'b0;
-    assign latent_values_s30 = '0;
-    assign latent_rec_s30    = '0;
+    assign latent_values_s42 = '0;
+    assign latent_rec_s42    = '0;
+    assign slice_error_s42   = '0;
 
     logic unused_latent;
     assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits, wstore_mode_bank_error};

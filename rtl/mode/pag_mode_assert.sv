@@ -5,7 +5,9 @@
 module pag_mode_assert
   import pag_pkg::*;
   import pag_mode_pkg::*;
-(
+#(
+    parameter bit LATENT = 1'b1
+) (
     input logic                              clk,
     input logic                              rst_n,
     input rec_t                              seq_core_rec,
@@ -27,7 +29,8 @@ module pag_mode_assert
     input sym_hdr_t                          mode_bcode_hdr,
     input logic                              mode_bcode_line_valid,
     input value_line_t                       mode_bcode_line,
-    input mode_evt_t                         mode_mon_evt
+    input mode_evt_t                         mode_mon_evt,
+    input log_req_t                          mode_mon_log
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -266,8 +269,8 @@ module pag_mode_assert
   ) == mode_refstore_wb.line));
 
   // A block is refused LATENT when its frame's weight bank is in error in
-  // cycle A+28 (RAD_HARD=0). The bank is taken at admission, and the error
-  // seen in A+28 is checked at the header push.
+  // cycle A+40 (RAD_HARD=0). The bank is taken at admission, and the error
+  // seen in A+40 is checked at the header push.
   localparam int Step5 = LAT_LATENT_OK + 1;
   logic [Step5-1:0] step5_bank_q;
   logic             step5_error;
@@ -285,6 +288,17 @@ module pag_mode_assert
   a_latent_bank_clean :
   assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT) |-> !$past(
       step5_error, LAT_WB - Step5
+  ));
+
+  // a block whose result had a slice parity error is never LATENT
+  logic result_slice_error;
+
+  assign result_slice_error = dec_mode_result.valid
+                           && (dec_mode_result.enc_error || dec_mode_result.dec_error);
+
+  a_latent_slice_clean :
+  assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT) |-> !$past(
+      result_slice_error, ResultToHeader
   ));
 
   a_latent_lines_zero :
@@ -305,6 +319,35 @@ module pag_mode_assert
 
   a_substituted_is_forced :
   assert property (mode_mon_evt.substituted_block |-> mode_mon_evt.forced_intra_block);
+
+  // Once per block with a slice parity error, whatever its mode. The
+  // LATENT=0 build reads no result, so only a report without one is wrong.
+  a_slice_parity_source :
+  assert property (mode_mon_evt.slice_parity
+                   |-> mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_BLOCK) && $past(
+      result_slice_error, ResultToHeader
+  ));
+
+  if (LATENT) begin : g_latent
+    a_slice_parity_event :
+    assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_BLOCK) && $past(
+        result_slice_error, ResultToHeader
+    ) |-> mode_mon_evt.slice_parity);
+  end
+
+  a_slice_parity_log :
+  assert property (mode_mon_log.valid == mode_mon_evt.slice_parity);
+
+  a_slice_parity_detail :
+  assert property (mode_mon_log.valid
+                   |-> (mode_mon_log.code == LOG_SLICE_PARITY)
+                       && (mode_mon_log.detail[4:0] == mode_bcode_hdr.brow)
+                       && (mode_mon_log.detail[9:5] == mode_bcode_hdr.bcol)
+                       && (mode_mon_log.detail[10] == $past(
+      dec_mode_result.enc_error, ResultToHeader
+  )) && (mode_mon_log.detail[11] == $past(
+      dec_mode_result.dec_error, ResultToHeader
+  )) && (mode_mon_log.detail[23:12] == '0));
 
   // ==========================================================================
   // Cover points
@@ -344,6 +387,7 @@ module pag_mode_assert
   logic cov_level_max;
   logic cov_back_to_back;
   logic cov_mode_latent;
+  logic cov_slice_parity;
 
   assign cov_tie_to_intra      = mode_bcode_hdr_valid && tie_hist_q[CountToHeader-1]
                               && (mode_bcode_hdr.mode == MODE_INTRA);
@@ -358,6 +402,7 @@ module pag_mode_assert
   assign cov_level_max = mode_bcode_hdr_valid && (mode_bcode_hdr.level == LEVEL_W'(NUM_THRESH));
   assign cov_back_to_back = rec_block && block_hist_q[SLOT_CYCLES-1];
   assign cov_mode_latent = mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT);
+  assign cov_slice_parity = mode_mon_evt.slice_parity;
 
   c_tie_to_intra :
   cover property (cov_tie_to_intra);
@@ -377,6 +422,8 @@ module pag_mode_assert
   cover property (cov_back_to_back);
   c_mode_latent :
   cover property (cov_mode_latent);
+  c_slice_parity :
+  cover property (cov_slice_parity);
 
   int unsigned hits_tie_to_intra;
   int unsigned hits_intra_by_one_step;
@@ -387,6 +434,7 @@ module pag_mode_assert
   int unsigned hits_level_max;
   int unsigned hits_back_to_back;
   int unsigned hits_mode_latent;
+  int unsigned hits_slice_parity;
 
   // Counts run on through resets, so a testbench sees every hit of the run
   initial begin
@@ -399,6 +447,7 @@ module pag_mode_assert
     hits_level_max         = 0;
     hits_back_to_back      = 0;
     hits_mode_latent       = 0;
+    hits_slice_parity      = 0;
   end
 
   always @(posedge clk) begin
@@ -412,6 +461,7 @@ module pag_mode_assert
       hits_level_max         <= hits_level_max + cov_level_max;
       hits_back_to_back      <= hits_back_to_back + cov_back_to_back;
       hits_mode_latent       <= hits_mode_latent + cov_mode_latent;
+      hits_slice_parity      <= hits_slice_parity + cov_slice_parity;
     end
   end
 

@@ -24,7 +24,7 @@ package pag_mode_pkg;
   // --------------------------------------------------------------------------
   // Stages of pag_mode_values, then one reconstruction and one output stage
   // after it. The line ring spans the rest of the read to write-back latency,
-  // so line r leaves it in cycle A+26+r.
+  // so line r leaves it in cycle A+38+r.
   localparam int VALUES_STAGES = 3;
   localparam int RING_DEPTH = LAT_WB - LAT_READ - VALUES_STAGES - 2;
   localparam int RING_PTR_W = $clog2(RING_DEPTH);

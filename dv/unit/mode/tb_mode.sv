@@ -31,6 +31,8 @@ module tb_mode;
     // what the decoder model returns for the block
     bit latent_valid;
     bit latent_ok;
+    bit enc_error;
+    bit dec_error;
     int latent[Latents];
     int latent_rec[Pixels];
     // weight bank in error at step 5 (RAD_HARD=0 weight parity)
@@ -97,6 +99,7 @@ module tb_mode;
   logic                          mode_bcode_line_valid;
   value_line_t                   mode_bcode_line;
   mode_evt_t                     mode_mon_evt;
+  log_req_t                      mode_mon_log;
 
   pag_mode #(
       .LATENT  (LATENT),
@@ -124,10 +127,11 @@ module tb_mode;
       .mode_bcode_hdr            (mode_bcode_hdr),
       .mode_bcode_line_valid     (mode_bcode_line_valid),
       .mode_bcode_line           (mode_bcode_line),
-      .mode_mon_evt              (mode_mon_evt)
+      .mode_mon_evt              (mode_mon_evt),
+      .mode_mon_log              (mode_mon_log)
   );
 
-  bind pag_mode pag_mode_assert u_assert (.*);
+  bind pag_mode pag_mode_assert #(.LATENT(LATENT)) u_assert (.*);
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = !clk;
@@ -343,8 +347,8 @@ module tb_mode;
     // step 5, only where the comparison of step 4 was made
     out.latent_bits = 4;
     for (int k = 0; k < Latents; k++) out.latent_bits += model_sb_len(blk.latent[k]);
-    if (LATENT && blk.latent_valid && blk.latent_ok && !blk.bank_error && !abort_skip
-        && !out.forced && !out.skip_ok) begin
+    if (LATENT && blk.latent_valid && blk.latent_ok && !blk.bank_error && !blk.enc_error
+        && !blk.dec_error && !abort_skip && !out.forced && !out.skip_ok) begin
       if (out.latent_bits < ((out.mode == MODE_INTRA) ? out.intra_bits : out.raw_bits)) begin
         out.mode = MODE_LATENT;
       end
@@ -387,6 +391,7 @@ module tb_mode;
   value_line_t                exp_line             [int];
   wb_t                        exp_wb               [int];
   mode_evt_t                  exp_evt              [int];
+  log_req_t                   exp_log              [int];
   latent_exp_t                exp_latent           [int];
   latent_result_t             result_sched         [int];
   latent_rec_t                dec_rec_sched        [int];
@@ -400,6 +405,8 @@ module tb_mode;
   int                         checked_wbs;
   int                         checked_latent_lines;
   int                         latent_extremes;
+  int                         slice_error_blocks;
+  int                         slice_error_refused;
   int                         mode_count           [5];
   int                         tie_count;
   int                         intra_step_count;
@@ -478,8 +485,10 @@ module tb_mode;
     line_drive_t drive;
     block_out_t  out;
     latent_exp_t latent_exp;
+    log_req_t    log;
     int          a;
     logic        bank;
+    bit          slice_error;
 
     a              = take_slot(extra);
     rec            = rec_t'($bits(rec_t)'({$urandom, $urandom}));
@@ -514,20 +523,36 @@ module tb_mode;
       end
     end
 
-    // Step 5 samples the bank error in cycle A+28 alone. Every other cycle
+    // Step 5 samples the bank error in cycle A+40 alone. Every other cycle
     // drives a random value, so a read in another cycle shows.
     bank_error_sched[a+LAT_LATENT_OK+1] = bank_error_test ? 2'($urandom) : 2'b00;
     blk.bank_error = bank_error_sched[a+LAT_LATENT_OK+1][bank];
     out = model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows);
     if (blk.bank_error && out.mode != MODE_LATENT) begin
       blk.bank_error = 1'b0;
-      if (model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows).mode
-          == MODE_LATENT) begin
+      if (model_block(
+              blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows
+          ).mode == MODE_LATENT) begin
         bank_error_refused++;
       end
       blk.bank_error = 1'b1;
     end else if (bank_error_test && out.mode == MODE_LATENT) begin
       bank_error_allowed++;
+    end
+
+    // the same for a slice parity error, which also reports the block
+    slice_error = LATENT && blk.latent_valid && (blk.enc_error || blk.dec_error);
+    if (slice_error) begin
+      block_in_t clean;
+      clean           = blk;
+      clean.enc_error = 1'b0;
+      clean.dec_error = 1'b0;
+      slice_error_blocks++;
+      if (model_block(
+              clean, slice_level, int'(cfg.e), abort_skip, owed, bad_rows
+          ).mode == MODE_LATENT) begin
+        slice_error_refused++;
+      end
     end
     mode_count[int'(out.mode)]++;
 
@@ -556,8 +581,10 @@ module tb_mode;
     // decoder model: block result and reconstructed lines
     if (blk.latent_valid) begin
       latent_result_t result;
-      result.valid = 1'b1;
-      result.ok    = blk.latent_ok;
+      result.valid     = 1'b1;
+      result.ok        = blk.latent_ok;
+      result.enc_error = blk.enc_error;
+      result.dec_error = blk.dec_error;
       for (int k = 0; k < Latents; k++) result.latent[k] = LATENT_W'(blk.latent[k]);
       result_sched[a+LAT_LATENT_OK] = result;
       for (int r = 0; r < BLK_DIM; r++) begin
@@ -593,7 +620,20 @@ module tb_mode;
     evt                    = '0;
     evt.forced_intra_block = out.forced;
     evt.substituted_block  = (out.mode == MODE_SUBST);
+    evt.slice_parity       = slice_error;
     exp_evt[a+LAT_WB]      = evt;
+
+    // log code 0x0E with block row, column and the sides in error
+    if (slice_error) begin
+      log               = '0;
+      log.valid         = 1'b1;
+      log.code          = 8'h0E;
+      log.detail[4:0]   = rec.brow;
+      log.detail[9:5]   = rec.bcol;
+      log.detail[10]    = blk.enc_error;
+      log.detail[11]    = blk.dec_error;
+      exp_log[a+LAT_WB] = log;
+    end
 
     for (int r = 0; r < BLK_DIM; r++) begin
       value_line_t values;
@@ -631,6 +671,8 @@ module tb_mode;
     blk.poison       = 1'b0;
     blk.latent_valid = 1'b1;
     blk.latent_ok    = 1'b0;
+    blk.enc_error    = 1'b0;
+    blk.dec_error    = 1'b0;
     for (int k = 0; k < Latents; k++) blk.latent[k] = 0;
     for (int i = 0; i < Pixels; i++) blk.latent_rec[i] = urand_range(0, MaxIndex);
     return blk;
@@ -665,9 +707,14 @@ module tb_mode;
     blk.latent_ok    = ok;
   endfunction
 
-  // a decoder result of any size, valid for half the blocks
+  // a decoder result of any size, valid for half the blocks, and now and
+  // then with a slice parity error on either side
   function automatic void random_latents(inout block_in_t blk);
     set_latents(blk, 2 * urand_range(18, 130), 1'($urandom));
+    if (urand_range(0, 15) == 0) begin
+      blk.enc_error = 1'($urandom);
+      blk.dec_error = !blk.enc_error || 1'($urandom);
+    end
   endfunction
 
   // residuals within +-bound (plus `over` at one pixel) around a random index
@@ -1013,6 +1060,32 @@ module tb_mode;
     end
   endtask
 
+  // A slice parity error on either side vetoes a LATENT that would win, and
+  // blocks that end SKIP, INTRA or abort SKIP report it as well.
+  task automatic test_latent_slice_error();
+    for (int n = 0; n < 48; n++) begin
+      block_in_t blk;
+      bit        owed;
+      bit        abort_skip;
+      int        e;
+      e   = urand_range(0, 3);
+      blk = (n % 8 == 6) ? bound_block(e, 0) : random_block(2);
+      set_latents(blk, 2 * urand_range(18, 24), 1'b1);
+      blk.enc_error = (n % 3 != 1);
+      blk.dec_error = (n % 3 != 0);
+      owed          = 1'b0;
+      abort_skip    = 1'b0;
+      case (n % 8)
+        4: owed = 1'b1;
+        5: abort_skip = 1'b1;
+        7: blk.latent_ok = 1'b0;
+        default: ;
+      endcase
+      add_block(blk, default_cfg(e), occupancy_for(0), 1'b1, 1'b1, owed, '0, abort_skip,
+                urand_range(0, 1));
+    end
+  endtask
+
   // LATENT from a bank in error is refused at step 5, from the other bank not
   bit bank_error_test;
   int bank_error_refused;
@@ -1075,6 +1148,9 @@ module tb_mode;
     drop.delete();
     foreach (exp_evt[c]) if (c >= reset_assert) drop.push_back(c);
     foreach (drop[n]) exp_evt.delete(drop[n]);
+    drop.delete();
+    foreach (exp_log[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) exp_log.delete(drop[n]);
     drop.delete();
     foreach (exp_latent[c]) if (c >= reset_assert) drop.push_back(c);
     foreach (drop[n]) exp_latent.delete(drop[n]);
@@ -1254,7 +1330,7 @@ module tb_mode;
     if (!rst_n) begin
       if (mode_bcode_hdr_valid !== 1'b0 || mode_bcode_line_valid !== 1'b0
           || mode_refstore_wb.valid !== 1'b0 || mode_mon_evt !== '0
-          || mode_latent_line.valid !== 1'b0) begin
+          || mode_mon_log.valid !== 1'b0 || mode_latent_line.valid !== 1'b0) begin
         fail("outputs active in reset");
       end
     end else begin
@@ -1324,6 +1400,13 @@ module tb_mode;
           fail($sformatf("monitor event %b, expected %b", mode_mon_evt, expected));
         end
       end
+
+      if (mode_mon_log.valid !== exp_log.exists(cycle)) begin
+        fail($sformatf(
+             "log request valid %b, expected %b", mode_mon_log.valid, exp_log.exists(cycle)));
+      end else if (mode_mon_log.valid && mode_mon_log !== exp_log[cycle]) begin
+        fail($sformatf("log request %p, expected %p", mode_mon_log, exp_log[cycle]));
+      end
     end
   end
 
@@ -1370,6 +1453,8 @@ module tb_mode;
     raw_step_count       = 0;
     checked_latent_lines = 0;
     latent_extremes      = 0;
+    slice_error_blocks   = 0;
+    slice_error_refused  = 0;
     for (int m = 0; m < 5; m++) mode_count[m] = 0;
 
     reset_assert  = 0;
@@ -1389,6 +1474,7 @@ module tb_mode;
     test_latent_never();
     test_latent_extremes();
     test_latent_bank_error();
+    test_latent_slice_error();
     test_random(150);
     test_reset_in_traffic();
     last_cycle = next_cycle + LAT_WB + BLK_DIM + 4;
@@ -1415,6 +1501,10 @@ module tb_mode;
                Name, bank_error_refused, bank_error_allowed);
       if (bank_error_refused < 10 || bank_error_allowed < 10)
         fail("LATENT refusal for a bank in error not reached");
+      $display("%s: slice parity errors in %0d blocks, %0d LATENT refused, %0d reports", Name,
+               slice_error_blocks, slice_error_refused, u_dut.u_assert.hits_slice_parity);
+      if (slice_error_refused < 10 || u_dut.u_assert.hits_slice_parity == 0)
+        fail("LATENT refusal for a slice parity error not reached");
     end
     if (RAD_HARD && !upset_pointer_seen) fail("ring pointer upset not reported");
     if (RAD_HARD && !upset_level_seen) fail("slice level upset not reported");
