@@ -38,9 +38,12 @@ module pag_mon
     input  log_req_t                         link_mon_log,
     input  log_req_t                         seq_mon_log,
     input  log_req_t                         bcode_mon_log,
+    input  log_req_t                         mode_mon_log,
     // alarm
     output logic                             irq
 );
+
+  localparam int AddrTop = APB_ADDR_W - 1;
 
   // register decode
   logic                                             access;
@@ -115,17 +118,17 @@ module pag_mon
 
   assign write_ones = wstore_mon_req.wdata[IRQ_W-1:0] & write_mask;
 
-  assign sel_irq_status = (wstore_mon_req.addr[11:2] == REG_IRQ_STATUS[11:2]);
-  assign sel_irq_mask = (wstore_mon_req.addr[11:2] == REG_IRQ_MASK[11:2]);
-  assign sel_counter_clear = (wstore_mon_req.addr[11:2] == REG_COUNTER_CLEAR[11:2]);
-  assign sel_log_status = (wstore_mon_req.addr[11:2] == REG_LOG_STATUS[11:2]);
-  assign sel_log_clear = (wstore_mon_req.addr[11:2] == REG_LOG_CLEAR[11:2]);
+  assign sel_irq_status = (wstore_mon_req.addr[AddrTop:2] == REG_IRQ_STATUS[AddrTop:2]);
+  assign sel_irq_mask = (wstore_mon_req.addr[AddrTop:2] == REG_IRQ_MASK[AddrTop:2]);
+  assign sel_counter_clear = (wstore_mon_req.addr[AddrTop:2] == REG_COUNTER_CLEAR[AddrTop:2]);
+  assign sel_log_status = (wstore_mon_req.addr[AddrTop:2] == REG_LOG_STATUS[AddrTop:2]);
+  assign sel_log_clear = (wstore_mon_req.addr[AddrTop:2] == REG_LOG_CLEAR[AddrTop:2]);
 
   // COUNTER[n] at 0x200 + 4n and LOG word at 0x300 + 8n + 4w fill 128-byte windows
   assign counter_index = wstore_mon_req.addr[2+:COUNTER_INDEX_W];
-  assign sel_counter   = (wstore_mon_req.addr[11:7] == REG_COUNTER_BASE[11:7]) &&
+  assign sel_counter   = (wstore_mon_req.addr[AddrTop:7] == REG_COUNTER_BASE[AddrTop:7]) &&
                          (counter_index < COUNTER_INDEX_W'(NUM_COUNTERS));
-  assign sel_log = (wstore_mon_req.addr[11:7] == REG_LOG_BASE[11:7]);
+  assign sel_log = (wstore_mon_req.addr[AddrTop:7] == REG_LOG_BASE[AddrTop:7]);
 
   assign listed    = sel_irq_status || sel_irq_mask || sel_counter || sel_counter_clear ||
                      sel_log || sel_log_status || sel_log_clear;
@@ -221,6 +224,7 @@ module pag_mon
     counter_inc[CNT_WATCHDOG_EXPIRIES]   = INC_W'(wdog_expire);
     counter_inc[CNT_CF_CORRECTED]        = INC_W'(bcode_mon_evt.cf_corrected);
     counter_inc[CNT_CF_UNCORRECTABLE]    = INC_W'(bcode_mon_evt.cf_uncorrectable);
+    counter_inc[CNT_SLICE_PARITY]        = INC_W'(mode_mon_evt.slice_parity);
   end
 
   pag_mon_counters u_counters (
@@ -242,6 +246,7 @@ module pag_mon
     log_req[LOG_SRC_LINK] = link_mon_log;
     log_req[LOG_SRC_SEQ] = seq_mon_log;
     log_req[LOG_SRC_BCODE] = bcode_mon_log;
+    log_req[LOG_SRC_MODE] = mode_mon_log;
     log_req[LOG_SRC_WATCHDOG] = '{valid: wdog_expire, code: LOG_WATCHDOG, detail: '0};
     log_req[LOG_SRC_PARITY] = '{
         valid: !RAD_HARD && any_tmr_error,
@@ -307,7 +312,7 @@ module pag_mon
     irq_set[IRQ_SEU_CORRECTED]     = blockscan_mon_evt.lb_corrected ||
                                      refstore_mon_evt.ref_corrected ||
                                      link_mon_evt.ob_corrected || bcode_mon_evt.cf_corrected ||
-                                     (RAD_HARD && any_tmr_error);
+                                     mode_mon_evt.slice_parity || (RAD_HARD && any_tmr_error);
   end
 
   // A cause of the same cycle overrides the W1C of its bit

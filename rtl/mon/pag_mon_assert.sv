@@ -25,7 +25,9 @@ module pag_mon_assert
     input logic                                          s_axis_tvalid,
     input logic                                          s_axis_tready,
     input logic                                          m_axis_tready,
-    input logic                                          seq_mon_admit
+    input logic                                          seq_mon_admit,
+    input mode_evt_t                                     mode_mon_evt,
+    input log_req_t    [ LOG_SOURCES-1:0]                log_req
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -82,6 +84,21 @@ module pag_mon_assert
     log_entry_we != '0 |-> log_entry_we == (LOG_ENTRIES'(1) << log_status.count[LOG_INDEX_W-1:0]) &&
                            !log_clear);
 
+  // every requester reaches the log
+  logic any_log_request;
+
+  always_comb begin
+    any_log_request = 1'b0;
+    for (int s = 0; s < LOG_SOURCES; s++) begin
+      any_log_request = any_log_request || log_req[s].valid;
+    end
+  end
+
+  a_log_takes_request :
+  assert property (@(posedge clk) disable iff (in_reset)
+    any_log_request && !log_clear && (log_status.count < LOG_COUNT_W'(LOG_ENTRIES))
+    |-> log_entry_we != '0);
+
   a_log_clear_empties :
   assert property (@(posedge clk) disable iff (in_reset) log_clear |=> log_status == '0);
 
@@ -100,6 +117,10 @@ module pag_mon_assert
   assert property (@(posedge clk) disable iff (in_reset) wdog_expire |-> $past(
       s_axis_tvalid && !s_axis_tready && m_axis_tready && !seq_mon_admit
   ));
+
+  a_slice_parity_sets_status :
+  assert property (@(posedge clk) disable iff (in_reset)
+    mode_mon_evt.slice_parity |=> irq_status_q[IRQ_SEU_CORRECTED]);
 
   a_expiry_sets_status :
   assert property (@(posedge clk) disable iff (in_reset) wdog_expire |=> irq_status_q[IRQ_WATCHDOG]);

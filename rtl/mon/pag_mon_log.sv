@@ -27,10 +27,8 @@ module pag_mon_log
 
   localparam logic [LOG_COUNT_W-1:0] CountFull = LOG_COUNT_W'(LOG_ENTRIES);
 
-  // requests in the selection tree, unused slots idle
-  log_req_t    [  LOG_TREE_SLOTS-1:0]                  level0;
-  log_req_t    [LOG_TREE_SLOTS/2-1:0]                  level1;
-  log_req_t    [LOG_TREE_SLOTS/4-1:0]                  level2;
+  // requests in the selection tree, level 0 the leaves, unused slots idle
+  log_req_t    [LOG_TREE_LEVELS:0][LOG_TREE_SLOTS-1:0] tree;
   log_req_t                                            winner;
 
   // state
@@ -39,8 +37,8 @@ module pag_mon_log
   logic                                                status_en;
   logic                                                full;
   logic                                                write;
-  logic        [     LOG_ENTRIES-1:0][ APB_DATA_W-1:0] entry_info_q;
-  logic        [     LOG_ENTRIES-1:0][FRAME_NUM_W-1:0] entry_frame_q;
+  logic        [  LOG_ENTRIES-1:0][    APB_DATA_W-1:0] entry_info_q;
+  logic        [  LOG_ENTRIES-1:0][   FRAME_NUM_W-1:0] entry_frame_q;
   logic                                                entry_held;
 
   // Lower code of two requests, an idle request always loses
@@ -54,17 +52,16 @@ module pag_mon_log
   // Lowest code of the cycle
   // ==========================================================================
   always_comb begin
-    level0 = '0;
+    tree = '0;
     for (int s = 0; s < LOG_SOURCES; s++) begin
-      level0[s] = src_log_req[s];
+      tree[0][s] = src_log_req[s];
     end
-    for (int i = 0; i < LOG_TREE_SLOTS / 2; i++) begin
-      level1[i] = lower_code(level0[2*i], level0[2*i+1]);
+    for (int l = 0; l < LOG_TREE_LEVELS; l++) begin
+      for (int i = 0; i < (LOG_TREE_SLOTS >> (l + 1)); i++) begin
+        tree[l+1][i] = lower_code(tree[l][2*i], tree[l][2*i+1]);
+      end
     end
-    for (int i = 0; i < LOG_TREE_SLOTS / 4; i++) begin
-      level2[i] = lower_code(level1[2*i], level1[2*i+1]);
-    end
-    winner = lower_code(level2[0], level2[1]);
+    winner = tree[LOG_TREE_LEVELS][0];
   end
 
   // ==========================================================================

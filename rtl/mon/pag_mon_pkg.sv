@@ -17,7 +17,6 @@ package pag_mon_pkg;
   // --------------------------------------------------------------------------
   localparam int LOG_INDEX_W = $clog2(LOG_ENTRIES);
   localparam int LOG_COUNT_W = $clog2(LOG_ENTRIES + 1);
-  localparam int LOG_TREE_SLOTS = 8;
 
   // requesters, the order only breaks ties between equal codes
   localparam int LOG_SRC_INGEST = 0;
@@ -28,7 +27,12 @@ package pag_mon_pkg;
   localparam int LOG_SRC_SEQ = 5;
   localparam int LOG_SRC_PARITY = 6;
   localparam int LOG_SRC_BCODE = 7;
-  localparam int LOG_SOURCES = 8;
+  localparam int LOG_SRC_MODE = 8;
+  localparam int LOG_SOURCES = 9;
+
+  // selection tree over the requesters, unused leaves idle
+  localparam int LOG_TREE_LEVELS = $clog2(LOG_SOURCES);
+  localparam int LOG_TREE_SLOTS = 1 << LOG_TREE_LEVELS;
 
   typedef struct packed {
     logic                   overflow;

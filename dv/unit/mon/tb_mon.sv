@@ -17,18 +17,18 @@ module tb_mon;
   localparam int WatchdogCycles = 400_000;
   localparam int RandomCycles = 60_000;
   localparam int MaxErrors = 20;
-  localparam int Counters = 30;
+  localparam int Counters = 31;
   localparam int LogDepth = 16;
   localparam longint CounterMax = 64'hFFFF_FFFF;
 
   // Register map
-  localparam logic [11:0] AddrIrqStatus = 12'h180;
-  localparam logic [11:0] AddrIrqMask = 12'h184;
-  localparam logic [11:0] AddrCounter = 12'h200;
-  localparam logic [11:0] AddrCounterClear = 12'h280;
-  localparam logic [11:0] AddrLog = 12'h300;
-  localparam logic [11:0] AddrLogStatus = 12'h380;
-  localparam logic [11:0] AddrLogClear = 12'h384;
+  localparam logic [12:0] AddrIrqStatus = 13'h180;
+  localparam logic [12:0] AddrIrqMask = 13'h184;
+  localparam logic [12:0] AddrCounter = 13'h200;
+  localparam logic [12:0] AddrCounterClear = 13'h280;
+  localparam logic [12:0] AddrLog = 13'h300;
+  localparam logic [12:0] AddrLogStatus = 13'h380;
+  localparam logic [12:0] AddrLogClear = 13'h384;
 
   // IRQ_STATUS bits
   localparam int BitInput = 0;
@@ -70,10 +70,14 @@ module tb_mon;
   localparam int CntWatchdog = 27;
   localparam int CntCfCorrected = 28;
   localparam int CntCfUncorrectable = 29;
+  localparam int CntSliceParity = 30;
 
   // Log codes raised by the monitor itself
   localparam logic [7:0] CodeWatchdog = 8'h0A;
   localparam logic [7:0] CodeParity = 8'h0C;
+
+  // Log code of a weight slice parity error, raised by pag_mode
+  localparam logic [7:0] CodeSliceParity = 8'h0E;
 
   typedef struct {
     logic [7:0]  code;
@@ -112,6 +116,7 @@ module tb_mon;
   log_req_t                         link_log;
   log_req_t                         seq_log;
   log_req_t                         bcode_log;
+  log_req_t                         mode_log;
   logic                             irq;
 
   initial clk = 1'b0;
@@ -156,6 +161,7 @@ module tb_mon;
       .link_mon_log           (link_log),
       .seq_mon_log            (seq_log),
       .bcode_mon_log          (bcode_log),
+      .mode_mon_log           (mode_log),
       .irq                    (irq)
   );
 
@@ -241,30 +247,30 @@ module tb_mon;
     int     index;
     entry_t entry;
     bit     read_only;
-    word      = int'(access.addr[11:2]);
+    word      = int'(access.addr[12:2]);
     data      = '0;
     err       = 1'b0;
     read_only = 1'b0;
-    if (word == int'(AddrIrqStatus[11:2])) begin
+    if (word == int'(AddrIrqStatus[12:2])) begin
       data = 32'(m_status);
-    end else if (word == int'(AddrIrqMask[11:2])) begin
+    end else if (word == int'(AddrIrqMask[12:2])) begin
       data = 32'(m_mask);
-    end else if (word >= int'(AddrCounter[11:2]) && word < int'(AddrCounter[11:2]) + Counters) begin
-      data      = 32'(m_count[word-int'(AddrCounter[11:2])]);
+    end else if (word >= int'(AddrCounter[12:2]) && word < int'(AddrCounter[12:2]) + Counters) begin
+      data      = 32'(m_count[word-int'(AddrCounter[12:2])]);
       read_only = 1'b1;
-    end else if (word == int'(AddrCounterClear[11:2])) begin
+    end else if (word == int'(AddrCounterClear[12:2])) begin
       data = '0;
-    end else if (word >= int'(AddrLog[11:2]) && word < int'(AddrLog[11:2]) + 2 * LogDepth) begin
-      index = (word - int'(AddrLog[11:2])) / 2;
+    end else if (word >= int'(AddrLog[12:2]) && word < int'(AddrLog[12:2]) + 2 * LogDepth) begin
+      index = (word - int'(AddrLog[12:2])) / 2;
       if (index < m_log.size()) begin
         entry = m_log[index];
         data  = word[0] ? entry.frame : {entry.code, entry.detail};
       end
       read_only = 1'b1;
-    end else if (word == int'(AddrLogStatus[11:2])) begin
+    end else if (word == int'(AddrLogStatus[12:2])) begin
       data      = {23'd0, m_overflow, 3'd0, 5'(m_log.size())};
       read_only = 1'b1;
-    end else if (word == int'(AddrLogClear[11:2])) begin
+    end else if (word == int'(AddrLogClear[12:2])) begin
       data = '0;
     end else begin
       err = 1'b1;
@@ -296,9 +302,9 @@ module tb_mon;
     model_access(req, unused_data, err);
     write_ok      = req.valid && req.write && !err;
     byte0         = req.strb[0] ? req.wdata[6:0] : 7'd0;
-    counter_clear = write_ok && req.addr[11:2] == AddrCounterClear[11:2] && byte0[0];
-    log_clear     = write_ok && req.addr[11:2] == AddrLogClear[11:2] && byte0[0];
-    w1c           = (write_ok && req.addr[11:2] == AddrIrqStatus[11:2]) ? byte0 : 7'd0;
+    counter_clear = write_ok && req.addr[12:2] == AddrCounterClear[12:2] && byte0[0];
+    log_clear     = write_ok && req.addr[12:2] == AddrLogClear[12:2] && byte0[0];
+    w1c           = (write_ok && req.addr[12:2] == AddrIrqStatus[12:2]) ? byte0 : 7'd0;
     tmr           = any_tmr_error();
 
     // counter increments
@@ -333,9 +339,10 @@ module tb_mon;
     inc[CntWatchdog]         = int'(m_wdog_expire);
     inc[CntCfCorrected]      = int'(bcode_evt.cf_corrected);
     inc[CntCfUncorrectable]  = int'(bcode_evt.cf_uncorrectable);
+    inc[CntSliceParity]      = int'(mode_evt.slice_parity);
 
     // meeting statistics
-    if (req.valid && !req.write && req.addr[11:7] == AddrCounter[11:7] &&
+    if (req.valid && !req.write && req.addr[12:7] == AddrCounter[12:7] &&
         int'(req.addr[6:2]) < Counters && m_pending[int'(req.addr[6:2])] != 0) begin
       read_meets_increment++;
     end
@@ -361,6 +368,7 @@ module tb_mon;
     if (link_log.valid) requests.push_back(link_log);
     if (seq_log.valid) requests.push_back(seq_log);
     if (bcode_log.valid) requests.push_back(bcode_log);
+    if (mode_log.valid) requests.push_back(mode_log);
     if (m_wdog_expire) requests.push_back('{valid: 1'b1, code: CodeWatchdog, detail: '0});
     if (!RAD_HARD && tmr) requests.push_back('{valid: 1'b1, code: CodeParity, detail: '0});
     if (requests.size() > 1) multi_log_cycles++;
@@ -395,10 +403,11 @@ module tb_mon;
     set[BitDegraded] = bcode_evt.degraded_slice;
     set[BitRestart] = seq_evt.restart_done;
     set[BitCorrected] = blockscan_evt.lb_corrected || refstore_evt.ref_corrected ||
-                        link_evt.ob_corrected || bcode_evt.cf_corrected || (RAD_HARD && tmr);
+                        link_evt.ob_corrected || bcode_evt.cf_corrected ||
+                        mode_evt.slice_parity || (RAD_HARD && tmr);
     if ((w1c & set) != 0) w1c_meets_cause++;
     m_status = (m_status & ~w1c) | set;
-    if (write_ok && req.addr[11:2] == AddrIrqMask[11:2]) begin
+    if (write_ok && req.addr[12:2] == AddrIrqMask[12:2]) begin
       m_mask = req.strb[0] ? req.wdata[6:0] : m_mask;
     end
     m_irq = |(m_status & m_mask);
@@ -474,7 +483,7 @@ module tb_mon;
     req           = '{
         valid: 1'b0,
         write: 1'($urandom()),
-        addr: 12'h200 + 12'(4 * ($urandom() % Counters)),
+        addr: 13'h200 + 13'(4 * ($urandom() % Counters)),
         wdata: $urandom(),
         strb: 4'($urandom())
     };
@@ -492,6 +501,7 @@ module tb_mon;
     link_log      = '0;
     seq_log       = '0;
     bcode_log     = '0;
+    mode_log      = '0;
   endfunction
 
   // Inputs are set after a rising edge, checked and taken into the model at
@@ -517,21 +527,21 @@ module tb_mon;
   // ==========================================================================
   // Register access
   // ==========================================================================
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data, output logic err);
+  task automatic reg_read(input logic [12:0] addr, output logic [31:0] data, output logic err);
     req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: $urandom(), strb: 4'($urandom())};
     tick();
     data = seen_rdata;
     err  = seen_err;
   endtask
 
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+  task automatic reg_write(input logic [12:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF);
     req = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data, strb: strb};
     tick();
   endtask
 
   // Read and compare with a value worked out by the test itself
-  task automatic expect_read(input string what, input logic [11:0] addr, input logic [31:0] value);
+  task automatic expect_read(input string what, input logic [12:0] addr, input logic [31:0] value);
     logic [31:0] data;
     logic        err;
     reg_read(addr, data, err);
@@ -539,7 +549,7 @@ module tb_mon;
     expect_equal({what, " error"}, longint'(err), 0);
   endtask
 
-  task automatic expect_refused(input string what, input logic [11:0] addr, input bit write);
+  task automatic expect_refused(input string what, input logic [12:0] addr, input bit write);
     logic [31:0] data;
     logic        err;
     if (write) begin
@@ -553,12 +563,12 @@ module tb_mon;
     expect_equal({what, " data"}, longint'(data), 0);
   endtask
 
-  function automatic logic [11:0] counter_addr(input int n);
-    return AddrCounter + 12'(4 * n);
+  function automatic logic [12:0] counter_addr(input int n);
+    return AddrCounter + 13'(4 * n);
   endfunction
 
-  function automatic logic [11:0] log_addr(input int n, input int word);
-    return AddrLog + 12'(8 * n + 4 * word);
+  function automatic logic [12:0] log_addr(input int n, input int word);
+    return AddrLog + 13'(8 * n + 4 * word);
   endfunction
 
   task automatic clear_all();
@@ -598,17 +608,26 @@ module tb_mon;
   // Directed tests
   // ==========================================================================
   task automatic test_reset_values();
-    logic [11:0] unlisted[10] = '{
-        12'h17C,
-        12'h188,
-        12'h1FC,
-        12'h278,
-        12'h27C,
-        12'h284,
-        12'h2FC,
-        12'h388,
-        12'h3FC,
-        12'h000
+    logic [12:0] unlisted[19] = '{
+        13'h17C,
+        13'h188,
+        13'h1FC,
+        13'h27C,
+        13'h284,
+        13'h2FC,
+        13'h388,
+        13'h3FC,
+        13'h000,
+        13'h800,
+        13'h1180,
+        13'h1184,
+        13'h1200,
+        13'h1278,
+        13'h1280,
+        13'h1300,
+        13'h1380,
+        13'h1384,
+        13'h1FFC
     };
     expect_read("IRQ_STATUS after reset", AddrIrqStatus, 32'h0);
     expect_read("IRQ_MASK after reset", AddrIrqMask, 32'h7);
@@ -625,7 +644,7 @@ module tb_mon;
     expect_equal("irq after reset", longint'(irq), 0);
 
     // paddr[1:0] is ignored
-    expect_read("IRQ_MASK at 0x187", 12'h187, 32'h7);
+    expect_read("IRQ_MASK at 0x187", 13'h187, 32'h7);
 
     // unlisted addresses
     foreach (unlisted[i]) begin
@@ -637,6 +656,7 @@ module tb_mon;
     expect_refused("write of COUNTER[0]", counter_addr(0), 1'b1);
     expect_refused("write of COUNTER[27]", counter_addr(27), 1'b1);
     expect_refused("write of COUNTER[29]", counter_addr(29), 1'b1);
+    expect_refused("write of COUNTER[30]", counter_addr(30), 1'b1);
     expect_refused("write of LOG[0]", log_addr(0, 0), 1'b1);
     expect_refused("write of LOG[15] word 1", log_addr(15, 1), 1'b1);
     expect_refused("write of LOG_STATUS", AddrLogStatus, 1'b1);
@@ -684,6 +704,7 @@ module tb_mon;
           CntRestarts:         seq_evt.restart_done = 1'b1;
           CntCfCorrected:      bcode_evt.cf_corrected = 1'b1;
           CntCfUncorrectable:  bcode_evt.cf_uncorrectable = 1'b1;
+          CntSliceParity:      mode_evt.slice_parity = 1'b1;
           default:             ;
         endcase
         tick();
@@ -878,6 +899,7 @@ module tb_mon;
     link_log      = '{valid: 1'b1, code: 8'h09, detail: 24'h000009};
     seq_log       = '{valid: 1'b1, code: 8'h0B, detail: 24'h00000B};
     bcode_log     = '{valid: 1'b1, code: 8'h0D, detail: 24'h00000D};
+    mode_log      = '{valid: 1'b1, code: CodeSliceParity, detail: 24'h00000E};
     tick();
     frame_number = 32'hCAFE_0002;
     ingest_log   = '{valid: 1'b1, code: 8'h05, detail: 24'h000105};
@@ -895,7 +917,15 @@ module tb_mon;
     tick();
     bcode_log = '{valid: 1'b1, code: 8'h0D, detail: 24'h03FFFF};
     tick();
-    expect_read("LOG_STATUS after six cycles", AddrLogStatus, 32'h6);
+    mode_log  = '{valid: 1'b1, code: CodeSliceParity, detail: 24'h000623};
+    bcode_log = '{valid: 1'b1, code: 8'h0D, detail: 24'h00080D};
+    tick();
+    mode_log = '{valid: 1'b1, code: CodeSliceParity, detail: 24'h00081F};
+    tick();
+    mode_log   = '{valid: 1'b1, code: CodeSliceParity, detail: 24'h000C00};
+    ingest_log = '{valid: 1'b1, code: 8'h01, detail: 24'h000A01};
+    tick();
+    expect_read("LOG_STATUS after nine cycles", AddrLogStatus, 32'h9);
     expect_read("lowest of five", log_addr(0, 0), 32'h0600_0006);
     expect_read("lowest of five, frame", log_addr(0, 1), 32'hCAFE_0001);
     expect_read("lowest from the sequencer", log_addr(1, 0), 32'h0100_0201);
@@ -904,7 +934,10 @@ module tb_mon;
     expect_read("lowest from the refstore", log_addr(3, 0), 32'h0200_0502);
     expect_read("sequencer below the coder", log_addr(4, 0), 32'h0B00_070B);
     expect_read("coder alone", log_addr(5, 0), 32'h0D03_FFFF);
-    expect_read("entry past the count", log_addr(6, 0), 32'h0);
+    expect_read("coder below the mode decision", log_addr(6, 0), 32'h0D00_080D);
+    expect_read("mode decision alone", log_addr(7, 0), 32'h0E00_081F);
+    expect_read("input below the mode decision", log_addr(8, 0), 32'h0100_0A01);
+    expect_read("entry past the count", log_addr(9, 0), 32'h0);
 
     // clear in the cycle of an error: empty, error not logged
     ingest_log = '{valid: 1'b1, code: 8'h01, detail: 24'h0000AA};
@@ -983,6 +1016,8 @@ module tb_mon;
     expect_cause("output buffer corrected", BitCorrected);
     bcode_evt.cf_corrected = 1'b1;
     expect_cause("coder FIFO corrected", BitCorrected);
+    mode_evt.slice_parity = 1'b1;
+    expect_cause("weight slice parity", BitCorrected);
     mode_evt.tmr_error = 1'b1;
     expect_cause("voter mismatch or parity", RAD_HARD ? BitCorrected : BitMemory);
     reg_write(AddrLogClear, 32'h1);
@@ -1222,7 +1257,7 @@ module tb_mon;
     return $urandom_range(999) < per_mille;
   endfunction
 
-  function automatic logic [11:0] random_listed_addr();
+  function automatic logic [12:0] random_listed_addr();
     case ($urandom_range(
         7
     ))
@@ -1237,7 +1272,7 @@ module tb_mon;
 
   task automatic random_cycle(input int stall_mode, input int event_rate);
     int          pick;
-    logic [11:0] addr;
+    logic [12:0] addr;
 
     // events
     ingest_evt.row_crc_error       = chance(event_rate);
@@ -1260,6 +1295,7 @@ module tb_mon;
     refstore_evt.tmr_error         = chance(event_rate / 10);
     mode_evt.forced_intra_block    = chance(event_rate);
     mode_evt.substituted_block     = chance(event_rate);
+    mode_evt.slice_parity          = chance(event_rate);
     mode_evt.tmr_error             = chance(event_rate / 10);
     bcode_evt.frame_out            = chance(event_rate);
     bcode_evt.missing_slice        = chance(event_rate);
@@ -1285,6 +1321,8 @@ module tb_mon;
     if (chance(event_rate)) link_log = '{valid: 1'b1, code: 8'h09, detail: 24'($urandom())};
     if (chance(event_rate)) seq_log = '{valid: 1'b1, code: 8'h0B, detail: 24'($urandom())};
     if (chance(event_rate)) bcode_log = '{valid: 1'b1, code: 8'h0D, detail: 24'($urandom())};
+    if (chance(event_rate))
+      mode_log = '{valid: 1'b1, code: CodeSliceParity, detail: 24'($urandom())};
     if (chance(20)) frame_number = frame_number + 1;
 
     // register access
@@ -1302,7 +1340,7 @@ module tb_mon;
         req = '{
             valid: 1'b1,
             write: 1'b0,
-            addr: 12'($urandom()),
+            addr: 13'($urandom()),
             wdata: $urandom(),
             strb: 4'($urandom())
         };
@@ -1350,14 +1388,14 @@ module tb_mon;
         req = '{
             valid: 1'b1,
             write: 1'b1,
-            addr: 12'($urandom()),
+            addr: 13'($urandom()),
             wdata: $urandom(),
             strb: 4'($urandom())
         };
       end
       // paddr[1:0] is ignored
       addr     = req.addr;
-      req.addr = {addr[11:2], 2'($urandom())};
+      req.addr = {addr[12:2], 2'($urandom())};
     end
 
     // watchdog inputs
