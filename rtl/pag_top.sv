@@ -57,7 +57,6 @@ module pag_top
   // configuration
   hdr_cfg_t                                           wstore_ingest_hdr_cfg;
   misc_cfg_t                                          wstore_misc_cfg;
-  wbank_t         [            1:0]                   wstore_core_bank;
   logic           [            1:0]                   wstore_mode_bank_error;
   logic                                               ingest_wstore_hdr_accept;
   logic                                               ingest_wstore_frame_open;
@@ -100,9 +99,17 @@ module pag_top
 
   // LATENT path
   latent_line_t                                       mode_latent_line;
-  latent_set_t                                        enc_dec_set;
+  latent_pair_t                                       enc_dec_pair;
   latent_result_t                                     dec_mode_result;
   latent_rec_t                                        dec_mode_rec;
+  wslice_req_t                                        enc_wstore_l1_req;
+  enc_l1_slice_t                                      wstore_enc_l1_slice;
+  wslice_req_t                                        enc_wstore_l2_req;
+  enc_l2_slice_t                                      wstore_enc_l2_slice;
+  wslice_req_t                                        dec_wstore_l1_req;
+  dec_l1_slice_t                                      wstore_dec_l1_slice;
+  wslice_req_t                                        dec_wstore_l2_req;
+  dec_l2_slice_t                                      wstore_dec_l2_slice;
 
   // coder and link
   logic                                               bcode_seq_credit;
@@ -140,6 +147,7 @@ module pag_top
   log_req_t                                           link_mon_log;
   log_req_t                                           seq_mon_log;
   log_req_t                                           bcode_mon_log;
+  log_req_t                                           mode_mon_log;
 
   // ==========================================================================
   // Input
@@ -281,35 +289,47 @@ module pag_top
       .mode_bcode_hdr            (mode_bcode_hdr),
       .mode_bcode_line_valid     (mode_bcode_line_valid),
       .mode_bcode_line           (mode_bcode_line),
-      .mode_mon_evt              (mode_mon_evt)
+      .mode_mon_evt              (mode_mon_evt),
+      .mode_mon_log              (mode_mon_log)
   );
 
-  // The LATENT=0 build has no MAC arrays, so the weights go unused there
+  // The LATENT=0 build has no MAC arrays, so no weight slice is requested
   if (LATENT) begin : g_latent
     pag_enc u_enc (
-        .clk             (clk),
-        .rst_n           (rst_sync_n),
-        .mode_enc_line   (mode_latent_line),
-        .wstore_core_bank(wstore_core_bank),
-        .enc_dec_set     (enc_dec_set)
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .mode_enc_line      (mode_latent_line),
+        .enc_wstore_l1_req  (enc_wstore_l1_req),
+        .wstore_enc_l1_slice(wstore_enc_l1_slice),
+        .enc_wstore_l2_req  (enc_wstore_l2_req),
+        .wstore_enc_l2_slice(wstore_enc_l2_slice),
+        .enc_dec_pair       (enc_dec_pair)
     );
 
     pag_dec u_dec (
-        .clk             (clk),
-        .rst_n           (rst_sync_n),
-        .mode_dec_line   (mode_latent_line),
-        .enc_dec_set     (enc_dec_set),
-        .wstore_core_bank(wstore_core_bank),
-        .dec_mode_result (dec_mode_result),
-        .dec_mode_rec    (dec_mode_rec)
+        .clk                (clk),
+        .rst_n              (rst_sync_n),
+        .mode_dec_line      (mode_latent_line),
+        .enc_dec_pair       (enc_dec_pair),
+        .dec_wstore_l1_req  (dec_wstore_l1_req),
+        .wstore_dec_l1_slice(wstore_dec_l1_slice),
+        .dec_wstore_l2_req  (dec_wstore_l2_req),
+        .wstore_dec_l2_slice(wstore_dec_l2_slice),
+        .dec_mode_result    (dec_mode_result),
+        .dec_mode_rec       (dec_mode_rec)
     );
   end else begin : g_no_latent
-    assign enc_dec_set     = '0;
-    assign dec_mode_result = '0;
-    assign dec_mode_rec    = '0;
+    assign enc_wstore_l1_req = '0;
+    assign enc_wstore_l2_req = '0;
+    assign dec_wstore_l1_req = '0;
+    assign dec_wstore_l2_req = '0;
+    assign enc_dec_pair      = '0;
+    assign dec_mode_result   = '0;
+    assign dec_mode_rec      = '0;
 
     logic unused_latent;
-    assign unused_latent = ^{mode_latent_line, enc_dec_set, wstore_core_bank};
+    assign unused_latent = ^{mode_latent_line, enc_dec_pair, wstore_enc_l1_slice,
+                             wstore_enc_l2_slice, wstore_dec_l1_slice, wstore_dec_l2_slice};
   end
 
   // ==========================================================================
@@ -381,8 +401,15 @@ module pag_top
       .ingest_wstore_hdr_accept(ingest_wstore_hdr_accept),
       .ingest_wstore_frame_open(ingest_wstore_frame_open),
       .wstore_misc_cfg         (wstore_misc_cfg),
-      .wstore_core_bank        (wstore_core_bank),
       .wstore_mode_bank_error  (wstore_mode_bank_error),
+      .enc_wstore_l1_req       (enc_wstore_l1_req),
+      .wstore_enc_l1_slice     (wstore_enc_l1_slice),
+      .enc_wstore_l2_req       (enc_wstore_l2_req),
+      .wstore_enc_l2_slice     (wstore_enc_l2_slice),
+      .dec_wstore_l1_req       (dec_wstore_l1_req),
+      .wstore_dec_l1_slice     (wstore_dec_l1_slice),
+      .dec_wstore_l2_req       (dec_wstore_l2_req),
+      .wstore_dec_l2_slice     (wstore_dec_l2_slice),
       .seq_wstore_bank_count   (seq_wstore_bank_count),
       .wstore_seq_restart      (wstore_seq_restart),
       .seq_wstore_restart_busy (seq_wstore_restart_busy),
@@ -423,6 +450,7 @@ module pag_top
       .link_mon_log           (link_mon_log),
       .seq_mon_log            (seq_mon_log),
       .bcode_mon_log          (bcode_mon_log),
+      .mode_mon_log           (mode_mon_log),
       .irq                    (irq)
   );
 
