@@ -28,8 +28,16 @@ module pag_wstore
     input  logic                                           ingest_wstore_hdr_accept,
     input  logic                                           ingest_wstore_frame_open,
     output misc_cfg_t                                      wstore_misc_cfg,
-    output wbank_t      [           1:0]                   wstore_core_bank,
     output logic        [           1:0]                   wstore_mode_bank_error,
+    // weight slices
+    input  wslice_req_t                                    enc_wstore_l1_req,
+    output enc_l1_slice_t                                  wstore_enc_l1_slice,
+    input  wslice_req_t                                    enc_wstore_l2_req,
+    output enc_l2_slice_t                                  wstore_enc_l2_slice,
+    input  wslice_req_t                                    dec_wstore_l1_req,
+    output dec_l1_slice_t                                  wstore_dec_l1_slice,
+    input  wslice_req_t                                    dec_wstore_l2_req,
+    output dec_l2_slice_t                                  wstore_dec_l2_slice,
     // sequencer and link status
     input  logic        [           1:0][BANK_COUNT_W-1:0] seq_wstore_bank_count,
     output logic                                           wstore_seq_restart,
@@ -43,13 +51,19 @@ module pag_wstore
 );
 
   localparam int NumBanks = 2;
-  localparam int WeightIndexW = $clog2(WEIGHT_WORDS);
+  localparam int W1IndexW = $clog2(W1_WORDS);
+  localparam int W2IndexW = $clog2(W2_WORDS);
+  localparam int ShiftIndexW = $clog2(SHIFT_WORDS + 1);
   localparam logic [APB_DATA_W-1:0] VersionWord = {BLOCK_VERSION, 14'b0, RAD_HARD, LATENT};
-  localparam logic [APB_ADDR_W-1:0] MonIrqLast = REG_IRQ_MASK;
-  localparam logic [APB_ADDR_W-1:0] MonCounterLast = REG_COUNTER_CLEAR + 12'h004;
-  localparam logic [APB_ADDR_W-1:0] MonLogLast = REG_LOG_CLEAR;
-  localparam logic [APB_ADDR_W-1:0] ShWeightLast = REG_ACT_WEIGHT_BASE - 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ActWeightLast = REG_ACT_WEIGHT_BASE + (REG_ACT_WEIGHT_BASE - REG_SH_WEIGHT_BASE) - 12'h004;
+  localparam logic [APB_ADDR_W-1:0] WordStep = APB_ADDR_W'(4);
+
+  // address ranges, last word included
+  localparam logic [APB_ADDR_W-1:0] CounterLast  = REG_COUNTER_BASE + APB_ADDR_W'(4 * (NUM_COUNTERS - 1));
+  localparam logic [APB_ADDR_W-1:0] LogLast      = REG_LOG_BASE + APB_ADDR_W'(8 * LOG_ENTRIES - 4);
+  localparam logic [APB_ADDR_W-1:0] ShW1Last     = REG_ACT_W1_BASE - WordStep;
+  localparam logic [APB_ADDR_W-1:0] ActW1Last    = REG_SH_W2_BASE - WordStep;
+  localparam logic [APB_ADDR_W-1:0] ShW2Last     = REG_ACT_W2_BASE - WordStep;
+  localparam logic [APB_ADDR_W-1:0] ActW2Last    = REG_ACT_W2_BASE + APB_ADDR_W'(4 * W2_WORDS) - WordStep;
 
   // bus
   logic                                          port_open_q;
@@ -60,8 +74,8 @@ module pag_wstore
   bus_req_t                                      request_q;
   logic                                          setup_done_q;
   logic                                          bus_valid;
-  logic                                          setup_weight;
   logic                                          setup_read;
+  logic                                          setup_bank_word;
   logic       [           2:0]                   read_source_d;
   logic       [           2:0]                   read_source_q;
   logic                                          weight_bank;
@@ -83,7 +97,7 @@ module pag_wstore
   logic                                          shadow;
 
   // banks and CRC passes
-  wbank_t     [  NumBanks-1:0]                   bank;
+  bank_words_t [  NumBanks-1:0]                  bank_words;
   logic       [  NumBanks-1:0]                   bank_write_en;
   logic       [  NumBanks-1:0][  APB_DATA_W-1:0] bus_read_word;
   logic       [  NumBanks-1:0][  APB_DATA_W-1:0] crc_read_word;
@@ -93,6 +107,16 @@ module pag_wstore
   logic       [  NumBanks-1:0]                   bank_in_error;
   logic       [  NumBanks-1:0]                   crc_tmr_error;
   logic                                          port_tmr_error;
+
+  // weight slices
+  enc_l1_slice_t                                 slice_enc_l1_d;
+  enc_l1_slice_t                                 slice_enc_l1_q;
+  enc_l2_slice_t                                 slice_enc_l2_d;
+  enc_l2_slice_t                                 slice_enc_l2_q;
+  dec_l1_slice_t                                 slice_dec_l1_d;
+  dec_l1_slice_t                                 slice_dec_l1_q;
+  dec_l2_slice_t                                 slice_dec_l2_d;
+  dec_l2_slice_t                                 slice_dec_l2_q;
 
   // ==========================================================================
   // Port open
@@ -128,7 +152,10 @@ module pag_wstore
   assign setup_addr = {paddr[APB_ADDR_W-1:2], 2'b00};
 
   always_comb begin
-    setup_req.kind = ACCESS_NONE;
+    setup_req.kind        = ACCESS_NONE;
+    setup_bank_word   = 1'b0;
+    setup_req.active_bank = 1'b0;
+    setup_req.bank_index  = BANK_INDEX_W'(INDEX_SHIFT) + BANK_INDEX_W'(setup_addr[2+:ShiftIndexW]);
     case (setup_addr)
       REG_ID, REG_VERSION, REG_STATUS, REG_BANK_COUNT: setup_req.kind = ACCESS_RO;
       REG_CTRL, REG_IDLE_TIMEOUT, REG_FLUSH_TIMEOUT, REG_WDOG_LIMIT: setup_req.kind = ACCESS_RW;
@@ -137,39 +164,39 @@ module pag_wstore
       setup_req.kind = ACCESS_SHADOW;
       REG_ACT_ROI, REG_ACT_CODING, REG_ACT_RC_T12, REG_ACT_RC_T34, REG_ACT_RC_T56, REG_ACT_RC_T7:
       setup_req.kind = ACCESS_RO;
-      REG_SH_W_SHIFT0, REG_SH_W_SHIFT1, REG_SH_W_DEC_SHIFT, REG_SH_W_SET_ID:
-      setup_req.kind = ACCESS_BANK;
-      REG_SH_W_CRC, REG_ACT_W_SHIFT0, REG_ACT_W_SHIFT1, REG_ACT_W_DEC_SHIFT, REG_ACT_W_SET_ID,
-      REG_ACT_W_CRC:
-      setup_req.kind = ACCESS_RO;
+      REG_SH_W_CRC, REG_ACT_W_CRC: setup_req.kind = ACCESS_RO;
+      REG_IRQ_STATUS, REG_IRQ_MASK, REG_COUNTER_CLEAR, REG_LOG_STATUS, REG_LOG_CLEAR:
+      setup_req.kind = ACCESS_MON;
       default: begin
-        if ((setup_addr >= REG_IRQ_STATUS && setup_addr <= MonIrqLast) ||
-            (setup_addr >= REG_COUNTER_BASE && setup_addr <= MonCounterLast) ||
-            (setup_addr >= REG_LOG_BASE && setup_addr <= MonLogLast)) begin
+        if (setup_addr >= REG_SH_W_SHIFT_BASE && setup_addr <= REG_SH_W_SET_ID) begin
+          setup_req.kind      = ACCESS_BANK;
+          setup_bank_word = 1'b1;
+        end else if (setup_addr >= REG_ACT_W_SHIFT_BASE && setup_addr <= REG_ACT_W_SET_ID) begin
+          setup_req.kind        = ACCESS_RO;
+          setup_bank_word   = 1'b1;
+          setup_req.active_bank = 1'b1;
+        end else if ((setup_addr >= REG_COUNTER_BASE && setup_addr <= CounterLast) ||
+                     (setup_addr >= REG_LOG_BASE && setup_addr <= LogLast)) begin
           setup_req.kind = ACCESS_MON;
-        end else if (setup_addr >= REG_SH_WEIGHT_BASE && setup_addr <= ShWeightLast) begin
-          setup_req.kind = ACCESS_BANK;
-        end else if (setup_addr >= REG_ACT_WEIGHT_BASE && setup_addr <= ActWeightLast) begin
-          setup_req.kind = ACCESS_RO;
+        end else if (setup_addr >= REG_SH_W1_BASE && setup_addr <= ActW1Last) begin
+          setup_req.kind        = (setup_addr <= ShW1Last) ? ACCESS_BANK : ACCESS_RO;
+          setup_bank_word   = 1'b1;
+          setup_req.active_bank = (setup_addr > ShW1Last);
+          setup_req.bank_index  = BANK_INDEX_W'(setup_addr[2+:W1IndexW]);
+        end else if (setup_addr >= REG_SH_W2_BASE && setup_addr <= ActW2Last) begin
+          setup_req.kind        = (setup_addr <= ShW2Last) ? ACCESS_BANK : ACCESS_RO;
+          setup_bank_word   = 1'b1;
+          setup_req.active_bank = (setup_addr > ShW2Last);
+          setup_req.bank_index  = BANK_INDEX_W'(INDEX_W2) + BANK_INDEX_W'(setup_addr[2+:W2IndexW]);
         end
       end
     endcase
-  end
-
-  // Word index in a bank: 256 weight words, then SHIFT0 to SET_ID
-  always_comb begin
-    if (setup_addr >= REG_SH_WEIGHT_BASE) begin
-      setup_req.bank_index = BANK_INDEX_W'(setup_addr[WeightIndexW+1:2]);
-    end else begin
-      setup_req.bank_index = BANK_INDEX_W'(WEIGHT_WORDS) + BANK_INDEX_W'(setup_addr[3:2]);
-    end
   end
 
   assign setup_req.write  = pwrite;
   assign setup_req.addr   = setup_addr;
   assign setup_req.wdata  = pwdata;
   assign setup_req.strb   = pstrb;
-  assign setup_weight     = (setup_addr >= REG_SH_WEIGHT_BASE) && (setup_addr <= ActWeightLast);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,11 +220,11 @@ module pag_wstore
   assign bus_valid = setup_done_q && port_open_q;
 
   // Source of the read data, one-hot and registered, so that the access
-  // phase only selects between words: monitor, weight bank or register
+  // phase only selects between words: monitor, bank word or register
   assign setup_read       = capture && !pwrite && (setup_req.kind != ACCESS_NONE);
   assign read_source_d[0] = setup_read && (setup_req.kind == ACCESS_MON);
-  assign read_source_d[1] = setup_read && (setup_req.kind != ACCESS_MON) && setup_weight;
-  assign read_source_d[2] = setup_read && (setup_req.kind != ACCESS_MON) && !setup_weight;
+  assign read_source_d[1] = setup_read && setup_bank_word;
+  assign read_source_d[2] = setup_read && (setup_req.kind != ACCESS_MON) && !setup_bank_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,11 +299,11 @@ module pag_wstore
         .bus_bank_index     (request_q.bank_index),
         .bus_bank_wdata     (request_q.wdata),
         .bus_bank_strb      (request_q.strb),
-        .bus_bank_read_index(setup_addr[WeightIndexW+1:2]),
+        .bus_bank_read_index(setup_req.bank_index),
         .bank_bus_read_word (bus_read_word[index]),
         .crc_bank_read_index(crc_index[index]),
         .bank_crc_read_word (crc_read_word[index]),
-        .bank               (bank[index]),
+        .bank_words         (bank_words[index]),
         .bank_tmr_error     (bank_tmr_error[index]),
         .bank_in_error      (bank_in_error[index])
     );
@@ -297,9 +324,8 @@ module pag_wstore
   // Both banks read the word at the bus address in every cycle, and the
   // access phase picks the one of the setup phase's address. The bank is
   // picked then, so a swap taken in the setup phase is seen.
-  assign wstore_core_bank = bank;
   assign wstore_mode_bank_error = bank_in_error;
-  assign weight_bank = (request_q.addr >= REG_ACT_WEIGHT_BASE) ? cfg_active : shadow;
+  assign weight_bank = request_q.active_bank ? cfg_active : shadow;
   assign weight_word = weight_bank ? bus_read_word[1] : bus_read_word[0];
 
   // ==========================================================================
@@ -310,7 +336,7 @@ module pag_wstore
   assign wstore_ingest_hdr_cfg = '{
           cfg: cfg_hdr_cfg,
           bank: cfg_swap_pending ? shadow : cfg_active,
-          set_id: cfg_swap_pending ? bank[shadow].set_id : bank[cfg_active].set_id
+          set_id: bank_words[cfg_swap_pending ? shadow : cfg_active][INDEX_SET_ID][SET_ID_W-1:0]
       };
 
   // ==========================================================================
@@ -331,15 +357,7 @@ module pag_wstore
         read_data[27:16] = link_wstore_occupancy;
       end
       REG_BANK_COUNT: read_data = {20'b0, seq_wstore_bank_count[1], 4'b0, seq_wstore_bank_count[0]};
-      REG_SH_W_SHIFT0: read_data = bank[shadow].shift[7:0];
-      REG_SH_W_SHIFT1: read_data = bank[shadow].shift[15:8];
-      REG_SH_W_DEC_SHIFT: read_data = APB_DATA_W'(bank[shadow].dec_shift);
-      REG_SH_W_SET_ID: read_data = APB_DATA_W'(bank[shadow].set_id);
       REG_SH_W_CRC: read_data = crc_result[shadow];
-      REG_ACT_W_SHIFT0: read_data = bank[cfg_active].shift[7:0];
-      REG_ACT_W_SHIFT1: read_data = bank[cfg_active].shift[15:8];
-      REG_ACT_W_DEC_SHIFT: read_data = APB_DATA_W'(bank[cfg_active].dec_shift);
-      REG_ACT_W_SET_ID: read_data = APB_DATA_W'(bank[cfg_active].set_id);
       REG_ACT_W_CRC: read_data = crc_result[cfg_active];
       default: read_data = cfg_bus_rdata;
     endcase
@@ -366,6 +384,127 @@ module pag_wstore
   end
 
   assign pslverr = access && access_error;
+
+  // ==========================================================================
+  // Weight slices
+  // ==========================================================================
+  // W1[j][8r+c] is byte c of the word pair 16j+2r, 16j+2r+1, and the rows
+  // W2[2m] and W2[2m+1] are the 16 words from 512+16m on.
+  function automatic w1_slice_t w1_slice(input bank_words_t words,
+                                         input logic [LINE_IDX_W-1:0] line);
+    w1_slice_t slice;
+    for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+      slice.weight[unit] = {words[16*unit+2*line+1], words[16*unit+2*line]};
+      slice.parity[unit] = ^slice.weight[unit];
+    end
+    return slice;
+  endfunction
+
+  function automatic w2_slice_t w2_slice(input bank_words_t words,
+                                         input logic [LINE_IDX_W-1:0] pair);
+    w2_slice_t slice;
+    for (int row = 0; row < 2; row++) begin
+      for (int word = 0; word < NUM_HIDDEN / 4; word++) begin
+        slice.weight[row][4*word+:4] = words[INDEX_W2+16*pair+8*row+word];
+      end
+      for (int group = 0; group < NUM_HIDDEN / 8; group++) begin
+        slice.parity[row][group] = ^slice.weight[row][8*group+:8];
+      end
+    end
+    return slice;
+  endfunction
+
+  // shift q of the list s1, s2, s3, t
+  function automatic logic [SHIFT_W-1:0] shift_of(input bank_words_t words, input int q);
+    return words[INDEX_SHIFT+q/SHIFTS_PER_WORD][SHIFT_W*(q%SHIFTS_PER_WORD)+:SHIFT_W];
+  endfunction
+
+  if (LATENT) begin : g_slices
+    // Read from the voted words, parity included, before the register
+    always_comb begin
+      slice_enc_l1_d.w1 = w1_slice(bank_words[enc_wstore_l1_req.bank], enc_wstore_l1_req.index);
+      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+        slice_enc_l1_d.shift[unit] = shift_of(bank_words[enc_wstore_l1_req.bank], SHIFT_S1 + unit);
+        slice_enc_l1_d.shift_parity[unit] = ^slice_enc_l1_d.shift[unit];
+      end
+    end
+
+    always_comb begin
+      slice_enc_l2_d.w2 = w2_slice(bank_words[enc_wstore_l2_req.bank], enc_wstore_l2_req.index);
+      for (int row = 0; row < 2; row++) begin
+        slice_enc_l2_d.shift[row] = shift_of(bank_words[enc_wstore_l2_req.bank],
+                                             SHIFT_S2 + 2 * int'(enc_wstore_l2_req.index) + row);
+        slice_enc_l2_d.shift_parity[row] = ^slice_enc_l2_d.shift[row];
+      end
+    end
+
+    always_comb begin
+      slice_dec_l1_d.w2 = w2_slice(bank_words[dec_wstore_l1_req.bank], dec_wstore_l1_req.index);
+      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+        slice_dec_l1_d.shift[unit] = shift_of(bank_words[dec_wstore_l1_req.bank], SHIFT_S3 + unit);
+        slice_dec_l1_d.shift_parity[unit] = ^slice_dec_l1_d.shift[unit];
+      end
+    end
+
+    always_comb begin
+      slice_dec_l2_d.w1 = w1_slice(bank_words[dec_wstore_l2_req.bank], dec_wstore_l2_req.index);
+      slice_dec_l2_d.shift = shift_of(bank_words[dec_wstore_l2_req.bank], NUM_SHIFTS - 1);
+      slice_dec_l2_d.shift_parity = ^slice_dec_l2_d.shift;
+    end
+
+    // Slice registers, one per port
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_enc_l1_q <= '0;
+      end else if (enc_wstore_l1_req.valid) begin
+        slice_enc_l1_q <= slice_enc_l1_d;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_enc_l2_q <= '0;
+      end else if (enc_wstore_l2_req.valid) begin
+        slice_enc_l2_q <= slice_enc_l2_d;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_dec_l1_q <= '0;
+      end else if (dec_wstore_l1_req.valid) begin
+        slice_dec_l1_q <= slice_dec_l1_d;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_dec_l2_q <= '0;
+      end else if (dec_wstore_l2_req.valid) begin
+        slice_dec_l2_q <= slice_dec_l2_d;
+      end
+    end
+
+  end else begin : g_no_slices
+    assign slice_enc_l1_d = '0;
+    assign slice_enc_l2_d = '0;
+    assign slice_dec_l1_d = '0;
+    assign slice_dec_l2_d = '0;
+    assign slice_enc_l1_q = '0;
+    assign slice_enc_l2_q = '0;
+    assign slice_dec_l1_q = '0;
+    assign slice_dec_l2_q = '0;
+
+    logic unused_slices;
+    assign unused_slices = ^{enc_wstore_l1_req, enc_wstore_l2_req, dec_wstore_l1_req,
+                             dec_wstore_l2_req, slice_enc_l1_d, slice_enc_l2_d, slice_dec_l1_d,
+                             slice_dec_l2_d};
+  end
+
+  assign wstore_enc_l1_slice = slice_enc_l1_q;
+  assign wstore_enc_l2_slice = slice_enc_l2_q;
+  assign wstore_dec_l1_slice = slice_dec_l1_q;
+  assign wstore_dec_l2_slice = slice_dec_l2_q;
 
   // ==========================================================================
   // Upset events
