@@ -7,7 +7,7 @@ module tb_apb (
     output logic        psel,
     output logic        penable,
     output logic        pwrite,
-    output logic [11:0] paddr,
+    output logic [12:0] paddr,
     output logic [31:0] pwdata,
     output logic [ 3:0] pstrb,
     output logic [ 2:0] pprot,
@@ -39,7 +39,7 @@ module tb_apb (
   // --------------------------------------------------------------------------
   // One process drives the bus, so the protocol code exists once
   bit        request_write = 1'b0;
-  bit [11:0] request_addr  = '0;
+  bit [12:0] request_addr  = '0;
   bit [31:0] request_wdata = '0;
   bit [ 3:0] request_strb  = '0;
   bit [31:0] response_rdata = '0;
@@ -78,7 +78,7 @@ module tb_apb (
   end
 
   // Returns one time unit after the edge that completes the transfer
-  task automatic transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+  task automatic transfer(input bit write, input bit [12:0] addr, input bit [31:0] wdata,
                           input bit [3:0] strb, output bit [31:0] rdata, output bit err);
     if (busy) $fatal(1, "tb_apb: two transfers at once");
     busy          = 1'b1;
@@ -93,13 +93,13 @@ module tb_apb (
     busy  = 1'b0;
   endtask
 
-  task automatic write(input bit [11:0] addr, input bit [31:0] data, output bit err,
+  task automatic write(input bit [12:0] addr, input bit [31:0] data, output bit err,
                        input bit [3:0] strb = 4'hF);
     bit [31:0] unused;
     transfer(1'b1, addr, data, strb, unused, err);
   endtask
 
-  task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit err);
+  task automatic read(input bit [12:0] addr, output bit [31:0] data, output bit err);
     transfer(1'b0, addr, 32'h0, 4'h0, data, err);
   endtask
 

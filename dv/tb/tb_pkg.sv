@@ -23,58 +23,86 @@ package tb_pkg;
     ACC_W1C
   } access_e;
 
+  typedef bit [12:0] addr_t;
+
   typedef struct {
-    bit [11:0]   addr;
+    addr_t       addr;
     string       name;
     access_e     access;
     bit [31:0]   reset;
     bit [31:0]   fields;  // bits defined by the map
   } reg_desc_t;
 
-  localparam bit [11:0] A_ID              = 12'h000;
-  localparam bit [11:0] A_VERSION         = 12'h004;
-  localparam bit [11:0] A_CTRL            = 12'h008;
-  localparam bit [11:0] A_COMMAND         = 12'h00C;
-  localparam bit [11:0] A_STATUS          = 12'h010;
-  localparam bit [11:0] A_BANK_COUNT      = 12'h014;
-  localparam bit [11:0] A_IDLE_TIMEOUT    = 12'h018;
-  localparam bit [11:0] A_FLUSH_TIMEOUT   = 12'h01C;
-  localparam bit [11:0] A_WDOG_LIMIT      = 12'h020;
-  localparam bit [11:0] A_SH_ROI          = 12'h040;
-  localparam bit [11:0] A_SH_CODING       = 12'h044;
-  localparam bit [11:0] A_SH_RC_T12       = 12'h048;
-  localparam bit [11:0] A_SH_RC_T34       = 12'h04C;
-  localparam bit [11:0] A_SH_RC_T56       = 12'h050;
-  localparam bit [11:0] A_SH_RC_T7        = 12'h054;
-  localparam bit [11:0] A_ACT_ROI         = 12'h060;
-  localparam bit [11:0] A_ACT_CODING      = 12'h064;
-  localparam bit [11:0] A_ACT_RC_T12      = 12'h068;
-  localparam bit [11:0] A_ACT_RC_T34      = 12'h06C;
-  localparam bit [11:0] A_ACT_RC_T56      = 12'h070;
-  localparam bit [11:0] A_ACT_RC_T7       = 12'h074;
-  localparam bit [11:0] A_SH_W_SHIFT0     = 12'h100;
-  localparam bit [11:0] A_SH_W_SHIFT1     = 12'h104;
-  localparam bit [11:0] A_SH_W_DEC_SHIFT  = 12'h108;
-  localparam bit [11:0] A_SH_W_SET_ID     = 12'h10C;
-  localparam bit [11:0] A_SH_W_CRC        = 12'h110;
-  localparam bit [11:0] A_ACT_W_SHIFT0    = 12'h120;
-  localparam bit [11:0] A_ACT_W_SHIFT1    = 12'h124;
-  localparam bit [11:0] A_ACT_W_DEC_SHIFT = 12'h128;
-  localparam bit [11:0] A_ACT_W_SET_ID    = 12'h12C;
-  localparam bit [11:0] A_ACT_W_CRC       = 12'h130;
-  localparam bit [11:0] A_IRQ_STATUS      = 12'h180;
-  localparam bit [11:0] A_IRQ_MASK        = 12'h184;
-  localparam bit [11:0] A_COUNTER         = 12'h200;
-  localparam bit [11:0] A_COUNTER_CLEAR   = 12'h280;
-  localparam bit [11:0] A_LOG             = 12'h300;
-  localparam bit [11:0] A_LOG_STATUS      = 12'h380;
-  localparam bit [11:0] A_LOG_CLEAR       = 12'h384;
-  localparam bit [11:0] A_SH_WEIGHT       = 12'h400;
-  localparam bit [11:0] A_ACT_WEIGHT      = 12'h800;
+  localparam addr_t A_ID              = 13'h0000;
+  localparam addr_t A_VERSION         = 13'h0004;
+  localparam addr_t A_CTRL            = 13'h0008;
+  localparam addr_t A_COMMAND         = 13'h000C;
+  localparam addr_t A_STATUS          = 13'h0010;
+  localparam addr_t A_BANK_COUNT      = 13'h0014;
+  localparam addr_t A_IDLE_TIMEOUT    = 13'h0018;
+  localparam addr_t A_FLUSH_TIMEOUT   = 13'h001C;
+  localparam addr_t A_WDOG_LIMIT      = 13'h0020;
+  localparam addr_t A_SH_ROI          = 13'h0040;
+  localparam addr_t A_SH_CODING       = 13'h0044;
+  localparam addr_t A_SH_RC_T12       = 13'h0048;
+  localparam addr_t A_SH_RC_T34       = 13'h004C;
+  localparam addr_t A_SH_RC_T56       = 13'h0050;
+  localparam addr_t A_SH_RC_T7        = 13'h0054;
+  localparam addr_t A_ACT_ROI         = 13'h0060;
+  localparam addr_t A_ACT_CODING      = 13'h0064;
+  localparam addr_t A_ACT_RC_T12      = 13'h0068;
+  localparam addr_t A_ACT_RC_T34      = 13'h006C;
+  localparam addr_t A_ACT_RC_T56      = 13'h0070;
+  localparam addr_t A_ACT_RC_T7       = 13'h0074;
+  localparam addr_t A_SH_W_SHIFT      = 13'h0100;
+  localparam addr_t A_SH_W_SET_ID     = 13'h012C;
+  localparam addr_t A_SH_W_CRC        = 13'h0130;
+  localparam addr_t A_ACT_W_SHIFT     = 13'h0140;
+  localparam addr_t A_ACT_W_SET_ID    = 13'h016C;
+  localparam addr_t A_ACT_W_CRC       = 13'h0170;
+  localparam addr_t A_IRQ_STATUS      = 13'h0180;
+  localparam addr_t A_IRQ_MASK        = 13'h0184;
+  localparam addr_t A_COUNTER         = 13'h0200;
+  localparam addr_t A_COUNTER_CLEAR   = 13'h0280;
+  localparam addr_t A_LOG             = 13'h0300;
+  localparam addr_t A_LOG_STATUS      = 13'h0380;
+  localparam addr_t A_LOG_CLEAR       = 13'h0384;
+  localparam addr_t A_SH_W1           = 13'h0800;
+  localparam addr_t A_ACT_W1          = 13'h1000;
+  localparam addr_t A_SH_W2           = 13'h1800;
+  localparam addr_t A_ACT_W2          = 13'h1A00;
 
-  localparam int NUM_COUNTERS = 30;
+  localparam int NUM_COUNTERS = 31;
   localparam int LOG_ENTRIES  = 16;
-  localparam int WEIGHT_WORDS = 256;
+
+  // weight set, in bank index order
+  localparam int W1_WORDS      = 512;
+  localparam int W2_WORDS      = 128;
+  localparam int SHIFT_WORDS   = 11;
+  localparam int SET_WORDS     = 652;
+  localparam int IDX_W2        = 512;
+  localparam int IDX_SHIFT     = 640;
+  localparam int IDX_SET_ID    = 651;
+  localparam int NUM_HIDDEN    = 32;
+  localparam int NUM_SHIFTS    = 81;
+  localparam int SHIFT_S1      = 0;
+  localparam int SHIFT_S2      = 32;
+  localparam int SHIFT_S3      = 48;
+  localparam int SHIFT_T       = 80;
+
+  typedef bit [31:0] wset_t[SET_WORDS];
+
+  // Reset shifts: s1 9, s2 and s3 0, t 9
+  function automatic bit [31:0] default_shift_word(input int n);
+    bit [31:0] word;
+    word = '0;
+    for (int m = 0; m < 8; m++) begin
+      int q;
+      q = 8 * n + m;
+      if (q < SHIFT_S2 || q == SHIFT_T) word[4*m+:4] = 4'd9;
+    end
+    return word;
+  endfunction
 
   // counters
   localparam int C_ROW_CRC_ERRORS      = 0;
@@ -107,6 +135,7 @@ package tb_pkg;
   localparam int C_WATCHDOG_EXPIRIES   = 27;
   localparam int C_CF_CORRECTED        = 28;
   localparam int C_CF_UNCORRECTABLE    = 29;
+  localparam int C_SLICE_PARITY        = 30;
 
   localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
     "ROW_CRC_ERRORS", "ROW_LENGTH_ERRORS", "ROW_INDEX_ERRORS", "MISSING_ROWS",
@@ -116,7 +145,7 @@ package tb_pkg;
     "LB_UNCORRECTABLE", "REF_CORRECTED", "REF_UNCORRECTABLE", "OB_CORRECTED",
     "OB_UNCORRECTABLE", "TMR_CORRECTIONS", "PACKETS", "IDLE_WORDS",
     "IN_STALL_CYCLES", "OUT_STALL_CYCLES", "RESTARTS", "WATCHDOG_EXPIRIES",
-    "CF_CORRECTED", "CF_UNCORRECTABLE"
+    "CF_CORRECTED", "CF_UNCORRECTABLE", "SLICE_PARITY"
   };
 
   // IRQ_STATUS bits
@@ -142,6 +171,7 @@ package tb_pkg;
   localparam int LOG_RESTART          = 8'h0B;
   localparam int LOG_REG_PARITY       = 8'h0C;
   localparam int LOG_CF_UNCORR        = 8'h0D;
+  localparam int LOG_SLICE_PARITY     = 8'h0E;
 
   localparam int TRUNC_HEADER  = 1;
   localparam int TRUNC_IDLE    = 2;
@@ -152,14 +182,14 @@ package tb_pkg;
                                          ref reg_desc_t table_out[$]);
     bit [31:0] version;
     bit [31:0] coding;
-    version = 32'h0001_0000 | (32'(rad_hard) << 1) | 32'(latent);
+    version = 32'h0002_0000 | (32'(rad_hard) << 1) | 32'(latent);
     coding  = latent ? 32'h1 : 32'h0;
     table_out.delete();
     table_out.push_back('{A_ID,              "ID",              ACC_RO,  32'h5041_4145, 32'hFFFF_FFFF});
     table_out.push_back('{A_VERSION,         "VERSION",         ACC_RO,  version,       32'hFFFF_0003});
     table_out.push_back('{A_CTRL,            "CTRL",            ACC_RW,  32'h0000_0001, 32'h0000_0001});
     table_out.push_back('{A_COMMAND,         "COMMAND",         ACC_W1S, 32'h0,         32'h0000_0003});
-    table_out.push_back('{A_STATUS,          "STATUS",          ACC_RO,  32'h0,         32'h0FFF_000F});
+    table_out.push_back('{A_STATUS,          "STATUS",          ACC_RO,  32'h0,         32'h0FFF_003F});
     table_out.push_back('{A_BANK_COUNT,      "BANK_COUNT",      ACC_RO,  32'h0,         32'h0000_0F0F});
     table_out.push_back('{A_IDLE_TIMEOUT,    "IDLE_TIMEOUT",    ACC_RW,  32'h0000_4000, 32'h00FF_FFFF});
     table_out.push_back('{A_FLUSH_TIMEOUT,   "FLUSH_TIMEOUT",   ACC_RW,  32'h0000_0800, 32'h0000_FFFF});
@@ -176,13 +206,15 @@ package tb_pkg;
     table_out.push_back('{A_ACT_RC_T34,      "ACT_RC_T34",      ACC_RO,  32'h0680_05C0, 32'h0FFF_0FFF});
     table_out.push_back('{A_ACT_RC_T56,      "ACT_RC_T56",      ACC_RO,  32'h0780_0700, 32'h0FFF_0FFF});
     table_out.push_back('{A_ACT_RC_T7,       "ACT_RC_T7",       ACC_RO,  32'h0000_07D0, 32'h0000_0FFF});
-    table_out.push_back('{A_SH_W_SHIFT0,     "SH_W_SHIFT0",     ACC_RW,  32'h9999_9999, 32'hFFFF_FFFF});
-    table_out.push_back('{A_SH_W_SHIFT1,     "SH_W_SHIFT1",     ACC_RW,  32'h9999_9999, 32'hFFFF_FFFF});
-    table_out.push_back('{A_SH_W_DEC_SHIFT,  "SH_W_DEC_SHIFT",  ACC_RW,  32'h0000_0009, 32'h0000_000F});
+    for (int n = 0; n < SHIFT_WORDS; n++) begin
+      table_out.push_back('{A_SH_W_SHIFT + addr_t'(4 * n), $sformatf("SH_W_SHIFT(%0d)", n), ACC_RW,
+                            default_shift_word(n), (n == SHIFT_WORDS - 1) ? 32'h0000_000F : 32'hFFFF_FFFF});
+    end
     table_out.push_back('{A_SH_W_SET_ID,     "SH_W_SET_ID",     ACC_RW,  32'h0,         32'h0000_00FF});
-    table_out.push_back('{A_ACT_W_SHIFT0,    "ACT_W_SHIFT0",    ACC_RO,  32'h9999_9999, 32'hFFFF_FFFF});
-    table_out.push_back('{A_ACT_W_SHIFT1,    "ACT_W_SHIFT1",    ACC_RO,  32'h9999_9999, 32'hFFFF_FFFF});
-    table_out.push_back('{A_ACT_W_DEC_SHIFT, "ACT_W_DEC_SHIFT", ACC_RO,  32'h0000_0009, 32'h0000_000F});
+    for (int n = 0; n < SHIFT_WORDS; n++) begin
+      table_out.push_back('{A_ACT_W_SHIFT + addr_t'(4 * n), $sformatf("ACT_W_SHIFT(%0d)", n), ACC_RO,
+                            default_shift_word(n), (n == SHIFT_WORDS - 1) ? 32'h0000_000F : 32'hFFFF_FFFF});
+    end
     table_out.push_back('{A_ACT_W_SET_ID,    "ACT_W_SET_ID",    ACC_RO,  32'h0,         32'h0000_00FF});
     table_out.push_back('{A_IRQ_STATUS,      "IRQ_STATUS",      ACC_W1C, 32'h0,         32'h0000_007F});
     table_out.push_back('{A_IRQ_MASK,        "IRQ_MASK",        ACC_RW,  32'h0000_0007, 32'h0000_007F});
@@ -192,20 +224,37 @@ package tb_pkg;
   endfunction
 
   // Mapped addresses, word aligned
-  function automatic bit is_mapped(input bit [11:0] addr);
-    bit [11:0] word;
-    word = {addr[11:2], 2'b00};
+  function automatic bit is_mapped(input addr_t addr);
+    addr_t word;
+    word = {addr[12:2], 2'b00};
     if (word inside {A_ID, A_VERSION, A_CTRL, A_COMMAND, A_STATUS, A_BANK_COUNT,
                      A_IDLE_TIMEOUT, A_FLUSH_TIMEOUT, A_WDOG_LIMIT}) return 1;
     if (word >= A_SH_ROI && word <= A_SH_RC_T7) return 1;
     if (word >= A_ACT_ROI && word <= A_ACT_RC_T7) return 1;
-    if (word >= A_SH_W_SHIFT0 && word <= A_SH_W_CRC) return 1;
-    if (word >= A_ACT_W_SHIFT0 && word <= A_ACT_W_CRC) return 1;
+    if (word >= A_SH_W_SHIFT && word <= A_SH_W_CRC) return 1;
+    if (word >= A_ACT_W_SHIFT && word <= A_ACT_W_CRC) return 1;
     if (word inside {A_IRQ_STATUS, A_IRQ_MASK, A_COUNTER_CLEAR, A_LOG_STATUS, A_LOG_CLEAR}) return 1;
-    if (word >= A_COUNTER && word < A_COUNTER + 12'(4 * NUM_COUNTERS)) return 1;
-    if (word >= A_LOG && word < A_LOG + 12'(8 * LOG_ENTRIES)) return 1;
-    if (word >= A_SH_WEIGHT) return 1;
+    if (word >= A_COUNTER && word < A_COUNTER + addr_t'(4 * NUM_COUNTERS)) return 1;
+    if (word >= A_LOG && word < A_LOG + addr_t'(8 * LOG_ENTRIES)) return 1;
+    if (word >= A_SH_W1 && word < A_ACT_W2 + addr_t'(4 * W2_WORDS)) return 1;
     return 0;
+  endfunction
+
+  // Shadow or active register of bank index n
+  function automatic addr_t set_word_addr(input int n, input bit active = 1'b0);
+    if (n < IDX_W2) return (active ? A_ACT_W1 : A_SH_W1) + addr_t'(4 * n);
+    if (n < IDX_SHIFT) return (active ? A_ACT_W2 : A_SH_W2) + addr_t'(4 * (n - IDX_W2));
+    if (n < IDX_SET_ID) return (active ? A_ACT_W_SHIFT : A_SH_W_SHIFT) + addr_t'(4 * (n - IDX_SHIFT));
+    return active ? A_ACT_W_SET_ID : A_SH_W_SET_ID;
+  endfunction
+
+  function automatic string set_word_name(input int n, input bit active = 1'b0);
+    string bank;
+    bank = active ? "ACT" : "SH";
+    if (n < IDX_W2) return $sformatf("%s_W1[%0d]", bank, n);
+    if (n < IDX_SHIFT) return $sformatf("%s_W2[%0d]", bank, n - IDX_W2);
+    if (n < IDX_SET_ID) return $sformatf("%s_W_SHIFT[%0d]", bank, n - IDX_SHIFT);
+    return {bank, "_W_SET_ID"};
   endfunction
 
   // --------------------------------------------------------------------------
@@ -307,15 +356,81 @@ package tb_pkg;
     return -int'($floor(-scaled + 0.5));
   endfunction
 
-  // SH_WEIGHT word j: latent j / 16, weights 4(j mod 16) to 4(j mod 16) + 3
-  function automatic bit [31:0] default_weight_word(input int j);
-    bit [31:0] word;
-    int        k;
-    int        base;
-    k    = j / 16;
-    base = 4 * (j % 16);
-    for (int m = 0; m < 4; m++) word[8*m+:8] = 8'(default_weight(k, base + m));
-    return word;
+  // Default set: W1 = [D; -D], W2 = [I, -I]
+  function automatic int default_w1(input int j, input int p);
+    return (j < 16) ? default_weight(j, p) : -default_weight(j - 16, p);
+  endfunction
+
+  function automatic int default_w2(input int k, input int j);
+    if (j == k) return 1;
+    if (j == k + 16) return -1;
+    return 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Weight set words
+  // --------------------------------------------------------------------------
+  function automatic void set_w1(ref wset_t words, input int j, input int p, input int value);
+    words[16 * j + p / 4][8*(p%4)+:8] = 8'(value);
+  endfunction
+
+  function automatic int get_w1(const ref wset_t words, input int j, input int p);
+    return int'($signed(words[16 * j + p / 4][8*(p%4)+:8]));
+  endfunction
+
+  function automatic void set_w2(ref wset_t words, input int k, input int j, input int value);
+    words[IDX_W2 + 8 * k + j / 4][8*(j%4)+:8] = 8'(value);
+  endfunction
+
+  function automatic int get_w2(const ref wset_t words, input int k, input int j);
+    return int'($signed(words[IDX_W2 + 8 * k + j / 4][8*(j%4)+:8]));
+  endfunction
+
+  function automatic void set_shift(ref wset_t words, input int q, input int value);
+    words[IDX_SHIFT + q / 8][4*(q%8)+:4] = 4'(value);
+  endfunction
+
+  function automatic int get_shift(const ref wset_t words, input int q);
+    return int'(words[IDX_SHIFT + q / 8][4*(q%8)+:4]);
+  endfunction
+
+  function automatic void default_set(output wset_t words);
+    for (int n = 0; n < SET_WORDS; n++) words[n] = '0;
+    for (int j = 0; j < NUM_HIDDEN; j++) begin
+      for (int p = 0; p < 64; p++) set_w1(words, j, p, default_w1(j, p));
+    end
+    for (int k = 0; k < 16; k++) begin
+      for (int j = 0; j < NUM_HIDDEN; j++) set_w2(words, k, j, default_w2(k, j));
+    end
+    for (int n = 0; n < SHIFT_WORDS; n++) words[IDX_SHIFT + n] = default_shift_word(n);
+  endfunction
+
+  // A single-layer set (table w of 16 x 64, latent shifts s, decoder shift
+  // t) carried over: W1 = [w; -w], W2 = [I, -I], s1 = [s, s], s2 = s3 = 0.
+  // Every entry of w must lie in -127 to +127.
+  function automatic void carried_set(input int w[16][64], input int s[16], input int t,
+                                      input int set_id, output wset_t words);
+    default_set(words);
+    for (int k = 0; k < 16; k++) begin
+      for (int p = 0; p < 64; p++) begin
+        set_w1(words, k, p, w[k][p]);
+        set_w1(words, 16 + k, p, -w[k][p]);
+      end
+      set_shift(words, SHIFT_S1 + k, s[k]);
+      set_shift(words, SHIFT_S1 + 16 + k, s[k]);
+    end
+    set_shift(words, SHIFT_T, t);
+    words[IDX_SET_ID] = 32'(set_id & 8'hFF);
+  endfunction
+
+  // CRC-32 of the 652 words in bank index order
+  function automatic bit [31:0] set_crc(const ref wset_t words);
+    crc32_c    crc;
+    bit [31:0] value;
+    crc   = new();
+    value = 32'hFFFF_FFFF;
+    for (int n = 0; n < SET_WORDS; n++) value = crc.add_word(value, words[n]);
+    return ~value;
   endfunction
 
   // --------------------------------------------------------------------------

@@ -5,23 +5,15 @@
 // ----------------------------------------------------------------------------
 // Weight sets
 // ----------------------------------------------------------------------------
-// 256 weight words, SHIFT0, SHIFT1, DEC_SHIFT and SET_ID
-function automatic bit [31:0] set_crc(input bit [31:0] words[260]);
-  crc32_c    crc;
-  bit [31:0] value;
-  crc   = new();
-  value = 32'hFFFF_FFFF;
-  for (int j = 0; j < 260; j++) value = crc.add_word(value, words[j]);
-  return ~value;
+// Tells the model every word of a set loaded into the shadow bank
+function automatic void model_set(const ref wset_t words);
+  for (int n = 0; n < SET_WORDS; n++) pm_weight_word(int'(words[IDX_SET_ID][7:0]), n, words[n]);
 endfunction
 
-function automatic void default_set(output bit [31:0] words[260]);
-  for (int j = 0; j < 256; j++) words[j] = default_weight_word(j);
-  words[256] = 32'h9999_9999;
-  words[257] = 32'h9999_9999;
-  words[258] = 32'h0000_0009;
-  words[259] = 32'h0000_0000;
-endfunction
+// Every word of one bank against a set
+task automatic bank_check(const ref wset_t words, input bit active, input string when);
+  for (int n = 0; n < SET_WORDS; n++) reg_check(set_word_addr(n, active), words[n], {set_word_name(n, active), " ", when});
+endtask
 
 // ----------------------------------------------------------------------------
 // Software register header
@@ -38,22 +30,47 @@ endfunction
 function automatic void header_check(input reg_desc_t table_rows[$]);
   string log_names[$];
   int    log_codes[$];
+  // the header's shift words are taken at both ends of their range
   foreach (table_rows[i]) begin
+    string name;
+    name = table_rows[i].name;
+    if (name.len() > 3 && name.substr(name.len() - 3, name.len() - 1) != "(0)" &&
+        name.substr(name.len() - 4, name.len() - 1) != "(10)" && name[name.len() - 1] == ")") continue;
     header_expect(table_rows[i].name, table_rows[i].addr);
     if (table_rows[i].addr inside {A_CTRL, A_IDLE_TIMEOUT, A_FLUSH_TIMEOUT, A_WDOG_LIMIT})
       header_expect({table_rows[i].name, "_RESET"}, table_rows[i].reset);
   end
   header_expect("SH_W_CRC", A_SH_W_CRC);
   header_expect("ACT_W_CRC", A_ACT_W_CRC);
-  header_expect("SH_WEIGHT(0)", A_SH_WEIGHT);
-  header_expect("SH_WEIGHT(255)", A_SH_WEIGHT + 4 * 255);
-  header_expect("ACT_WEIGHT(0)", A_ACT_WEIGHT);
-  header_expect("ACT_WEIGHT(255)", A_ACT_WEIGHT + 4 * 255);
-  header_expect("WEIGHT_WORDS", WEIGHT_WORDS);
-  header_expect("WEIGHT_WORD(0,0)", 0);
-  header_expect("WEIGHT_WORD(15,63)", 255);
+  header_expect("ACT_W_SET_ID", A_ACT_W_SET_ID);
+  header_expect("SH_W1(0)", A_SH_W1);
+  header_expect("SH_W1(511)", A_SH_W1 + 4 * 511);
+  header_expect("ACT_W1(0)", A_ACT_W1);
+  header_expect("ACT_W1(511)", A_ACT_W1 + 4 * 511);
+  header_expect("SH_W2(0)", A_SH_W2);
+  header_expect("SH_W2(127)", A_SH_W2 + 4 * 127);
+  header_expect("ACT_W2(0)", A_ACT_W2);
+  header_expect("ACT_W2(127)", A_ACT_W2 + 4 * 127);
+  header_expect("W1_WORDS", W1_WORDS);
+  header_expect("W2_WORDS", W2_WORDS);
+  header_expect("W_SHIFT_WORDS", SHIFT_WORDS);
+  header_expect("SET_WORDS", SET_WORDS);
+  header_expect("W1_WORD(0,0)", 0);
+  header_expect("W1_WORD(31,63)", 511);
+  header_expect("W2_WORD(0,0)", 0);
+  header_expect("W2_WORD(15,31)", 127);
+  header_expect("SHIFT_S1(0)", SHIFT_S1);
+  header_expect("SHIFT_S1(31)", SHIFT_S1 + 31);
+  header_expect("SHIFT_S2(0)", SHIFT_S2);
+  header_expect("SHIFT_S2(15)", SHIFT_S2 + 15);
+  header_expect("SHIFT_S3(0)", SHIFT_S3);
+  header_expect("SHIFT_S3(31)", SHIFT_S3 + 31);
+  header_expect("SHIFT_T", SHIFT_T);
+  header_expect("NUM_SHIFTS", NUM_SHIFTS);
+  header_expect("W_SHIFT_WORD(0)", 0);
+  header_expect("W_SHIFT_WORD(80)", 10);
   header_expect("COUNTER(0)", A_COUNTER);
-  header_expect("COUNTER(29)", A_COUNTER + 4 * 29);
+  header_expect("COUNTER(30)", A_COUNTER + 4 * 30);
   header_expect("LOG_WORD0(0)", A_LOG);
   header_expect("LOG_WORD0(15)", A_LOG + 8 * 15);
   header_expect("LOG_WORD1(0)", A_LOG + 4);
@@ -93,16 +110,18 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("LOG_BLOCK_ROW", 32'h1F);
   header_expect("LOG_BLOCK_COL", 32'h1F);
   header_expect("LOG_LINES", 32'hFF);
+  header_expect("LOG_SLICE_ENC", 32'h400);
+  header_expect("LOG_SLICE_DEC", 32'h800);
   header_expect("LOG_CLEAR_ALL", 32'h1);
   header_expect("COUNTER_CLEAR_ALL", 32'h1);
   header_expect("IDLE_TIMEOUT_MASK", 32'h00FF_FFFF);
   header_expect("FLUSH_TIMEOUT_MASK", 32'h0000_FFFF);
   header_expect("WDOG_LIMIT_MASK", 32'h00FF_FFFF);
-  header_expect("WDOG_LIMIT_MIN", 700);
+  header_expect("WDOG_LIMIT_MIN", 900);
   header_expect("CODING_E", 32'h3);
   header_expect("W_SHIFT(0x87654321,2)", 32'h3);
   header_expect("W_SHIFT(0x87654321,15)", 32'h8);
-  header_expect("W_DEC_SHIFT_MASK", 32'hF);
+  header_expect("W_SHIFT(0x87654321,80)", 32'h1);
   header_expect("W_SET_ID_MASK", 32'hFF);
 
   // counters and log codes
@@ -110,10 +129,10 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("NUM_COUNTERS", NUM_COUNTERS);
   log_names = '{"ROW_CRC", "ROW_LENGTH", "ROW_INDEX", "TRUNCATED", "FRAME_GAP", "TRAILER_MISMATCH",
                 "LB_UNCORRECTABLE", "REF_UNCORRECTABLE", "OB_UNCORRECTABLE", "WATCHDOG", "RESTART",
-                "REG_PARITY", "CF_UNCORRECTABLE"};
+                "REG_PARITY", "CF_UNCORRECTABLE", "SLICE_PARITY"};
   log_codes = '{LOG_ROW_CRC, LOG_ROW_LENGTH, LOG_ROW_INDEX, LOG_TRUNCATED, LOG_FRAME_GAP,
                 LOG_TRAILER_MISMATCH, LOG_LB_UNCORR, LOG_REF_UNCORR, LOG_OB_UNCORR, LOG_WATCHDOG,
-                LOG_RESTART, LOG_REG_PARITY, LOG_CF_UNCORR};
+                LOG_RESTART, LOG_REG_PARITY, LOG_CF_UNCORR, LOG_SLICE_PARITY};
   foreach (log_names[i]) header_expect({"LOG_", log_names[i]}, log_codes[i]);
 endfunction
 
@@ -125,13 +144,13 @@ task automatic test_registers();
   bit [31:0] value;
   bit [31:0] pattern;
   bit [31:0] expected;
-  bit [31:0] words[260];
-  bit [31:0] shadow_words[260];
-  bit [11:0] unmapped[$];
+  wset_t     words;
+  wset_t     shadow_words;
+  addr_t     unmapped[$];
   bit        err;
 
   reset_dut();
-  wait_cycles(600);
+  wait_cycles(1400);
 
   // reset values
   register_table(LATENT, RAD_HARD, table_rows);
@@ -141,17 +160,17 @@ task automatic test_registers();
     if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) live_counter_check(n);
     else counter_check(n, 0);
   end
-  for (int n = 0; n < 2 * LOG_ENTRIES; n++) reg_check(A_LOG + 12'(4 * n), 32'h0, $sformatf("LOG word %0d", n));
+  for (int n = 0; n < 2 * LOG_ENTRIES; n++) reg_check(A_LOG + addr_t'(4 * n), 32'h0, $sformatf("LOG word %0d", n));
   default_set(words);
-  for (int j = 0; j < WEIGHT_WORDS; j++) begin
-    reg_check(A_SH_WEIGHT + 12'(4 * j), words[j], $sformatf("SH_WEIGHT[%0d]", j));
-    reg_check(A_ACT_WEIGHT + 12'(4 * j), words[j], $sformatf("ACT_WEIGHT[%0d]", j));
-  end
+  bank_check(words, 1'b0, "after reset");
+  bank_check(words, 1'b1, "after reset");
   reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC of the default set");
   reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC of the default set");
 
   // paddr[1:0] ignored
-  for (int low = 1; low < 4; low++) reg_check(A_ID | 12'(low), 32'h5041_4145, "ID at an unaligned address");
+  for (int low = 1; low < 4; low++) reg_check(A_ID | addr_t'(low), 32'h5041_4145, "ID at an unaligned address");
+  for (int low = 1; low < 4; low++)
+    reg_check(A_ACT_W2 + addr_t'(4 * 127 + low), words[IDX_SHIFT - 1], "ACT_W2[127] at an unaligned address");
 
   // read-only registers refuse writes
   foreach (table_rows[i]) begin
@@ -161,14 +180,20 @@ task automatic test_registers();
   end
   reg_write(A_SH_W_CRC, 32'h0, 1'b1);
   reg_write(A_ACT_W_CRC, 32'h0, 1'b1);
-  reg_write(A_COUNTER + 12'(4 * C_ROW_CRC_ERRORS), 32'h5, 1'b1);
+  reg_write(A_COUNTER + addr_t'(4 * C_ROW_CRC_ERRORS), 32'h5, 1'b1);
   counter_check(C_ROW_CRC_ERRORS, 0);
-  reg_write(A_COUNTER + 12'(4 * C_CF_UNCORRECTABLE), 32'h5, 1'b1);
-  counter_check(C_CF_UNCORRECTABLE, 0);
-  reg_write(A_LOG + 12'h8, 32'h1234, 1'b1);
-  reg_check(A_LOG + 12'h8, 32'h0, "LOG word 2 after a refused write");
-  reg_write(A_ACT_WEIGHT + 12'h10, 32'h0102_0304, 1'b1);
-  reg_check(A_ACT_WEIGHT + 12'h10, words[4], "ACT_WEIGHT[4] after a refused write");
+  reg_write(A_COUNTER + addr_t'(4 * C_SLICE_PARITY), 32'h5, 1'b1);
+  counter_check(C_SLICE_PARITY, 0);
+  reg_write(A_LOG + addr_t'(8), 32'h1234, 1'b1);
+  reg_check(A_LOG + addr_t'(8), 32'h0, "LOG word 2 after a refused write");
+  reg_write(set_word_addr(4, 1'b1), 32'h0102_0304, 1'b1);
+  reg_check(set_word_addr(4, 1'b1), words[4], "ACT_W1[4] after a refused write");
+  reg_write(set_word_addr(511, 1'b1), 32'h0102_0304, 1'b1);
+  reg_check(set_word_addr(511, 1'b1), words[511], "ACT_W1[511] after a refused write");
+  reg_write(set_word_addr(IDX_W2, 1'b1), 32'h0102_0304, 1'b1);
+  reg_check(set_word_addr(IDX_W2, 1'b1), words[IDX_W2], "ACT_W2[0] after a refused write");
+  reg_write(set_word_addr(IDX_SHIFT - 1, 1'b1), 32'h0102_0304, 1'b1);
+  reg_check(set_word_addr(IDX_SHIFT - 1, 1'b1), words[IDX_SHIFT - 1], "ACT_W2[127] after a refused write");
 
   // read-write registers: fields, byte strobes, restore
   foreach (table_rows[i]) begin
@@ -201,35 +226,41 @@ task automatic test_registers();
   reg_write(A_SH_ROI, (32'd256 << 16) | 32'd256);
   reg_check(A_SH_ROI, 32'h0100_0100, "SH_ROI 256 x 256");
 
-  // unmapped addresses
-  unmapped = '{12'h024, 12'h03C, 12'h058, 12'h05C, 12'h078, 12'h0FC, 12'h114, 12'h11C, 12'h134,
-               12'h17C, 12'h188, 12'h1FC, 12'h278, 12'h27C, 12'h284, 12'h2FC, 12'h388, 12'h3FC};
+  // unmapped addresses, among them the weight window of the 4 KB map and
+  // the quarter above ACT_W2
+  unmapped = '{13'h0024, 13'h003C, 13'h0058, 13'h005C, 13'h0078, 13'h00FC, 13'h0134, 13'h013C,
+               13'h0174, 13'h017C, 13'h0188, 13'h01FC, 13'h027C, 13'h0284, 13'h02FC, 13'h0388,
+               13'h03FC, 13'h0400, 13'h0404, 13'h05A8, 13'h07FC, 13'h1C00, 13'h1C04, 13'h1E00,
+               13'h1FFC};
   foreach (unmapped[i]) begin
-    check(!is_mapped(unmapped[i]), $sformatf("address %03h listed as unmapped is in the map", unmapped[i]));
+    check(!is_mapped(unmapped[i]), $sformatf("address %04h listed as unmapped is in the map", unmapped[i]));
     u_apb.read(unmapped[i], value, err);
-    check(err == 1'b1, $sformatf("read of unmapped %03h returned no pslverr", unmapped[i]));
-    check(value == 32'h0, $sformatf("read of unmapped %03h returned %08h", unmapped[i], value));
+    check(err == 1'b1, $sformatf("read of unmapped %04h returned no pslverr", unmapped[i]));
+    check(value == 32'h0, $sformatf("read of unmapped %04h returned %08h", unmapped[i], value));
     reg_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
   end
   foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset,
                                     {table_rows[i].name, " after writes to unmapped addresses"});
+  bank_check(words, 1'b0, "after writes to unmapped addresses");
+  bank_check(words, 1'b1, "after writes to unmapped addresses");
 
   // shadow weights and their CRC
-  words[0]   = 32'h7F80_0102;
-  words[77]  = 32'hDEAD_BEEF;
-  words[255] = 32'h0000_0001;
-  words[257] = 32'h1234_5678;
-  words[258] = 32'h0000_0007;
-  words[259] = 32'h0000_00A7;
-  reg_write(A_SH_WEIGHT + 12'(4 * 0), words[0]);
-  reg_write(A_SH_WEIGHT + 12'(4 * 77), words[77]);
-  reg_write(A_SH_WEIGHT + 12'(4 * 255), words[255]);
-  reg_write(A_SH_W_SHIFT1, words[257]);
-  reg_write(A_SH_W_DEC_SHIFT, words[258]);
-  reg_write(A_SH_W_SET_ID, words[259]);
-  foreach (words[j]) if (j < 259) pm_weight_word(32'hA7, j, words[j]);
-  wait_cycles(600);
-  reg_check(A_SH_WEIGHT + 12'(4 * 77), words[77], "SH_WEIGHT[77]");
+  words[0]              = 32'h7F80_0102;
+  words[77]             = 32'hDEAD_BEEF;
+  words[511]            = 32'h0000_0001;
+  words[IDX_W2]         = 32'h8001_7F02;
+  words[IDX_W2 + 127]   = 32'h0403_0201;
+  words[IDX_SHIFT + 1]  = 32'h1234_5678;
+  words[IDX_SHIFT + 10] = 32'h0000_0007;
+  words[IDX_SET_ID]     = 32'h0000_00A7;
+  foreach (words[n]) begin
+    if (n inside {0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT + 1, IDX_SHIFT + 10, IDX_SET_ID})
+      reg_write(set_word_addr(n), words[n]);
+  end
+  model_set(words);
+  wait_cycles(1400);
+  reg_check(set_word_addr(77), words[77], "SH_W1[77]");
+  reg_check(set_word_addr(IDX_W2), words[IDX_W2], "SH_W2[0]");
   reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC after shadow writes");
   shadow_words = words;
   default_set(words);
@@ -263,22 +294,23 @@ task automatic test_registers();
   // both ends of every shadow range, and a register outside them
   reg_write(A_SH_ROI, (32'd64 << 16) | 32'd128, 1'b1);
   reg_write(A_SH_RC_T7, 32'h0000_0456, 1'b1);
-  reg_write(A_SH_W_SHIFT0, 32'h1111_1111, 1'b1);
+  reg_write(A_SH_W_SHIFT, 32'h1111_1111, 1'b1);
+  reg_write(A_SH_W_SHIFT + addr_t'(40), 32'h0000_0003, 1'b1);
   reg_write(A_SH_W_SET_ID, 32'h0000_00B3, 1'b1);
-  reg_write(A_SH_WEIGHT, 32'h0102_0304, 1'b1);
-  reg_write(A_SH_WEIGHT + 12'(4 * 77), 32'h0506_0708, 1'b1, 4'b0010);
-  reg_write(A_SH_WEIGHT + 12'(4 * 255), 32'h0000_0000, 1'b1);
+  reg_write(set_word_addr(0), 32'h0102_0304, 1'b1);
+  reg_write(set_word_addr(77), 32'h0506_0708, 1'b1, 4'b0010);
+  reg_write(set_word_addr(511), 32'h0000_0000, 1'b1);
+  reg_write(set_word_addr(IDX_W2), 32'h0000_0000, 1'b1);
+  reg_write(set_word_addr(IDX_W2 + 127), 32'h1111_1111, 1'b1, 4'b1000);
   reg_write(A_IRQ_MASK, 32'h0000_0007);
   reg_check(A_SH_ROI, (32'd32 << 16) | 32'd64, "SH_ROI after a write refused with the swap pending");
   reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after a write refused with the swap pending");
-  reg_check(A_SH_W_SHIFT0, shadow_words[256], "SH_W_SHIFT0 after a write refused with the swap pending");
-  reg_check(A_SH_W_SET_ID, shadow_words[259], "SH_W_SET_ID after a write refused with the swap pending");
-  reg_check(A_SH_WEIGHT, shadow_words[0], "SH_WEIGHT[0] after a write refused with the swap pending");
-  reg_check(A_SH_WEIGHT + 12'(4 * 77), shadow_words[77],
-            "SH_WEIGHT[77] after a write refused with the swap pending");
-  reg_check(A_SH_WEIGHT + 12'(4 * 255), shadow_words[255],
-            "SH_WEIGHT[255] after a write refused with the swap pending");
-  wait_cycles(600);
+  foreach (shadow_words[n]) begin
+    if (n inside {0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT, IDX_SHIFT + 10, IDX_SET_ID})
+      reg_check(set_word_addr(n), shadow_words[n],
+                {set_word_name(n), " after a write refused with the swap pending"});
+  end
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, set_crc(shadow_words), "SH_W_CRC after writes refused with the swap pending");
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP still pending");
 
@@ -290,14 +322,13 @@ task automatic test_registers();
   reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd64, "ACT_ROI after the swap");
   reg_check(A_ACT_RC_T7, 32'h0000_0123, "ACT_RC_T7 after the swap");
   reg_check(A_ACT_CODING, LATENT ? 32'h2 : 32'h0, "ACT_CODING after the swap");
-  reg_check(A_ACT_W_DEC_SHIFT, 32'h0000_0007, "ACT_W_DEC_SHIFT after the swap");
+  reg_check(A_ACT_W_SHIFT + addr_t'(40), 32'h0000_0007, "ACT_W_SHIFT[10] after the swap");
   reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after the swap copied it");
   reg_check(A_ACT_W_SET_ID, 32'hA7, "ACT_W_SET_ID after the swap");
-  reg_check(A_ACT_W_SHIFT0, shadow_words[256], "ACT_W_SHIFT0 after the swap");
-  reg_check(A_ACT_W_SHIFT1, 32'h1234_5678, "ACT_W_SHIFT1 after the swap");
-  reg_check(A_ACT_WEIGHT, shadow_words[0], "ACT_WEIGHT[0] after the swap");
-  reg_check(A_ACT_WEIGHT + 12'(4 * 77), shadow_words[77], "ACT_WEIGHT[77] after the swap");
-  reg_check(A_ACT_WEIGHT + 12'(4 * 255), shadow_words[255], "ACT_WEIGHT[255] after the swap");
+  reg_check(A_ACT_W_SHIFT, shadow_words[IDX_SHIFT], "ACT_W_SHIFT[0] after the swap");
+  reg_check(A_ACT_W_SHIFT + addr_t'(4), 32'h1234_5678, "ACT_W_SHIFT[1] after the swap");
+  bank_check(shadow_words, 1'b1, "after the swap");
+  bank_check(words, 1'b0, "after the swap");
   reg_check(A_ACT_W_CRC, set_crc(shadow_words), "ACT_W_CRC after the swap");
   reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after the swap");
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the frames");
@@ -308,9 +339,12 @@ task automatic test_registers();
   reg_check(A_SH_RC_T7, 32'h0000_0456, "SH_RC_T7 written after the swap");
   reg_write(A_SH_W_SET_ID, 32'h0000_00B3);
   reg_check(A_SH_W_SET_ID, 32'h0000_00B3, "SH_W_SET_ID written after the swap");
-  reg_write(A_SH_WEIGHT + 12'(4 * 77), 32'h0506_0708, 1'b0, 4'b0010);
-  reg_check(A_SH_WEIGHT + 12'(4 * 77), (words[77] & 32'hFFFF_00FF) | 32'h0000_0700,
-            "SH_WEIGHT[77] written after the swap with strobes 0010");
+  reg_write(set_word_addr(77), 32'h0506_0708, 1'b0, 4'b0010);
+  reg_check(set_word_addr(77), (words[77] & 32'hFFFF_00FF) | 32'h0000_0700,
+            "SH_W1[77] written after the swap with strobes 0010");
+  reg_write(set_word_addr(IDX_W2 + 64), 32'h0506_0708, 1'b0, 4'b1000);
+  reg_check(set_word_addr(IDX_W2 + 64), (words[IDX_W2 + 64] & 32'h00FF_FFFF) | 32'h0500_0000,
+            "SH_W2[64] written after the swap with strobes 1000");
 
   // restart with nothing in flight completes at once
   reg_write(A_COMMAND, 32'h1);
@@ -336,7 +370,7 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   frame_c    f;
   bit        err;
   bit [31:0] value;
-  bit [31:0] words[260];
+  wset_t     words;
   bit [31:0] shadow_crc;
   longint    write_edge;
   longint    beat_edge;
@@ -357,12 +391,12 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   // new shadow set in bank 0
   default_set(words);
   words[UPSET_WEIGHT_WORD] = 32'h1122_3344;
-  words[259]               = 32'h5A;
-  reg_write(A_SH_WEIGHT + 12'(4 * UPSET_WEIGHT_WORD), words[UPSET_WEIGHT_WORD]);
-  pm_weight_word(32'h5A, UPSET_WEIGHT_WORD, words[UPSET_WEIGHT_WORD]);
+  words[IDX_SET_ID]        = 32'h5A;
+  reg_write(set_word_addr(UPSET_WEIGHT_WORD), words[UPSET_WEIGHT_WORD]);
   reg_write(A_SH_W_SET_ID, 32'h5A);
+  model_set(words);
   shadow_crc = set_crc(words);
-  wait_cycles(600);
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, shadow_crc, "SH_W_CRC of the new shadow set");
 
   // upset in one copy, then the same reads in both runs to keep their timing
@@ -372,10 +406,12 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
     -> shadow_upset;
   end
   reg_check(A_SH_W_SET_ID, 32'h5A, "SH_W_SET_ID after the upset window");
-  reg_check(A_SH_WEIGHT + 12'(4 * UPSET_WEIGHT_WORD), words[UPSET_WEIGHT_WORD],
-            $sformatf("SH_WEIGHT[%0d] after the upset window", UPSET_WEIGHT_WORD));
+  reg_check(set_word_addr(UPSET_WEIGHT_WORD), words[UPSET_WEIGHT_WORD],
+            {set_word_name(UPSET_WEIGHT_WORD), " after the upset window"});
+
+  // 700 reads span more than one CRC pass of 1,400 cycles
   crc_misses = 0;
-  for (int n = 0; n < 350; n++) begin
+  for (int n = 0; n < 700; n++) begin
     reg_read(A_SH_W_CRC, value);
     if (value != shadow_crc) begin
       if (crc_misses == 0) fail($sformatf("SH_W_CRC reads %08h in read %0d after the upset window, expected %08h",
@@ -419,11 +455,16 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
 
   // every shadow range refuses writes while the swap is pending
   reg_write(A_SH_W_SET_ID, 32'h66, 1'b1);
-  reg_write(A_SH_WEIGHT + 12'(4 * 9), 32'hCAFE_F00D, 1'b1);
+  reg_write(set_word_addr(9), 32'hCAFE_F00D, 1'b1);
+  reg_write(set_word_addr(IDX_W2 + 9), 32'hCAFE_F00D, 1'b1);
+  reg_write(A_SH_W_SHIFT + addr_t'(4 * 5), 32'h0000_0001, 1'b1);
   reg_write(A_SH_RC_T7, 32'h0000_0456, 1'b1);
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending after the trailer");
   reg_check(A_SH_W_SET_ID, 32'h5A, "SH_W_SET_ID after a write refused with the swap pending");
-  reg_check(A_SH_WEIGHT + 12'(4 * 9), words[9], "SH_WEIGHT[9] after a write refused with the swap pending");
+  reg_check(set_word_addr(9), words[9], "SH_W1[9] after a write refused with the swap pending");
+  reg_check(set_word_addr(IDX_W2 + 9), words[IDX_W2 + 9], "SH_W2[9] after a write refused with the swap pending");
+  reg_check(A_SH_W_SHIFT + addr_t'(4 * 5), words[IDX_SHIFT + 5],
+            "SH_W_SHIFT[5] after a write refused with the swap pending");
   reg_check(A_SH_RC_T7, 32'h0000_07D0, "SH_RC_T7 after a write refused with the swap pending");
 
   // header takes the swap in the cycle of a shadow write, which is refused
@@ -448,9 +489,14 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   $display("BANK_COUNT %08h after frame 2's header", value);
   check(value[11:8] != 4'h0, "BANK_COUNT shows no frame on bank 1 while frame 1 is coded");
   check(value[3:0] != 4'h0, "BANK_COUNT shows no frame on bank 0 after frame 2's header");
-  reg_write(A_SH_WEIGHT + 12'(4 * 9), 32'hCAFE_F00D, 1'b1);
+  reg_write(set_word_addr(9), 32'hCAFE_F00D, 1'b1);
+  reg_write(set_word_addr(IDX_W2 + 127), 32'hCAFE_F00D, 1'b1);
+  reg_write(A_SH_W_SHIFT + addr_t'(4 * 10), 32'h0000_0001, 1'b1);
   reg_write(A_SH_W_SET_ID, 32'h33, 1'b1);
   reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after a refused write");
+  reg_check(set_word_addr(9), words[9], "SH_W1[9] of bank 1 after a refused write");
+  reg_check(set_word_addr(IDX_W2 + 127), words[IDX_W2 + 127], "SH_W2[127] of bank 1 after a refused write");
+  reg_check(A_SH_W_SHIFT + addr_t'(4 * 10), words[IDX_SHIFT + 10], "SH_W_SHIFT[10] of bank 1 after a refused write");
   reg_check(A_ACT_W_SET_ID, 32'h5A, "ACT_W_SET_ID after the swap");
   reg_check(A_ACT_RC_T7, 32'h0000_07D0, "ACT_RC_T7 after the swap");
   reg_check(A_STATUS, 32'h0, "STATUS.active bank after the second swap", 32'h9);
