@@ -36,7 +36,7 @@ module tb_top
   logic         psel;
   logic         penable;
   logic         pwrite;
-  logic [ 11:0] paddr;
+  logic [ 12:0] paddr;
   logic [ 31:0] pwdata;
   logic [  3:0] pstrb;
   logic [  2:0] pprot;
@@ -176,34 +176,34 @@ module tb_top
   // ==========================================================================
   // Register access
   // ==========================================================================
-  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data,
+  task automatic reg_write(input addr_t addr, input bit [31:0] data,
                            input bit expect_err = 1'b0, input bit [3:0] strb = 4'hF);
     bit err;
     u_apb.write(addr, data, err, strb);
-    if (u_apb.wait_states != 0) fail($sformatf("write %03h took %0d wait states", addr, u_apb.wait_states));
+    if (u_apb.wait_states != 0) fail($sformatf("write %04h took %0d wait states", addr, u_apb.wait_states));
     if (err != expect_err)
-      fail($sformatf("write %03h = %08h strobes %04b: pslverr %0b, expected %0b",
+      fail($sformatf("write %04h = %08h strobes %04b: pslverr %0b, expected %0b",
                      addr, data, strb, err, expect_err));
   endtask
 
-  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data, input bit expect_err = 1'b0);
+  task automatic reg_read(input addr_t addr, output bit [31:0] data, input bit expect_err = 1'b0);
     bit err;
     u_apb.read(addr, data, err);
-    if (u_apb.wait_states != 0) fail($sformatf("read %03h took %0d wait states", addr, u_apb.wait_states));
-    if (err != expect_err) fail($sformatf("read %03h: pslverr %0b, expected %0b", addr, err, expect_err));
+    if (u_apb.wait_states != 0) fail($sformatf("read %04h took %0d wait states", addr, u_apb.wait_states));
+    if (err != expect_err) fail($sformatf("read %04h: pslverr %0b, expected %0b", addr, err, expect_err));
   endtask
 
-  task automatic reg_check(input bit [11:0] addr, input bit [31:0] expected, input string name,
+  task automatic reg_check(input addr_t addr, input bit [31:0] expected, input string name,
                            input bit [31:0] mask = 32'hFFFF_FFFF);
     bit [31:0] value;
     reg_read(addr, value);
     if ((value & mask) != (expected & mask))
-      fail($sformatf("%s (%03h) reads %08h, expected %08h under mask %08h", name, addr, value, expected, mask));
+      fail($sformatf("%s (%04h) reads %08h, expected %08h under mask %08h", name, addr, value, expected, mask));
   endtask
 
   task automatic read_counter(input int n, output longint value);
     bit [31:0] data;
-    reg_read(A_COUNTER + 12'(4 * n), data);
+    reg_read(A_COUNTER + addr_t'(4 * n), data);
     value = longint'(data);
   endtask
 
@@ -222,7 +222,7 @@ module tb_top
                       C_SATURATED_PIXELS, C_MISSING_SLICES, C_SUBSTITUTED_BLOCKS,
                       C_LB_CORRECTED, C_LB_UNCORRECTABLE, C_REF_CORRECTED, C_REF_UNCORRECTABLE,
                       C_OB_CORRECTED, C_OB_UNCORRECTABLE, C_TMR_CORRECTIONS, C_RESTARTS,
-                      C_WATCHDOG_EXPIRIES};
+                      C_WATCHDOG_EXPIRIES, C_SLICE_PARITY};
     foreach (errors[i]) begin
       if (except[errors[i]]) continue;
       counter_check(errors[i], 0);
@@ -234,8 +234,8 @@ module tb_top
                            input bit [23:0] detail_mask = 24'hFF_FFFF);
     bit [31:0] word0;
     bit [31:0] word1;
-    reg_read(A_LOG + 12'(8 * entry), word0);
-    reg_read(A_LOG + 12'(8 * entry + 4), word1);
+    reg_read(A_LOG + addr_t'(8 * entry), word0);
+    reg_read(A_LOG + addr_t'(8 * entry + 4), word1);
     if (word0[31:24] != 8'(code) || (word0[23:0] & detail_mask) != (24'(detail) & detail_mask))
       fail($sformatf("log entry %0d is %08h, expected code %02h detail %06h (mask %06h)",
                      entry, word0, code, detail, detail_mask));
@@ -346,7 +346,7 @@ module tb_top
 
       // register writes the model or the timeout tracker must see
       if (apb_done && pwrite === 1'b1 && pslverr !== 1'b1) begin
-        if (paddr[11:2] == A_COMMAND[11:2] && pstrb[0] && pwdata[0]) begin
+        if (paddr[12:2] == A_COMMAND[12:2] && pstrb[0] && pwdata[0]) begin
           pm_in_restart();
           restarts_written++;
           restart_beats = input_beats;
@@ -354,7 +354,7 @@ module tb_top
           first_beat_after_restart = -1;
           frame_open = 1'b0;
         end
-        if (paddr[11:2] == A_IDLE_TIMEOUT[11:2]) begin
+        if (paddr[12:2] == A_IDLE_TIMEOUT[12:2]) begin
           for (int b = 0; b < 3; b++) if (pstrb[b]) idle_timeout_cfg[8*b+:8] = pwdata[8*b+:8];
         end
       end
