@@ -394,6 +394,20 @@ package tb_pkg;
     return int'(words[IDX_SHIFT + q / 8][4*(q%8)+:4]);
   endfunction
 
+  // Word n of the default set in bank index order
+  function automatic bit [31:0] default_set_word(input int n);
+    bit [31:0] word;
+    word = '0;
+    if (n < IDX_W2) begin
+      for (int m = 0; m < 4; m++) word[8*m+:8] = 8'(default_w1(n / 16, 4 * (n % 16) + m));
+    end else if (n < IDX_SHIFT) begin
+      for (int m = 0; m < 4; m++) word[8*m+:8] = 8'(default_w2((n - IDX_W2) / 8, 4 * ((n - IDX_W2) % 8) + m));
+    end else if (n < IDX_SET_ID) begin
+      word = default_shift_word(n - IDX_SHIFT);
+    end
+    return word;
+  endfunction
+
   function automatic void default_set(output wset_t words);
     for (int n = 0; n < SET_WORDS; n++) words[n] = '0;
     for (int j = 0; j < NUM_HIDDEN; j++) begin

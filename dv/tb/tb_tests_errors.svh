@@ -174,7 +174,7 @@ endtask
 // entry may name either frame.
 task automatic log_check_truncated_by_header(input int entry, input int rows, input int frame_number);
   bit [31:0] word1;
-  reg_read(A_LOG + 12'(8 * entry + 4), word1);
+  reg_read(A_LOG + addr_t'(8 * entry + 4), word1);
   if (word1 == 32'(frame_number + 1)) log_check(entry, LOG_TRUNCATED, rows | (TRUNC_HEADER << 9), frame_number + 1);
   else log_check(entry, LOG_TRUNCATED, rows | (TRUNC_HEADER << 9), frame_number);
 endtask

@@ -111,7 +111,7 @@ endfunction
 // cf_timer_zero
 // ----------------------------------------------------------------------------
 // Design review finding 37 at 128 x 128 with the watchdog restart enabled.
-// The coder FIFO must never hold more than eight records, every record it
+// The coder FIFO must never hold more than ten records, every record it
 // refuses is counted and logged as a coder FIFO error with no failed line,
 // and every frame from the refresh period plus one frame after the strike
 // on, or from the first frame after a watchdog restart, decodes exactly.
@@ -187,7 +187,7 @@ task automatic test_cf_timer_zero();
   reg_read(A_LOG_STATUS, status);
   logged = 0;
   for (int entry = 0; entry < int'(status[4:0]) && entry < 16; entry++) begin
-    reg_read(A_LOG + 12'(8 * entry), word0);
+    reg_read(A_LOG + addr_t'(8 * entry), word0);
     if (word0[31:24] == LOG_CF_UNCORR) begin
       check(word0[17:10] == 8'h00, $sformatf("log entry %0d of a refused record has line mask %02h",
                                              entry, word0[17:10]));
@@ -211,7 +211,7 @@ endtask
 // admission at a time until the sequencer's next record is of the point's
 // kind, and credit is then forced high in the cycle of its slot, so that the
 // record reaches the full FIFO. The record must be refused and reported,
-// the FIFO must never hold more than eight records, and the output must be
+// the FIFO must never hold more than ten records, and the output must be
 // exact again within the refresh period plus one frame, or from the first
 // frame after the watchdog restart that a lost frame end needs.
 localparam int CREDIT_ROI       = 128;

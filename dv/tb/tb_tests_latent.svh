@@ -5,91 +5,78 @@
 // ----------------------------------------------------------------------------
 // Weight sets
 // ----------------------------------------------------------------------------
-// SH_WEIGHT word j of the default table, with the weights of every latent in
-// halve_mask halved and rounded half away from zero
-function automatic bit [31:0] halved_weight_word(input int j, input bit [15:0] halve_mask);
-  bit [31:0] word;
-  int        k;
-  int        base;
-  int        weight;
-  k    = j / 16;
-  base = 4 * (j % 16);
-  for (int m = 0; m < 4; m++) begin
-    weight = default_weight(k, base + m);
-    if (halve_mask[k]) weight = (weight >= 0) ? (weight + 1) / 2 : -((1 - weight) / 2);
-    word[8*m+:8] = 8'(weight);
+// Default single-layer table with the weights of every latent in halve_mask
+// halved and rounded half away from zero
+function automatic void halved_table(input bit [15:0] halve_mask, output int table_out[16][64]);
+  for (int k = 0; k < 16; k++) begin
+    for (int p = 0; p < 64; p++) begin
+      int weight;
+      weight = default_weight(k, p);
+      if (halve_mask[k]) weight = (weight >= 0) ? (weight + 1) / 2 : -((1 - weight) / 2);
+      table_out[k][p] = weight;
+    end
   end
-  return word;
 endfunction
 
 // Even latents carry halved weights with shift 8, odd latents the default
 // weights with shift 10, and the decoder shifts by 8. Every latent then
-// adds to the reconstruction at the scale of the default set.
-function automatic void scaled_set(input int set_id, output bit [31:0] words[260]);
-  for (int j = 0; j < 256; j++) words[j] = halved_weight_word(j, 16'h5555);
-  words[256] = 32'hA8A8_A8A8;
-  words[257] = 32'hA8A8_A8A8;
-  words[258] = 32'h0000_0008;
-  words[259] = 32'(set_id);
+// adds to the reconstruction at the scale of the default set. The table is
+// carried over to the hidden layer.
+function automatic void scaled_set(input int set_id, output wset_t words);
+  int table_in[16][64];
+  int shifts[16];
+  halved_table(16'h5555, table_in);
+  for (int k = 0; k < 16; k++) shifts[k] = (k % 2 == 0) ? 8 : 10;
+  carried_set(table_in, shifts, 8, set_id, words);
 endfunction
 
 // Latent 0 weighs every pixel +127 with shift 4, so any flat residual
-// saturates it. With decoder shift 13 a saturated latent 0 rebuilds +2 or
-// -2, which codes a flat step of 3 within E = 1.
-function automatic void saturating_set(input int set_id, output bit [31:0] words[260]);
-  default_set(words);
-  for (int j = 0; j < 16; j++) words[j] = 32'h7F7F_7F7F;
-  words[256] = 32'h9999_9994;
-  words[258] = 32'h0000_000D;
-  words[259] = 32'(set_id);
+// saturates its hidden unit at 255 and the latent at +127 or -128. With
+// decoder shift 13 a saturated latent 0 rebuilds +2 or -2, which codes a
+// flat step of 3 within E = 1.
+function automatic void saturating_set(input int set_id, output wset_t words);
+  int table_in[16][64];
+  int shifts[16];
+  halved_table(16'h0000, table_in);
+  for (int p = 0; p < 64; p++) table_in[0][p] = 127;
+  for (int k = 0; k < 16; k++) shifts[k] = (k == 0) ? 4 : 9;
+  carried_set(table_in, shifts, 13, set_id, words);
 endfunction
 
-// Default table under a set ID of its own
-function automatic void renamed_default_set(input int set_id, output bit [31:0] words[260]);
+// Default set under a set ID of its own
+function automatic void renamed_default_set(input int set_id, output wset_t words);
   default_set(words);
-  words[259] = 32'(set_id);
+  words[IDX_SET_ID] = 32'(set_id);
 endfunction
 
 // Writes a set into the shadow bank and tells the model. The bank must be
 // free, so every write is expected to succeed.
-task automatic load_shadow_set(input bit [31:0] words[260], input string name);
-  for (int j = 0; j < WEIGHT_WORDS; j++) reg_write(A_SH_WEIGHT + 12'(4 * j), words[j]);
-  reg_write(A_SH_W_SHIFT0, words[256]);
-  reg_write(A_SH_W_SHIFT1, words[257]);
-  reg_write(A_SH_W_DEC_SHIFT, words[258]);
-  reg_write(A_SH_W_SET_ID, words[259]);
-  for (int j = 0; j < 259; j++) pm_weight_word(int'(words[259][7:0]), j, words[j]);
-  wait_cycles(600);
+task automatic load_shadow_set(const ref wset_t words, input string name);
+  for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), words[n]);
+  model_set(words);
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, set_crc(words), {"SH_W_CRC of ", name});
 endtask
 
-task automatic check_active_set(input bit [31:0] words[260], input string name);
-  reg_check(A_ACT_W_SET_ID, words[259], {"ACT_W_SET_ID with ", name});
-  reg_check(A_ACT_W_SHIFT0, words[256], {"ACT_W_SHIFT0 with ", name});
-  reg_check(A_ACT_W_SHIFT1, words[257], {"ACT_W_SHIFT1 with ", name});
-  reg_check(A_ACT_W_DEC_SHIFT, words[258], {"ACT_W_DEC_SHIFT with ", name});
-  reg_check(A_ACT_WEIGHT, words[0], {"ACT_WEIGHT[0] with ", name});
-  reg_check(A_ACT_WEIGHT + 12'(4 * 77), words[77], {"ACT_WEIGHT[77] with ", name});
+task automatic check_active_set(const ref wset_t words, input string name);
+  bank_check(words, 1'b1, {"with ", name});
   reg_check(A_ACT_W_CRC, set_crc(words), {"ACT_W_CRC with ", name});
 endtask
 
 // Shadow writes of every kind while the shadow bank holds a frame. Each
 // must be refused and leave the set as it was.
-task automatic shadow_writes_refused(input bit [31:0] words[260], input string when);
-  reg_write(A_SH_WEIGHT, ~words[0], 1'b1);
-  reg_write(A_SH_WEIGHT + 12'(4 * 77), ~words[77], 1'b1);
-  reg_write(A_SH_WEIGHT + 12'(4 * 255), ~words[255], 1'b1, 4'b0100);
-  reg_write(A_SH_W_SHIFT0, 32'h2222_2222, 1'b1);
-  reg_write(A_SH_W_SHIFT1, 32'h3333_3333, 1'b1);
-  reg_write(A_SH_W_DEC_SHIFT, 32'h0000_0004, 1'b1);
-  reg_write(A_SH_W_SET_ID, ~words[259] & 32'hFF, 1'b1);
-  reg_check(A_SH_WEIGHT, words[0], {"SH_WEIGHT[0] after a write refused ", when});
-  reg_check(A_SH_WEIGHT + 12'(4 * 77), words[77], {"SH_WEIGHT[77] after a write refused ", when});
-  reg_check(A_SH_WEIGHT + 12'(4 * 255), words[255], {"SH_WEIGHT[255] after a write refused ", when});
-  reg_check(A_SH_W_SHIFT0, words[256], {"SH_W_SHIFT0 after a write refused ", when});
-  reg_check(A_SH_W_SHIFT1, words[257], {"SH_W_SHIFT1 after a write refused ", when});
-  reg_check(A_SH_W_DEC_SHIFT, words[258], {"SH_W_DEC_SHIFT after a write refused ", when});
-  reg_check(A_SH_W_SET_ID, words[259], {"SH_W_SET_ID after a write refused ", when});
+localparam int REFUSED_WORDS[9] = '{0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT, IDX_SHIFT + 4,
+                                    IDX_SHIFT + 10, IDX_SET_ID};
+
+task automatic shadow_writes_refused(const ref wset_t words, input string when);
+  foreach (REFUSED_WORDS[i]) begin
+    int n;
+    n = REFUSED_WORDS[i];
+    reg_write(set_word_addr(n), ~words[n], 1'b1, (i % 3 == 2) ? 4'b0100 : 4'b1111);
+  end
+  foreach (REFUSED_WORDS[i])
+    reg_check(set_word_addr(REFUSED_WORDS[i]), words[REFUSED_WORDS[i]],
+              {set_word_name(REFUSED_WORDS[i]), " after a write refused ", when});
 endtask
 
 // ----------------------------------------------------------------------------
@@ -214,8 +201,8 @@ endtask
 // The scaled set codes beamline frames at E = 2. The saturating set codes
 // alternating flat frames at E = 1, where every LATENT block saturates.
 task automatic test_latent_custom_weights();
-  bit [31:0] scaled[260];
-  bit [31:0] saturating[260];
+  wset_t       scaled;
+  wset_t       saturating;
   int          latent_scaled;
   int          latent_saturating;
   frame_note_t total;
@@ -266,9 +253,9 @@ endtask
 // must be refused until frame 2 has ended, and every block of frame 2 must
 // decode with X.
 task automatic test_latent_swap_in_flight();
-  bit [31:0] set_x[260];
-  bit [31:0] set_y[260];
-  bit [31:0] set_z[260];
+  wset_t     set_x;
+  wset_t     set_y;
+  wset_t     set_z;
   bit [31:0] value;
   bit [31:0] count_before;
   bit [31:0] count_after;
@@ -349,7 +336,7 @@ task automatic test_latent_swap_in_flight();
   shadow_writes_refused(set_x, "with frame 2 on the bank");
   reg_read(A_BANK_COUNT, count_after);
   check(count_after[8*bank_x+:4] != 4'h0, "frame 2 left the bank of set X during the refused writes");
-  wait_cycles(600);
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, set_crc(set_x), "SH_W_CRC of set X after the refused writes");
 
   // release, then the bank takes set Z once frame 2 has ended
@@ -393,7 +380,7 @@ endtask
 // byte of latent 0 flips at once. Frames on both sides carry LATENT blocks,
 // and both runs must send the same packets.
 task automatic latent_swap_upset_run(input bit upset, output int unsigned stream[$]);
-  bit [31:0] words[260];
+  wset_t     words;
   bit [31:0] value;
   frame_c    f;
   bit        err;

@@ -187,7 +187,7 @@ endtask
 // ----------------------------------------------------------------------------
 // Counts the records issued by the sequencer after a watched block and
 // before the coder's refresh report for the block's row. The specification
-// allows at most eight.
+// allows at most ten.
 int     owe_frame        = -1;
 int     owe_brow         = 0;
 int     owe_bcol         = 0;
@@ -283,8 +283,9 @@ task automatic cf_backlog_run(input int width, input int height, input int slice
   $display("records issued after the failing block before its report: %0d, report at cycle %0d", owe_records,
            owe_report_cycle);
   check(owe_report_cycle >= 0, "no refresh report for the failing block's row");
-  check(owe_records <= 8, $sformatf("%0d records issued between the failing block and its report, at most 8 allowed",
-                                    owe_records));
+  check(owe_records <= pag_pkg::CODER_FIFO,
+        $sformatf("%0d records issued between the failing block and its report, at most %0d allowed", owe_records,
+                  pag_pkg::CODER_FIFO));
   counter_check(C_CF_UNCORRECTABLE, 1);
   counter_check(C_CF_CORRECTED, 0);
   error_counters_zero();
@@ -304,28 +305,28 @@ endtask
 // ----------------------------------------------------------------------------
 // err_cf_double_bound
 // ----------------------------------------------------------------------------
-// ROI of one block column and eight block rows, the smallest whose frames
+// ROI of one block column and ten block rows, the smallest whose frames
 // start without waiting for the coder to drain (section 8.3), so the
-// refresh in the next frame rests on the credit bound alone. Nine records
+// refresh in the next frame rests on the credit bound alone. Eleven records
 // follow a block there before its row comes again: the rest of its frame,
 // the end record, the next header and the rows above it. The coder FIFO is
-// held full, so seven records wait behind the failing block when the coder
+// held full, so nine records wait behind the failing block when the coder
 // reaches it and the report comes as late as the credit allows. The model
 // expects the owed flag on the row in the next frame.
 task automatic test_err_cf_double_bound();
   int target;
-  cf_backlog_run(8, 64, 3, 0, 40, target);
-  check(owe_records >= 7,
+  cf_backlog_run(8, 80, 3, 0, 40, target);
+  check(owe_records >= pag_pkg::CODER_FIFO - 1,
         $sformatf("%0d records issued after the failing block before its report, so the coder FIFO was not full",
                   owe_records));
   // forced: frame 0 all, each refresh row, row 3 of the next frame
-  counter_check(C_FORCED_INTRA_BLOCKS, 8 + 39 + 1);
+  counter_check(C_FORCED_INTRA_BLOCKS, 10 + 39 + 1);
 endtask
 
 // ----------------------------------------------------------------------------
 // err_cf_double_small_roi
 // ----------------------------------------------------------------------------
-// The same backlog on ROIs of fewer than seven block rows, where the row
+// The same backlog on ROIs of fewer than ten block rows, where the row
 // must still be refreshed in the next frame that delivers it (sections 8.3
 // and 11). At 24 x 16 the failing block is the last of row 0, and the next
 // frame's refresh row is row 1. At 8 x 8 the single row is the refresh row
@@ -746,7 +747,7 @@ endtask
 // ----------------------------------------------------------------------------
 // weight_parity_bound
 // ----------------------------------------------------------------------------
-// Bit 3 of weight 21 of latent 0 (SH_WEIGHT word 5, byte 1) in the active
+// Bit 3 of W1[0][21] (SH_W1 word 5, byte 1) in the active
 // bank of the RAD_HARD=0 build. The default 64 becomes 72, so a flat step of
 // 7 still passes the bound on chip while a receiver that decodes with the
 // true weights rebuilds pixel 21 one lower.
@@ -780,7 +781,7 @@ end
 localparam int WP_FLIP_FRAME = 3;
 
 task automatic test_weight_parity_bound();
-  bit [31:0] set_x[260];
+  wset_t     set_x;
   bit [31:0] value;
   int        height_blocks;
   int        frames;
@@ -808,7 +809,7 @@ task automatic test_weight_parity_bound();
       @(negedge clk);
       -> weight_upset;
       pm_note_weight_upset(8'h21, WP_FLIP_FRAME);
-      $display("weight %0d of latent 0 in bank %0d flipped at bit %0d in frame %0d, cycle %0d",
+      $display("W1[0][%0d] in bank %0d flipped at bit %0d in frame %0d, cycle %0d",
                4 * (WEIGHT_UPSET_WORD % 16) + WEIGHT_UPSET_BYTE, weight_upset_bank, WEIGHT_UPSET_BIT,
                WP_FLIP_FRAME, cycle);
     end

@@ -5,26 +5,27 @@
 // ----------------------------------------------------------------------------
 // Shared pieces
 // ----------------------------------------------------------------------------
-// Word addresses listed in the register map. The weight arrays end at 0xBFC,
-// so 0xC00 to 0xFFC are not listed.
-function automatic bit probe_listed(input bit [11:0] addr);
-  bit [11:0] word;
-  word = {addr[11:2], 2'b00};
+// Word addresses listed in the register map. The weight arrays start at
+// 0x0800 and end at 0x1BFC, so 0x0400 to 0x07FC and 0x1C00 to 0x1FFC are
+// not listed.
+function automatic bit probe_listed(input addr_t addr);
+  addr_t word;
+  word = {addr[12:2], 2'b00};
   if (word <= A_WDOG_LIMIT) return 1;
   if (word >= A_SH_ROI && word <= A_SH_RC_T7) return 1;
   if (word >= A_ACT_ROI && word <= A_ACT_RC_T7) return 1;
-  if (word >= A_SH_W_SHIFT0 && word <= A_SH_W_CRC) return 1;
-  if (word >= A_ACT_W_SHIFT0 && word <= A_ACT_W_CRC) return 1;
+  if (word >= A_SH_W_SHIFT && word <= A_SH_W_CRC) return 1;
+  if (word >= A_ACT_W_SHIFT && word <= A_ACT_W_CRC) return 1;
   if (word inside {A_IRQ_STATUS, A_IRQ_MASK, A_COUNTER_CLEAR, A_LOG_STATUS, A_LOG_CLEAR}) return 1;
-  if (word >= A_COUNTER && word < A_COUNTER + 12'(4 * NUM_COUNTERS)) return 1;
-  if (word >= A_LOG && word < A_LOG + 12'(8 * LOG_ENTRIES)) return 1;
-  if (word >= A_SH_WEIGHT && word < A_ACT_WEIGHT + 12'(4 * WEIGHT_WORDS)) return 1;
+  if (word >= A_COUNTER && word < A_COUNTER + addr_t'(4 * NUM_COUNTERS)) return 1;
+  if (word >= A_LOG && word < A_LOG + addr_t'(8 * LOG_ENTRIES)) return 1;
+  if (word >= A_SH_W1 && word < A_ACT_W2 + addr_t'(4 * W2_WORDS)) return 1;
   return 0;
 endfunction
 
 // Every register that holds state, the live counters and STATUS left out
 typedef struct {
-  bit [11:0] addr;
+  addr_t addr;
   bit [31:0] value;
 } probe_word_t;
 
@@ -40,18 +41,18 @@ task automatic probe_snapshot(output probe_word_t words[$]);
   end
   for (int n = 0; n < NUM_COUNTERS; n++) begin
     if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) continue;
-    reg_read(A_COUNTER + 12'(4 * n), value);
-    words.push_back('{A_COUNTER + 12'(4 * n), value});
+    reg_read(A_COUNTER + addr_t'(4 * n), value);
+    words.push_back('{A_COUNTER + addr_t'(4 * n), value});
   end
   for (int n = 0; n < 2 * LOG_ENTRIES; n++) begin
-    reg_read(A_LOG + 12'(4 * n), value);
-    words.push_back('{A_LOG + 12'(4 * n), value});
+    reg_read(A_LOG + addr_t'(4 * n), value);
+    words.push_back('{A_LOG + addr_t'(4 * n), value});
   end
-  for (int j = 0; j < WEIGHT_WORDS; j++) begin
-    reg_read(A_SH_WEIGHT + 12'(4 * j), value);
-    words.push_back('{A_SH_WEIGHT + 12'(4 * j), value});
-    reg_read(A_ACT_WEIGHT + 12'(4 * j), value);
-    words.push_back('{A_ACT_WEIGHT + 12'(4 * j), value});
+  for (int n = 0; n < SET_WORDS; n++) begin
+    reg_read(set_word_addr(n), value);
+    words.push_back('{set_word_addr(n), value});
+    reg_read(set_word_addr(n, 1'b1), value);
+    words.push_back('{set_word_addr(n, 1'b1), value});
   end
   reg_read(A_SH_W_CRC, value);
   words.push_back('{A_SH_W_CRC, value});
@@ -61,7 +62,7 @@ endtask
 
 // Fails once per changed word, at most ten times
 task automatic probe_snapshot_compare(input probe_word_t saved[$], input string when,
-                                      input bit [11:0] skip[$]);
+                                      input addr_t skip[$]);
   probe_word_t now[$];
   int          shown;
   bit          skipped;
@@ -77,7 +78,7 @@ task automatic probe_snapshot_compare(input probe_word_t saved[$], input string 
     if (skipped) continue;
     if (now[i].value != saved[i].value) begin
       if (shown < 10)
-        fail($sformatf("%03h reads %08h %s, expected %08h", now[i].addr, now[i].value, when, saved[i].value));
+        fail($sformatf("%04h reads %08h %s, expected %08h", now[i].addr, now[i].value, when, saved[i].value));
       shown++;
     end
   end
@@ -98,7 +99,7 @@ endtask
 // A register write that changes irq. irq is registered from the values that
 // IRQ_STATUS and IRQ_MASK take at an edge, so it changes at the edge of the
 // write.
-task automatic probe_irq_write(input bit [11:0] addr, input bit [31:0] data, input bit old_value,
+task automatic probe_irq_write(input addr_t addr, input bit [31:0] data, input bit old_value,
                                input bit after, input string what, input bit [3:0] strb = 4'hF);
   if (irq !== old_value) fail($sformatf("irq is %b before %s, expected %b", irq, what, old_value));
   reg_write(addr, data, 1'b0, strb);
@@ -120,15 +121,15 @@ endtask
 task automatic test_probe_apb_sweep();
   reg_desc_t   table_rows[$];
   probe_word_t saved[$];
-  bit [11:0]   none[$];
-  bit [11:0]   addr;
+  addr_t       none[$];
+  addr_t       addr;
   bit [31:0]   value;
   bit          err;
   int          unlisted;
   int          bad;
 
   reset_dut();
-  wait_cycles(600);
+  wait_cycles(1400);
   register_table(LATENT, RAD_HARD, table_rows);
 
   // a restart with nothing in flight: IRQ_STATUS bit 5, one count, one entry
@@ -142,21 +143,21 @@ task automatic test_probe_apb_sweep();
   // read sweep
   unlisted = 0;
   bad      = 0;
-  for (int w = 0; w < 1024; w++) begin
-    addr          = 12'(4 * w) | 12'($urandom_range(3));
+  for (int w = 0; w < 2048; w++) begin
+    addr          = addr_t'(4 * w) | addr_t'($urandom_range(3));
     u_apb.pprot   = 3'($urandom_range(7));
     u_apb.read(addr, value, err);
-    if (u_apb.wait_states != 0) fail($sformatf("read %03h took %0d wait states", addr, u_apb.wait_states));
+    if (u_apb.wait_states != 0) fail($sformatf("read %04h took %0d wait states", addr, u_apb.wait_states));
     if (probe_listed(addr)) begin
       if (err) begin
-        if (bad < 10) fail($sformatf("read of listed address %03h returned pslverr", addr));
+        if (bad < 10) fail($sformatf("read of listed address %04h returned pslverr", addr));
         bad++;
       end
     end else begin
       unlisted++;
       if (!err || value != 32'h0) begin
         if (bad < 10)
-          fail($sformatf("read of unlisted address %03h: pslverr %0b, data %08h, expected pslverr and 0",
+          fail($sformatf("read of unlisted address %04h: pslverr %0b, data %08h, expected pslverr and 0",
                          addr, err, value));
         bad++;
       end
@@ -180,26 +181,30 @@ task automatic test_probe_apb_sweep();
 
   // write sweep over the unlisted addresses, then writes without strobes
   bad = 0;
-  for (int w = 0; w < 1024; w++) begin
-    addr = 12'(4 * w);
+  for (int w = 0; w < 2048; w++) begin
+    addr = addr_t'(4 * w);
     if (probe_listed(addr)) continue;
     u_apb.pprot = 3'($urandom_range(7));
-    u_apb.write(addr | 12'($urandom_range(3)), 32'hFFFF_FFFF, err, 4'hF);
+    u_apb.write(addr | addr_t'($urandom_range(3)), 32'hFFFF_FFFF, err, 4'hF);
     if (!err) begin
-      if (bad < 10) fail($sformatf("write of unlisted address %03h returned no pslverr", addr));
+      if (bad < 10) fail($sformatf("write of unlisted address %04h returned no pslverr", addr));
       bad++;
     end
   end
   u_apb.pprot = 3'b000;
-  reg_write(12'h024, 32'hFFFF_FFFF, 1'b1, 4'h0);
-  reg_write(12'hC00, 32'hFFFF_FFFF, 1'b1, 4'h0);
-  reg_write(12'hFFC, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(13'h0024, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(13'h0400, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(13'h07FC, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(13'h1C00, 32'hFFFF_FFFF, 1'b1, 4'h0);
+  reg_write(13'h1FFC, 32'hFFFF_FFFF, 1'b1, 4'h0);
   foreach (table_rows[i]) begin
     if (table_rows[i].access == ACC_RO) reg_write(table_rows[i].addr, ~table_rows[i].reset, 1'b1, 4'h0);
   end
-  reg_write(A_COUNTER + 12'(4 * C_RESTARTS), 32'h0, 1'b1, 4'h0);
+  reg_write(A_COUNTER + addr_t'(4 * C_RESTARTS), 32'h0, 1'b1, 4'h0);
   reg_write(A_LOG, 32'h0, 1'b1, 4'h0);
-  reg_write(A_ACT_WEIGHT + 12'(4 * 200), 32'h0, 1'b1, 4'h0);
+  reg_write(set_word_addr(200, 1'b1), 32'h0, 1'b1, 4'h0);
+  reg_write(set_word_addr(IDX_W2 + 100, 1'b1), 32'h0, 1'b1, 4'h0);
+  reg_write(A_ACT_W_SHIFT + addr_t'(40), 32'h0, 1'b1, 4'h0);
   reg_write(A_SH_W_CRC, 32'h0, 1'b1, 4'h0);
   probe_snapshot_compare(saved, "after writes to unlisted and read-only addresses", none);
 
@@ -226,13 +231,16 @@ task automatic test_probe_apb_sweep();
   reg_check(A_LOG_STATUS, 32'h0, "LOG_STATUS after LOG_CLEAR with the strobe of byte 0");
 
   // paddr[1:0] is ignored on writes as well
-  reg_write(A_SH_RC_T7 | 12'h3, 32'h0000_0123);
+  reg_write(A_SH_RC_T7 | addr_t'('h3), 32'h0000_0123);
   reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 written at address 057");
-  reg_write(A_IRQ_MASK | 12'h1, 32'h0000_0055);
-  reg_check(A_IRQ_MASK | 12'h2, 32'h0000_0055, "IRQ_MASK written at 185, read at 186");
-  reg_write(A_SH_WEIGHT + 12'(4 * 31) + 12'h2, 32'h0102_0304);
-  reg_check(A_SH_WEIGHT + 12'(4 * 31), 32'h0102_0304, "SH_WEIGHT[31] written at an unaligned address");
-  reg_write(A_SH_WEIGHT + 12'(4 * 31), default_weight_word(31));
+  reg_write(A_IRQ_MASK | addr_t'('h1), 32'h0000_0055);
+  reg_check(A_IRQ_MASK | addr_t'('h2), 32'h0000_0055, "IRQ_MASK written at 185, read at 186");
+  reg_write(set_word_addr(31) + addr_t'(2), 32'h0102_0304);
+  reg_check(set_word_addr(31), 32'h0102_0304, "SH_W1[31] written at an unaligned address");
+  reg_write(set_word_addr(31), default_set_word(31));
+  reg_write(set_word_addr(IDX_W2 + 127) + addr_t'(3), 32'h0102_0304);
+  reg_check(set_word_addr(IDX_W2 + 127), 32'h0102_0304, "SH_W2[127] written at an unaligned address");
+  reg_write(set_word_addr(IDX_W2 + 127), default_set_word(IDX_W2 + 127));
   reg_write(A_IRQ_MASK, 32'h7);
   reg_write(A_SH_RC_T7, 32'h0000_07D0);
 
@@ -421,7 +429,7 @@ endtask
 // no effect. A swap exchanges the banks, so the shadow registers then read
 // the set that was active, while the shadow configuration is copied and
 // kept.
-task automatic probe_header_meets_write(input frame_c f, input bit [11:0] addr, input bit [31:0] data,
+task automatic probe_header_meets_write(input frame_c f, input addr_t addr, input bit [31:0] data,
                                         input string what);
   bit     err;
   longint write_edge;
@@ -442,9 +450,9 @@ task automatic probe_header_meets_write(input frame_c f, input bit [11:0] addr, 
 endtask
 
 task automatic test_probe_swap_meet();
-  bit [31:0] set_default[260];
-  bit [31:0] set_a[260];
-  bit [31:0] set_b[260];
+  wset_t     set_default;
+  wset_t     set_a;
+  wset_t     set_b;
   bit [31:0] value;
   frame_c    f;
   int        polls;
@@ -476,7 +484,8 @@ task automatic test_probe_swap_meet();
   reg_check(A_ACT_W_SET_ID, 32'h0, "ACT_W_SET_ID after a header in the cycle of the request");
   reg_check(A_ACT_CODING, 32'h1, "ACT_CODING after a header in the cycle of the request");
   reg_write(A_SH_RC_T7, 32'h0000_0111, 1'b1);
-  reg_write(A_SH_WEIGHT + 12'(4 * 40), 32'h0, 1'b1);
+  reg_write(set_word_addr(40), 32'h0, 1'b1);
+  reg_write(set_word_addr(IDX_W2 + 40), 32'h0, 1'b1);
   u_source.send_rows(f, 0, 31);
   u_source.send_trailer(f);
 
@@ -503,15 +512,11 @@ task automatic test_probe_swap_meet();
   reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd32, "ACT_ROI after the swap");
   reg_check(A_SH_CODING, 32'h2, "SH_CODING kept by the swap");
   reg_check(A_SH_RC_T7, 32'h0000_07CF, "SH_RC_T7 kept by the swap");
-  reg_check(A_SH_W_SET_ID, set_default[259], "SH_W_SET_ID, the set that was active");
-  reg_check(A_SH_W_SHIFT0, set_default[256], "SH_W_SHIFT0, the set that was active");
-  reg_check(A_SH_W_SHIFT1, set_default[257], "SH_W_SHIFT1, the set that was active");
-  reg_check(A_SH_W_DEC_SHIFT, set_default[258], "SH_W_DEC_SHIFT, the set that was active");
-  for (int j = 0; j < WEIGHT_WORDS; j += 17) begin
-    reg_check(A_SH_WEIGHT + 12'(4 * j), set_default[j], $sformatf("SH_WEIGHT[%0d], the set that was active", j));
-    reg_check(A_ACT_WEIGHT + 12'(4 * j), set_a[j], $sformatf("ACT_WEIGHT[%0d] of set A", j));
+  for (int n = 0; n < SET_WORDS; n += (n < IDX_SHIFT) ? 17 : 1) begin
+    reg_check(set_word_addr(n), set_default[n], {set_word_name(n), ", the set that was active"});
+    reg_check(set_word_addr(n, 1'b1), set_a[n], {set_word_name(n, 1'b1), " of set A"});
   end
-  wait_cycles(600);
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, set_crc(set_default), "SH_W_CRC, the set that was active");
   reg_check(A_ACT_W_CRC, set_crc(set_a), "ACT_W_CRC of set A");
 
@@ -540,7 +545,8 @@ task automatic test_probe_swap_meet();
   reg_check(A_STATUS, 32'h1, "STATUS after frame 4", 32'hF);
   reg_check(A_COMMAND, 32'h0, "COMMAND after frame 4");
   check_active_set(set_b, "set B");
-  reg_check(A_SH_W_SHIFT0, set_a[256], "SH_W_SHIFT0 holds set A again");
+  reg_check(A_SH_W_SHIFT, set_a[IDX_SHIFT], "SH_W_SHIFT[0] holds set A again");
+  reg_check(A_SH_W_SET_ID, set_a[IDX_SET_ID], "SH_W_SET_ID holds set A again");
   report_stats();
   latent_report();
   check_clean_run(5);
@@ -578,7 +584,7 @@ endtask
 // exactly four frames, never more.
 task automatic test_probe_bank_count();
   frame_c    f[6];
-  bit [31:0] set_default[260];
+  wset_t     set_default;
   bit [31:0] value;
   bit [31:0] last;
   int        base_headers;
@@ -617,7 +623,7 @@ task automatic test_probe_bank_count();
       u_source.send_frame(f[5]);
     end
   join_none
-  wait_cycles(600);
+  wait_cycles(1400);
   reg_read(A_BANK_COUNT, value);
   $display("BANK_COUNT %08h with %0d headers accepted since the stall, source jobs %0d of %0d",
            value, headers_accepted - base_headers, u_source.jobs_done, u_source.jobs_submitted);
@@ -956,8 +962,8 @@ task automatic probe_wait_banks_free();
 endtask
 
 task automatic test_probe_weight_repair();
-  bit [31:0]   set_x[260];
-  bit [31:0]   set_y[260];
+  wset_t       set_x;
+  wset_t       set_y;
   bit [31:0]   flipped;
   frame_note_t note;
   int          bank_x;
@@ -989,7 +995,7 @@ task automatic test_probe_weight_repair();
   check_value("weight upsets deposited", weight_upsets, 1);
   reg_read(A_STATUS, value);
   check_value("STATUS bank error bits after the flip", value[5:4], 2'b01 << bank_x);
-  reg_check(A_ACT_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), flipped, "ACT_WEIGHT holding the flip");
+  reg_check(set_word_addr(WEIGHT_UPSET_WORD, 1'b1), flipped, "ACT_W1 word holding the flip");
   counter_check(C_TMR_CORRECTIONS, 1);
   log_count_check(1);
   log_check(0, LOG_REG_PARITY, 0, 0);
@@ -1011,12 +1017,12 @@ task automatic test_probe_weight_repair();
   probe_wait_banks_free();
   reg_read(A_STATUS, value);
   check_value("STATUS bank error bits with the flagged bank in the shadow", value[5:4], 2'b01 << bank_x);
-  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), flipped, "SH_WEIGHT holding the flip");
+  reg_check(set_word_addr(WEIGHT_UPSET_WORD), flipped, "SH_W1 word holding the flip");
 
   // a second flip makes the parity good again: still in error, not reported
   -> weight_upset;
   wait_cycles(20);
-  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], "SH_WEIGHT after the second flip");
+  reg_check(set_word_addr(WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], "SH_W1 word after the second flip");
   reg_read(A_STATUS, value);
   check_value("STATUS bank error bits after a second flip restored the parity", value[5:4], 2'b01 << bank_x);
   counter_check(C_TMR_CORRECTIONS, 1);
@@ -1033,19 +1039,19 @@ task automatic test_probe_weight_repair();
   check_value("STATUS bank error bits after the third flip", value[5:4], 2'b01 << bank_x);
 
   // the word without the byte's strobe leaves the error, the byte clears it
-  reg_write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], 1'b0, 4'b1101);
+  reg_write(set_word_addr(WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], 1'b0, 4'b1101);
   wait_cycles(5);
   reg_read(A_STATUS, value);
   check_value("STATUS bank error bits after a write without the byte's strobe", value[5:4], 2'b01 << bank_x);
-  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), flipped, "SH_WEIGHT after a write without the byte's strobe");
-  reg_write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], 1'b0,
+  reg_check(set_word_addr(WEIGHT_UPSET_WORD), flipped, "SH_W1 word after a write without the byte's strobe");
+  reg_write(set_word_addr(WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], 1'b0,
             4'(1) << WEIGHT_UPSET_BYTE);
   pm_weight_word(8'h21, WEIGHT_UPSET_WORD, set_x[WEIGHT_UPSET_WORD]);
   wait_cycles(5);
   reg_read(A_STATUS, value);
   check_value("STATUS bank error bits after the byte was written", value[5:4], 0);
-  reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], "SH_WEIGHT after the repair");
-  wait_cycles(600);
+  reg_check(set_word_addr(WEIGHT_UPSET_WORD), set_x[WEIGHT_UPSET_WORD], "SH_W1 word after the repair");
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, set_crc(set_x), "SH_W_CRC of the repaired set X");
   counter_check(C_TMR_CORRECTIONS, 2);
 
@@ -1080,7 +1086,7 @@ task automatic test_probe_weight_repair();
     fork
       begin
         wait_cycles(3);
-        u_apb.write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD], err,
+        u_apb.write(set_word_addr(WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD], err,
                     4'(1) << WEIGHT_UPSET_BYTE);
         write_edge = u_apb.done_cycle;
       end
@@ -1099,12 +1105,12 @@ task automatic test_probe_weight_repair();
     if (k > 0) begin
       check_value($sformatf("STATUS bank error bits after a byte write %0d cycles after the flip", k),
                   value[5:4], 0);
-      reg_check(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD],
-                $sformatf("SH_WEIGHT after a byte write %0d cycles after the flip", k));
+      reg_check(set_word_addr(WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD],
+                $sformatf("SH_W1 word after a byte write %0d cycles after the flip", k));
     end else begin
       check_value("STATUS bank error bits after a flip that follows the byte write", value[5:4],
                   2'b01 << weight_upset_bank);
-      reg_write(A_SH_WEIGHT + 12'(4 * WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD], 1'b0,
+      reg_write(set_word_addr(WEIGHT_UPSET_WORD), set_y[WEIGHT_UPSET_WORD], 1'b0,
                 4'(1) << WEIGHT_UPSET_BYTE);
       wait_cycles(5);
       reg_read(A_STATUS, value);
@@ -1291,10 +1297,10 @@ endtask
 task automatic test_probe_restart_reset_state();
   reg_desc_t   table_rows[$];
   probe_word_t saved[$];
-  bit [11:0]   skip[$];
-  bit [31:0]   set_a[260];
-  bit [31:0]   set_b[260];
-  bit [31:0]   set_default[260];
+  addr_t       skip[$];
+  wset_t       set_a;
+  wset_t       set_b;
+  wset_t       set_default;
   bit [31:0]   value;
   bit [31:0]   occupancy;
   bit [31:0]   read_value;
@@ -1345,7 +1351,7 @@ task automatic test_probe_restart_reset_state();
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 2, 64, 64));
   polls = 0;
   do begin
-    reg_read(A_COUNTER + 12'(4 * C_FRAMES_OUT), value);
+    reg_read(A_COUNTER + addr_t'(4 * C_FRAMES_OUT), value);
     polls++;
   end while (value != 3 && polls < 5000);
   check_value("FRAMES_OUT with frame 2 coded behind the held link", value, 3);
@@ -1362,7 +1368,7 @@ task automatic test_probe_restart_reset_state();
   reg_write(A_COMMAND, 32'h1);
   wait_restart_done();
   reg_check(A_STATUS, occupancy, "STATUS after the restart, output buffer kept");
-  skip = '{A_IRQ_STATUS, A_LOG_STATUS, A_LOG + 12'h8, A_LOG + 12'hC, A_COUNTER + 12'(4 * C_RESTARTS)};
+  skip = '{A_IRQ_STATUS, A_LOG_STATUS, A_LOG + addr_t'('h8), A_LOG + addr_t'('hC), A_COUNTER + addr_t'(4 * C_RESTARTS)};
   probe_snapshot_compare(saved, "after a restart", skip);
   reg_check(A_IRQ_STATUS, 32'h21, "IRQ_STATUS after the restart");
   counter_check(C_RESTARTS, 1);
@@ -1442,12 +1448,10 @@ task automatic test_probe_restart_reset_state();
     if (n inside {C_IDLE_WORDS, C_IN_STALL_CYCLES, C_OUT_STALL_CYCLES}) continue;
     counter_check(n, 0);
   end
-  for (int n = 0; n < 2 * LOG_ENTRIES; n++) reg_check(A_LOG + 12'(4 * n), 32'h0, $sformatf("LOG word %0d after rst_n", n));
-  for (int j = 0; j < WEIGHT_WORDS; j++) begin
-    reg_check(A_SH_WEIGHT + 12'(4 * j), set_default[j], $sformatf("SH_WEIGHT[%0d] after rst_n", j));
-    reg_check(A_ACT_WEIGHT + 12'(4 * j), set_default[j], $sformatf("ACT_WEIGHT[%0d] after rst_n", j));
-  end
-  wait_cycles(600);
+  for (int n = 0; n < 2 * LOG_ENTRIES; n++) reg_check(A_LOG + addr_t'(4 * n), 32'h0, $sformatf("LOG word %0d after rst_n", n));
+  bank_check(set_default, 1'b0, "after rst_n");
+  bank_check(set_default, 1'b1, "after rst_n");
+  wait_cycles(1400);
   reg_check(A_SH_W_CRC, set_crc(set_default), "SH_W_CRC after rst_n");
   reg_check(A_ACT_W_CRC, set_crc(set_default), "ACT_W_CRC after rst_n");
   check(irq === 1'b0, "irq high after rst_n");
@@ -1488,7 +1492,7 @@ task automatic test_probe_flush_occupancy();
   send_workload(PM_WL_BEAMLINE, 0, 2, 32, 32);
   waited = 0;
   do begin
-    reg_read(A_COUNTER + 12'(4 * C_FRAMES_OUT), value);
+    reg_read(A_COUNTER + addr_t'(4 * C_FRAMES_OUT), value);
     waited++;
   end while (value != 2 && waited < 5000);
   check_value("FRAMES_OUT with the flush timeout off", value, 2);

@@ -175,7 +175,7 @@ endfunction
 // count.
 task automatic test_probe_reset_values();
   reg_desc_t table_rows[$];
-  bit [31:0] set_default[260];
+  wset_t     set_default;
   bit [31:0] read_value;
   bit        read_err;
   bit        read_done;
@@ -224,11 +224,9 @@ task automatic test_probe_reset_values();
   end
   live_counter_check(C_IDLE_WORDS);
   for (int n = 0; n < 2 * LOG_ENTRIES; n++)
-    reg_check(A_LOG + 12'(4 * n), 32'h0, $sformatf("LOG word %0d after reset", n));
-  for (int j = 0; j < WEIGHT_WORDS; j++) begin
-    reg_check(A_SH_WEIGHT + 12'(4 * j), set_default[j], $sformatf("SH_WEIGHT[%0d] after reset", j));
-    reg_check(A_ACT_WEIGHT + 12'(4 * j), set_default[j], $sformatf("ACT_WEIGHT[%0d] after reset", j));
-  end
+    reg_check(A_LOG + addr_t'(4 * n), 32'h0, $sformatf("LOG word %0d after reset", n));
+  bank_check(set_default, 1'b0, "after reset");
+  bank_check(set_default, 1'b1, "after reset");
   reg_check(A_SH_W_CRC, set_crc(set_default), "SH_W_CRC after reset");
   reg_check(A_ACT_W_CRC, set_crc(set_default), "ACT_W_CRC after reset");
   check(irq === 1'b0, "irq high after reset");

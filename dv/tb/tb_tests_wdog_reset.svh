@@ -7,7 +7,7 @@
 // full-ROI frame takes at least 8,192 cycles at the input.
 localparam int WRESET_LIMIT     = 32'h0001_0000;
 localparam int WRESET_FLUSH     = 32'h0000_0800;
-localparam int WRESET_BOUND     = 700;
+localparam int WRESET_BOUND     = 900;
 localparam int WRESET_ROI       = 256;
 localparam int WRESET_REFRESH   = WRESET_ROI / 8;
 localparam int WRESET_FRAME     = 8192;
