@@ -136,8 +136,19 @@ err_single_corrected           single errors change no output word
 err_ob_double                  output-buffer double error, packet lost
 reset_mid_frame                ``rst_n`` under traffic, ports open on time
 restart_mid_frame              software restart under traffic, aborted frame
-registers                      reset values and access types of every register
-                               and the software register header against the map
+registers, registers_rh0,      reset values and access types of every register
+registers_lite_rh0             of the 8 KB map, both weight banks word for word,
+                               unmapped words (among them 0x0400 to 0x07FC and
+                               0x1C00 to 0x1FFC), and the software register
+                               header against the map
+reg_first_access,              on each of the four builds, one APB transfer
+reg_first_access_rh0,          started in the first cycle after each of five
+reg_first_access_lite,         resets (power-up, idle, under traffic, link
+reg_first_access_lite_rh0      held, write held through reset) completes at
+                               edge 4 and no earlier: VERSION of the build,
+                               reads of unmapped words with pslverr and 0, a
+                               shadow W2 write; every reset value, both banks
+                               and their CRCs, stream exact afterwards
 swap_lock                      swap in a frame's last cycle, refused shadow
                                write under held backpressure
 counters_irq                   counters and alarm driven by their events
@@ -168,6 +179,19 @@ latent_swap_upset              swap in a frame's last cycle with an upset in
                                without it, LATENT blocks on both sides
 latent_degraded                LATENT blocks in slices above level 0, bound
                                max(E, 2^(L-1)) on every pixel
+hidden_clip_weights            a 652-word set with changed s1, s2, s3 and W2
+                               entries written over APB, eight full-ROI frames
+                               at E = 2: stream, reference and bound exact,
+                               LATENT blocks per frame and hidden values
+                               clipped by the ReLU or at 255 counted by the
+                               model and printed
+hidden_swap_last_cycle         two swaps, each requested in a frame's last
+                               cycle with an upset in one copy of the shadow
+                               bank, to two different sets written in all 652
+                               words: the frame in flight finishes on the old
+                               set, every kind of shadow write to the old bank
+                               refused while its count is not zero, stream
+                               identical to the run without the upsets
 upset_campaign_0 to _3         1,000 single upsets in four shares of 250,
                                section 8
 upset_unprotected              50 upsets in unprotected pipeline registers,
@@ -189,10 +213,10 @@ wdog_reset_recovery            no register write after reset, 36 full-ROI
                                frames, the end record of a frame turned into
                                a missing slice: one expiry after WDOG_LIMIT
                                (65,536) to 65,544 counted cycles of the
-                               stall, restart, next header within 1,400
+                               stall, restart, next header within 1,800
                                cycles, every frame exact from the restart
                                and from the refresh period plus one frame
-                               after the upset on, no legal stall above 700
+                               after the upset on, no legal stall above 900
 wdog_reset_pausing_link        the same upset with the link ready in 75 % of
                                cycles at random: expiry after WDOG_LIMIT
                                cycles with the link ready, frames exact from
@@ -204,11 +228,11 @@ wdog_reset_link_held           no register write after reset, the link held
 wdog_reset_noise_link          no register write after reset, three noise
                                frames coded all INTRA with the link ready in
                                half the cycles: no expiry, no restart, every
-                               frame exact, no counted stall above 700
+                               frame exact, no counted stall above 900
 cf_timer_zero                  design review finding 37 at 128 x 128 with
                                the link held: the three admission timer
                                copies set to 0 one cycle after an admission.
-                               The coder FIFO never holds more than 8
+                               The coder FIFO never holds more than 10
                                records, each refused record is counted and
                                logged, and every frame from the refresh
                                period plus one frame on decodes exactly
@@ -237,8 +261,8 @@ err_cf_double_rh0              of a frame, among them the last of a slice and
                                their rows refreshed in the next frame
 err_cf_single                  corrected coder FIFO word, packets identical to
                                a run without it
-err_cf_double_bound            double error on an 8 x 64 ROI with the coder
-                               FIFO held full behind the link: at most eight
+err_cf_double_bound            double error on an 8 x 80 ROI with the coder
+                               FIFO held full behind the link: at most ten
                                records between the block and its report, row
                                refreshed in the next frame
 err_cf_double_small_roi        the same on 24 x 16 and 8 x 8 ROIs, row
@@ -317,8 +341,9 @@ probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
                                saturation count
 probe_apb_sweep,               every word address read with random
 probe_apb_sweep_rh0,           ``paddr[1:0]`` and ``pprot``: listed addresses
-probe_apb_sweep_lite           answer, all others (0xC00 to 0xFFC included)
-                               return pslverr and 0; writes to unlisted and
+probe_apb_sweep_lite           answer, all others (0x0400 to 0x07FC and
+                               0x1C00 to 0x1FFC included) return pslverr and
+                               0; writes to unlisted and
                                read-only addresses, also without strobes,
                                change nothing; W1C and W1S need bit 0 and its
                                strobe; reads have no side effect; SH_ROI

@@ -324,6 +324,31 @@ TOP_TESTS                               += smoke_lite_rh0
 smoke_lite_rh0.params                   := LATENT=0 RAD_HARD=0
 smoke_lite_rh0.timeout                  := 120
 
+# The register map on the two remaining builds, and the first APB access
+# after each of five resets on all four
+TOP_TESTS                               += registers_rh0
+registers_rh0.params                    := RAD_HARD=0
+registers_rh0.timeout                   := 120
+
+TOP_TESTS                               += registers_lite_rh0
+registers_lite_rh0.params               := LATENT=0 RAD_HARD=0
+registers_lite_rh0.timeout              := 120
+
+TOP_TESTS                               += reg_first_access
+reg_first_access.timeout                := 180
+
+TOP_TESTS                               += reg_first_access_rh0
+reg_first_access_rh0.params             := RAD_HARD=0
+reg_first_access_rh0.timeout            := 180
+
+TOP_TESTS                               += reg_first_access_lite
+reg_first_access_lite.params            := LATENT=0
+reg_first_access_lite.timeout           := 180
+
+TOP_TESTS                               += reg_first_access_lite_rh0
+reg_first_access_lite_rh0.params        := LATENT=0 RAD_HARD=0
+reg_first_access_lite_rh0.timeout       := 180
+
 # -----------------------------------------------------------------------------
 # LATENT tests
 # -----------------------------------------------------------------------------
@@ -350,6 +375,14 @@ latent_swap_upset.timeout               := 300
 
 TOP_TESTS                               += latent_degraded
 latent_degraded.timeout                 := 600
+
+# Hidden-layer sets written over APB: ReLU clipping at full ROI, and two
+# swaps in a frame's last cycle with shadow upsets
+TOP_TESTS                               += hidden_clip_weights
+hidden_clip_weights.timeout             := 600
+
+TOP_TESTS                               += hidden_swap_last_cycle
+hidden_swap_last_cycle.timeout          := 600
 
 # Weight banks with parity in place of voting
 TOP_TESTS                               += latent_custom_weights_rh0
@@ -469,7 +502,7 @@ TOP_TESTS                               += err_cf_double_rh0
 err_cf_double_rh0.params                := RAD_HARD=0
 err_cf_double_rh0.timeout               := 120
 
-# the eight-record bound between a coder FIFO error and its report
+# the ten-record bound between a coder FIFO error and its report
 TOP_TESTS                               += err_cf_double_bound
 err_cf_double_bound.timeout             := 180
 

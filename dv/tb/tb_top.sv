@@ -760,6 +760,7 @@ module tb_top
   `include "tb_tests_reset.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_latent.svh"
+  `include "tb_tests_hidden.svh"
 `ifndef PAG_NETLIST
   `include "tb_tests_upset.svh"
   `include "tb_tests_upset_hang.svh"
@@ -818,6 +819,7 @@ module tb_top
       default: begin
         bit found;
         run_tests_latent(found);
+        if (!found) run_tests_hidden(found);
 `ifndef PAG_NETLIST
         if (!found) run_tests_upset(found);
         if (!found) run_tests_upset_hang(found);
