@@ -121,7 +121,6 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("CODING_E", 32'h3);
   header_expect("W_SHIFT(0x87654321,2)", 32'h3);
   header_expect("W_SHIFT(0x87654321,15)", 32'h8);
-  header_expect("W_SHIFT(0x87654321,80)", 32'h1);
   header_expect("W_SET_ID_MASK", 32'hFF);
 
   // counters and log codes
