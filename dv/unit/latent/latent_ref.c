@@ -1,128 +1,196 @@
 // ============================================================================
-// latent_ref.c : LATENT arithmetic of the reference model for tb_latent
+// latent_ref.c : network arithmetic for the pag_enc and pag_dec bench
 // ============================================================================
 
+#include <math.h>
 #include <string.h>
 
-#include "../../model/pag_model_int.h"
+#define HIDDEN  32
+#define LATENTS 16
+#define PIXELS  64
 
-static pmi_weights bank[2];
-static pmi_weights default_set;
-static int         default_ready;
+// ----------------------------------------------------------------------------
+// Corner flags of the last block
+// ----------------------------------------------------------------------------
+enum {
+  LC_ENC_CLAMP_LOW,
+  LC_ENC_CLAMP_HIGH,
+  LC_DEC_CLAMP_LOW,
+  LC_DEC_CLAMP_HIGH,
+  LC_LATENT_MIN,
+  LC_LATENT_MAX,
+  LC_RESIDUAL_SAT_LOW,
+  LC_RESIDUAL_SAT_HIGH,
+  LC_HALF_ENC_HIDDEN_POS,
+  LC_HALF_ENC_HIDDEN_NEG,
+  LC_HALF_LATENT_POS,
+  LC_HALF_LATENT_NEG,
+  LC_HALF_DEC_HIDDEN_POS,
+  LC_HALF_DEC_HIDDEN_NEG,
+  LC_HALF_RESIDUAL_POS,
+  LC_HALF_RESIDUAL_NEG,
+  LC_S1_ZERO,
+  LC_S1_MAX,
+  LC_S2_ZERO,
+  LC_S2_MAX,
+  LC_S3_ZERO,
+  LC_S3_MAX,
+  LC_T_ZERO,
+  LC_T_MAX,
+  LC_REC_CLAMP_LOW,
+  LC_REC_CLAMP_HIGH,
+  LC_BOUND_MET,
+  LC_BOUND_MISSED,
+  LC_COUNT
+};
 
-static int cur[64];
-static int refv[64];
-static int latent[16];
-static int error[64];
-static int rec[64];
-static int sum_enc[16];
-static int sum_dec[64];
+typedef struct {
+  int w1[HIDDEN][PIXELS];
+  int w2[LATENTS][HIDDEN];
+  int s1[HIDDEN];
+  int s2[LATENTS];
+  int s3[HIDDEN];
+  int t;
+} weight_set;
+
+static weight_set bank[2];
+
+static int cur[PIXELS];
+static int refv[PIXELS];
+static int hidden[HIDDEN];
+static int latent[LATENTS];
+static int dec_hidden[HIDDEN];
+static int residual[PIXELS];
+static int rec[PIXELS];
+static int flags[LC_COUNT];
 
 // ----------------------------------------------------------------------------
 // Weight banks
 // ----------------------------------------------------------------------------
-void lat_ref_weight(int b, int k, int i, int w) {
-  bank[b & 1].w[k & 15][i & 63] = (int8_t)w;
-}
+void lat_w1(int b, int j, int p, int w) { bank[b & 1].w1[j & 31][p & 63] = w; }
+void lat_w2(int b, int k, int j, int w) { bank[b & 1].w2[k & 15][j & 31] = w; }
+void lat_s1(int b, int j, int s) { bank[b & 1].s1[j & 31] = s & 15; }
+void lat_s2(int b, int k, int s) { bank[b & 1].s2[k & 15] = s & 15; }
+void lat_s3(int b, int j, int s) { bank[b & 1].s3[j & 31] = s & 15; }
+void lat_t(int b, int t) { bank[b & 1].t = t & 15; }
 
-void lat_ref_shift(int b, int k, int s) {
-  bank[b & 1].s[k & 15] = (uint8_t)(s & 15);
-}
+// 8 x 8 DCT-II basis function k of the zigzag scan, scaled by 512 and
+// rounded half away from zero
+int lat_dct(int k, int p) {
+  const double pi = 3.14159265358979323846;
+  int          v  = 0;
+  int          u  = 0;
+  int          n  = 0;
+  double       f;
+  double       s;
 
-void lat_ref_dec_shift(int b, int t) {
-  bank[b & 1].t = (uint8_t)(t & 15);
-}
-
-static const pmi_weights* defaults(void) {
-  if (!default_ready) {
-    memset(&default_set, 0, sizeof default_set);
-    pmi_weights_default(&default_set);
-    default_ready = 1;
+  for (int diagonal = 0; diagonal < 15 && n <= k; diagonal++) {
+    for (int i = 0; i <= diagonal && n <= k; i++) {
+      int a = (diagonal % 2) ? i : diagonal - i;
+      int b = diagonal - a;
+      if (a > 7 || b > 7) continue;
+      v = a;
+      u = b;
+      n++;
+    }
   }
-  return &default_set;
-}
-
-void lat_ref_default(int b) {
-  bank[b & 1] = *defaults();
-}
-
-int lat_ref_default_weight(int k, int i) {
-  return defaults()->w[k & 15][i & 63];
-}
-
-int lat_ref_default_shift(int k) {
-  return defaults()->s[k & 15];
-}
-
-int lat_ref_default_dec_shift(void) {
-  return defaults()->t;
+  f = (v ? 0.5 : sqrt(0.125)) * (u ? 0.5 : sqrt(0.125)) * cos((2 * (p / 8) + 1) * v * pi / 16) *
+      cos((2 * (p % 8) + 1) * u * pi / 16);
+  s = 512.0 * f;
+  return s >= 0 ? (int)(s + 0.5) : -(int)(-s + 0.5);
 }
 
 // ----------------------------------------------------------------------------
-// One block
+// Arithmetic
 // ----------------------------------------------------------------------------
-void lat_ref_pixel(int i, int x, int r) {
-  cur[i & 63]  = x;
-  refv[i & 63] = r;
+static long long floor_shift(long long a, int s) {
+  long long step = 1LL << s;
+  return a >= 0 ? a / step : -((-a + step - 1) / step);
 }
 
-// Returns 1 when the reconstruction is within the bound at every pixel. The
-// reconstruction is the model's own receiver rebuild of a LATENT block.
-int lat_ref_block(int b, int bound) {
-  const pmi_weights* w = &bank[b & 1];
-  int                d[64];
-  uint16_t           ref16[64];
-  pmi_block          blk;
-  int                ok = 1;
+// rnd(a, s), noting an exact half at the stage's flags
+static long long rnd(long long a, int s, int half_pos, int half_neg) {
+  if (s == 0) return a;
+  if ((a - floor_shift(a, s) * (1LL << s)) == (1LL << (s - 1))) flags[a > 0 ? half_pos : half_neg]++;
+  return floor_shift(a + (1LL << (s - 1)), s);
+}
 
-  for (int i = 0; i < 64; i++) {
-    d[i]     = cur[i] - refv[i];
-    ref16[i] = (uint16_t)refv[i];
+static int limit(long long v, int low, int high, int flag_low, int flag_high) {
+  if (v < low) {
+    if (flag_low >= 0) flags[flag_low]++;
+    return low;
   }
-  pmi_latents(d, w, latent);
-  pmi_latent_error(latent, w, error);
+  if (v > high) {
+    if (flag_high >= 0) flags[flag_high]++;
+    return high;
+  }
+  return (int)v;
+}
 
-  memset(&blk, 0, sizeof blk);
-  blk.mode = PM_MODE_LATENT;
-  for (int k = 0; k < 16; k++) blk.val[k] = (int16_t)latent[k];
-  pmi_block_rebuild(&blk, ref16, 0, w);
-  for (int i = 0; i < 64; i++) {
-    int diff;
-    rec[i] = blk.rec[i];
-    diff   = rec[i] - cur[i];
-    if (diff > bound || diff < -bound) ok = 0;
+void lat_pixel(int p, int x, int r) {
+  cur[p & 63]  = x;
+  refv[p & 63] = r;
+}
+
+// Returns 1 when the reconstruction meets the bound at every pixel
+int lat_block(int b, int bound) {
+  const weight_set* w = &bank[b & 1];
+  int               d[PIXELS];
+  int               worst = 0;
+
+  memset(flags, 0, sizeof flags);
+  for (int p = 0; p < PIXELS; p++) d[p] = cur[p] - refv[p];
+
+  for (int j = 0; j < HIDDEN; j++) {
+    long long a = 0;
+    for (int p = 0; p < PIXELS; p++) a += (long long)w->w1[j][p] * d[p];
+    hidden[j] = limit(rnd(a, w->s1[j], LC_HALF_ENC_HIDDEN_POS, LC_HALF_ENC_HIDDEN_NEG), 0, 255,
+                      LC_ENC_CLAMP_LOW, LC_ENC_CLAMP_HIGH);
+    if (w->s1[j] == 0) flags[LC_S1_ZERO]++;
+    if (w->s1[j] == 15) flags[LC_S1_MAX]++;
   }
 
-  // sums before rounding, for the bench's coverage only
-  for (int k = 0; k < 16; k++) {
-    long a = 0;
-    for (int i = 0; i < 64; i++) a += (long)d[i] * w->w[k][i];
-    sum_enc[k] = (int)a;
+  for (int k = 0; k < LATENTS; k++) {
+    long long a = 0;
+    for (int j = 0; j < HIDDEN; j++) a += (long long)w->w2[k][j] * hidden[j];
+    latent[k] = limit(rnd(a, w->s2[k], LC_HALF_LATENT_POS, LC_HALF_LATENT_NEG), -128, 127, -1, -1);
+    if (latent[k] == -128) flags[LC_LATENT_MIN]++;
+    if (latent[k] == 127) flags[LC_LATENT_MAX]++;
+    if (w->s2[k] == 0) flags[LC_S2_ZERO]++;
+    if (w->s2[k] == 15) flags[LC_S2_MAX]++;
   }
-  for (int i = 0; i < 64; i++) {
-    long s = 0;
-    for (int k = 0; k < 16; k++) s += (long)latent[k] * w->w[k][i];
-    sum_dec[i] = (int)s;
+
+  for (int j = 0; j < HIDDEN; j++) {
+    long long a = 0;
+    for (int k = 0; k < LATENTS; k++) a += (long long)w->w2[k][j] * latent[k];
+    dec_hidden[j] = limit(rnd(a, w->s3[j], LC_HALF_DEC_HIDDEN_POS, LC_HALF_DEC_HIDDEN_NEG), 0, 255,
+                          LC_DEC_CLAMP_LOW, LC_DEC_CLAMP_HIGH);
+    if (w->s3[j] == 0) flags[LC_S3_ZERO]++;
+    if (w->s3[j] == 15) flags[LC_S3_MAX]++;
   }
-  return ok;
+
+  if (w->t == 0) flags[LC_T_ZERO]++;
+  if (w->t == 15) flags[LC_T_MAX]++;
+  for (int p = 0; p < PIXELS; p++) {
+    long long a = 0;
+    int       miss;
+    for (int j = 0; j < HIDDEN; j++) a += (long long)w->w1[j][p] * dec_hidden[j];
+    residual[p] = limit(rnd(a, w->t, LC_HALF_RESIDUAL_POS, LC_HALF_RESIDUAL_NEG), -1024, 1023,
+                        LC_RESIDUAL_SAT_LOW, LC_RESIDUAL_SAT_HIGH);
+    rec[p] = limit((long long)refv[p] + residual[p], 0, 767, LC_REC_CLAMP_LOW, LC_REC_CLAMP_HIGH);
+    miss   = rec[p] > cur[p] ? rec[p] - cur[p] : cur[p] - rec[p];
+    if (miss > worst) worst = miss;
+  }
+
+  if (worst == bound) flags[LC_BOUND_MET]++;
+  if (worst == bound + 1) flags[LC_BOUND_MISSED]++;
+  return worst <= bound;
 }
 
-int lat_ref_latent(int k) {
-  return latent[k & 15];
-}
-
-int lat_ref_error(int i) {
-  return error[i & 63];
-}
-
-int lat_ref_rec(int i) {
-  return rec[i & 63];
-}
-
-int lat_ref_enc_sum(int k) {
-  return sum_enc[k & 15];
-}
-
-int lat_ref_dec_sum(int i) {
-  return sum_dec[i & 63];
-}
+int lat_latent(int k) { return latent[k & 15]; }
+int lat_hidden(int j) { return hidden[j & 31]; }
+int lat_dec_hidden(int j) { return dec_hidden[j & 31]; }
+int lat_residual(int p) { return residual[p & 63]; }
+int lat_rec(int p) { return rec[p & 63]; }
+int lat_flag(int n) { return (n >= 0 && n < LC_COUNT) ? flags[n] : 0; }
+int lat_flag_count(void) { return LC_COUNT; }

@@ -1,6 +1,5 @@
 rtl/pag_pkg.sv
 -f rtl/common/pag_common.f
-rtl/wstore/pag_weights_pkg.sv
 -f rtl/enc/pag_enc.f
 -f rtl/dec/pag_dec.f
 rtl/enc/pag_enc_assert.sv
