@@ -13,6 +13,14 @@ localparam int UPSET_FLUSH         = 64;
 localparam int UPSET_READY_PERCENT = 80;
 localparam int UPSET_QUIET         = 200;  // quiet cycles past the flush timeout that end a run
 
+// Upsets of the weight slice registers, drawn on top of the total. Each must
+// veto LATENT for its block and is checked by the model, not against the
+// upset-free run.
+localparam int UPSET_SLICE_TOTAL   = 40;
+
+// Bits of one weight bank: W1, W2, 81 shifts of 4 bits and the set ID
+localparam int UPSET_BANK_BITS     = 512 * 32 + 128 * 32 + 81 * 4 + 8;
+
 // ----------------------------------------------------------------------------
 // Classes
 // ----------------------------------------------------------------------------
@@ -484,6 +492,120 @@ function automatic string upset_target(input int index);
 endfunction
 
 // ----------------------------------------------------------------------------
+// Weight slice registers
+// ----------------------------------------------------------------------------
+// The upset-free run records every block admission and every block's mode.
+// A slice upset strikes one admitted block, preferably one coded LATENT, at
+// the cycle in which its register serves that block.
+typedef struct {
+  longint at;
+  int     frame_number;
+  int     brow;
+  int     bcol;
+} upset_admission_t;
+
+typedef struct {
+  int kind;
+  int index;
+  int bit_index;
+  int block;
+} upset_slice_t;
+
+upset_admission_t upset_admissions[$];
+int               upset_block_mode[int];
+bit               upset_recording = 1'b0;
+upset_slice_t     upset_slice_plan[$];
+
+always @(posedge clk) begin
+  if (upset_recording && upset_running) begin
+    if (u_dut.seq_core_rec.valid === 1'b1 && u_dut.seq_core_rec.kind == pag_pkg::REC_BLOCK) begin
+      upset_admission_t a;
+      a.at           = cycle - upset_run_start;
+      a.frame_number = int'(u_dut.seq_core_desc[u_dut.seq_core_rec.tag].frame_number);
+      a.brow         = int'(u_dut.seq_core_rec.brow);
+      a.bcol         = int'(u_dut.seq_core_rec.bcol);
+      upset_admissions.push_back(a);
+    end
+    if (u_dut.mode_bcode_hdr_valid === 1'b1 && u_dut.mode_bcode_hdr.kind == pag_pkg::REC_BLOCK)
+      upset_block_mode[slice_block_key(int'(u_dut.seq_core_desc[u_dut.mode_bcode_hdr.tag].frame_number),
+                                       int'(u_dut.mode_bcode_hdr.brow), int'(u_dut.mode_bcode_hdr.bcol))] =
+          int'(u_dut.mode_bcode_hdr.mode);
+  end
+end
+
+// Registers in proportion to their bits, then a line or pair and a bit
+function automatic void draw_slice_upsets();
+  int candidates[$];
+  int total_bits;
+  upset_rng_state = upset_mix(64'(seed) ^ 64'h534C_4943_4500_0000);
+  foreach (upset_admissions[i]) begin
+    upset_admission_t a;
+    a = upset_admissions[i];
+    if (upset_block_mode.exists(slice_block_key(a.frame_number, a.brow, a.bcol)) &&
+        upset_block_mode[slice_block_key(a.frame_number, a.brow, a.bcol)] == int'(pag_pkg::MODE_LATENT))
+      candidates.push_back(i);
+  end
+  if (candidates.size() == 0) foreach (upset_admissions[i]) candidates.push_back(i);
+  total_bits = 0;
+  for (int k = 0; k < SLICE_KINDS; k++) total_bits += slice_width(k);
+  upset_slice_plan.delete();
+  for (int n = 0; n < UPSET_SLICE_TOTAL; n++) begin
+    upset_slice_t u;
+    int           offset;
+    offset = int'(upset_below(total_bits));
+    u.kind = 0;
+    while (offset >= slice_width(u.kind)) begin
+      offset -= slice_width(u.kind);
+      u.kind++;
+    end
+    u.bit_index = offset;
+    u.index     = int'(upset_below(8));
+    u.block     = candidates[int'(upset_below(candidates.size()))];
+    upset_slice_plan.push_back(u);
+  end
+  $display("slice upsets drawn on %0d blocks of %0d admitted, %s", candidates.size(), upset_admissions.size(),
+           candidates.size() < upset_admissions.size() ? "those coded LATENT" : "none coded LATENT, so any");
+endfunction
+
+// One slice upset in a run checked by the model. Returns an empty verdict
+// when the block was vetoed and everything else stayed exact.
+task automatic upset_slice_run(input int n, output string verdict, output bit decisive);
+  upset_slice_t     u;
+  upset_admission_t a;
+  longint           count;
+  bit [31:0]        entries;
+  bit [31:0]        word0;
+  int               detail;
+  u = upset_slice_plan[n];
+  a = upset_admissions[u.block];
+  slice_plan.delete();
+  slice_noted.delete();
+  slice_flips = 0;
+  slice_plan_add(a.frame_number, a.brow, a.bcol, u.kind, u.index);
+  slice_plan[0].bit_index = u.bit_index;
+  slice_watch = 1'b1;
+  upset_run(UPSET_NONE, -1);
+  slice_watch = 1'b0;
+
+  read_counter(pag_pkg::CNT_SLICE_PARITY, count);
+  reg_read(A_LOG_STATUS, entries);
+  reg_read(A_LOG, word0);
+  detail = a.brow | (a.bcol << 5) | ((u.kind <= SLICE_ENC_L2) ? (1 << 10) : (1 << 11));
+  decisive = model_stat(PM_STAT_VETOES_DECISIVE) > 0;
+  if (slice_flips != 1) verdict = "the flip was not made, no admission of the block was seen";
+  else if (pm_errors() != 0) verdict = $sformatf("%0d model mismatches, first: %s", pm_errors(), pm_error_text(0));
+  else if (pm_frames_decoded() != UPSET_FRAMES)
+    verdict = $sformatf("%0d frames decoded, expected %0d", pm_frames_decoded(), UPSET_FRAMES);
+  else if (model_stat(PM_STAT_VETOES_MET) != 1)
+    verdict = $sformatf("the model met %0d vetoed blocks, expected 1", model_stat(PM_STAT_VETOES_MET));
+  else if (count != 1) verdict = $sformatf("SLICE_PARITY is %0d, expected 1", count);
+  else if (entries[4:0] != 5'd1 || word0[31:24] != pag_pkg::LOG_SLICE_PARITY || word0[23:0] != 24'(detail))
+    verdict = $sformatf("log holds %0d entries, the first %08h, expected code %02h detail %06h", entries[4:0], word0,
+                        pag_pkg::LOG_SLICE_PARITY, detail);
+  else verdict = "";
+endtask
+
+// ----------------------------------------------------------------------------
 // upset_campaign_N
 // ----------------------------------------------------------------------------
 // Upsets +upset_first to +upset_first + +upset_count - 1 of the campaign.
@@ -521,9 +643,16 @@ task automatic test_upset_campaign();
   build_segments();
   for (int k = 0; k < UPSET_REQUIRED; k++)
     check(upset_class_bits[k] > 0, $sformatf("no site found for class %s", UPSET_CLASS_NAMES[k]));
+  check(upset_class_bits[UC_WEIGHTS] >= longint'(2 * 3 * UPSET_BANK_BITS),
+        $sformatf("the weight copies hold %0d bits, fewer than three copies of two banks of %0d",
+                  upset_class_bits[UC_WEIGHTS], UPSET_BANK_BITS));
 
   // upset-free run, checked by the model, and a replay that must match it
+  upset_admissions.delete();
+  upset_block_mode.delete();
+  upset_recording = 1'b1;
   upset_run(UPSET_NONE, -1);
+  upset_recording = 1'b0;
   check_frames_decoded(UPSET_FRAMES);
   check_value("model mismatches in the upset-free run", pm_errors(), 0);
   upset_golden_words  = upset_words;
@@ -549,7 +678,12 @@ task automatic test_upset_campaign();
     return;
   end
   draw_campaign(upset_first_beat, last_packet);
-  max_cycles = cycle + longint'(count + 2) * (golden_cycles + 1000);
+  if (upset_admissions.size() == 0) begin
+    fail("the upset-free run admitted no block");
+    return;
+  end
+  draw_slice_upsets();
+  max_cycles = cycle + longint'(count + 2 + UPSET_SLICE_TOTAL) * (golden_cycles + 1000);
 
   upset_run(UPSET_NONE, golden_cycles);
   difference = upset_difference();
@@ -628,6 +762,30 @@ task automatic test_upset_campaign();
            first, first + count - 1, count, unchanged, changed, allowed);
   if (changed > allowed)
     fail($sformatf("%0d upsets of %0d changed the output, more than the %0d allowed", changed, count, allowed));
+
+  // the share's slice upsets, each in a run checked by the model
+  begin
+    int slice_first;
+    int slice_last;
+    int slice_decisive;
+    slice_first    = first * UPSET_SLICE_TOTAL / UPSET_TOTAL;
+    slice_last     = (first + count) * UPSET_SLICE_TOTAL / UPSET_TOTAL;
+    slice_decisive = 0;
+    for (int n = slice_first; n < slice_last; n++) begin
+      string verdict;
+      bit    decisive;
+      upset_slice_run(n, verdict, decisive);
+      slice_decisive += int'(decisive);
+      if (verdict != "")
+        fail($sformatf("slice upset %0d: %s bit %0d, index %0d, frame %0d block (%0d, %0d): %s", n,
+                       SLICE_REGISTER_NAMES[upset_slice_plan[n].kind], upset_slice_plan[n].bit_index,
+                       upset_slice_plan[n].index, upset_admissions[upset_slice_plan[n].block].frame_number,
+                       upset_admissions[upset_slice_plan[n].block].brow,
+                       upset_admissions[upset_slice_plan[n].block].bcol, verdict));
+    end
+    $display("slice upsets %0d to %0d: %0d injected, %0d of them on blocks that LATENT would have won",
+             slice_first, slice_last - 1, slice_last - slice_first, slice_decisive);
+  end
 endtask
 
 // ----------------------------------------------------------------------------
@@ -653,26 +811,17 @@ localparam int SOFT_RUN_LIMIT = 40_000;
     return $bits(SIGNAL); \
   end
 
-// Registers of the MAC arrays, in the full build alone. Both branches
-// declare the same block, so that the calls elaborate in either build.
+// Output registers of the MAC arrays, in the full build alone. Their inner
+// pipeline registers are not named here, so that a change inside the arrays
+// leaves the list valid. Both branches declare the same block, so that the
+// calls elaborate in either build.
 if (LATENT) begin : g_soft_latent
   function automatic int target(input int index, input bit flip, input int bit_index, output string name);
     name = "";
     case (index)
-      `SOFT_TARGET(0, u_dut.g_latent.u_enc.diff_s1)
-      `SOFT_TARGET(1, u_dut.g_latent.u_enc.weight_s1)
-      `SOFT_TARGET(2, u_dut.g_latent.u_enc.shift_s1)
-      `SOFT_TARGET(3, u_dut.g_latent.u_enc.group_s2)
-      `SOFT_TARGET(4, u_dut.g_latent.u_enc.acc_s3)
-      `SOFT_TARGET(5, u_dut.g_latent.u_enc.shift_s3)
-      `SOFT_TARGET(6, u_dut.g_latent.u_enc.set_latent_q)
-      `SOFT_TARGET(7, u_dut.g_latent.u_dec.latent_q)
-      `SOFT_TARGET(8, u_dut.g_latent.u_dec.weight_s1)
-      `SOFT_TARGET(9, u_dut.g_latent.u_dec.shift_s1)
-      `SOFT_TARGET(10, u_dut.g_latent.u_dec.group_s2)
-      `SOFT_TARGET(11, u_dut.g_latent.u_dec.latent_s2)
-      `SOFT_TARGET(12, u_dut.g_latent.u_dec.sum_s3)
-      `SOFT_TARGET(13, u_dut.g_latent.u_dec.rec_s4)
+      `SOFT_TARGET(0, u_dut.g_latent.u_enc.enc_dec_pair)
+      `SOFT_TARGET(1, u_dut.g_latent.u_dec.dec_mode_result)
+      `SOFT_TARGET(2, u_dut.g_latent.u_dec.dec_mode_rec)
       default: return 0;
     endcase
   endfunction
@@ -692,7 +841,7 @@ end else begin : g_soft_latent
 end
 
 localparam int SOFT_CORE_TARGETS = 49;
-localparam int SOFT_TARGETS      = SOFT_CORE_TARGETS + (LATENT ? 14 : 0);
+localparam int SOFT_TARGETS      = SOFT_CORE_TARGETS + (LATENT ? 3 : 0);
 
 function automatic int soft_target(input int target, input bit flip, input int bit_index,
                                    output string name);

@@ -761,6 +761,7 @@ module tb_top
   `include "tb_tests_regs.svh"
   `include "tb_tests_latent.svh"
 `ifndef PAG_NETLIST
+  `include "tb_tests_slice.svh"
   `include "tb_tests_upset.svh"
   `include "tb_tests_upset_hang.svh"
   `include "tb_tests_wdog_reset.svh"
@@ -771,7 +772,6 @@ module tb_top
   `include "tb_tests_probe_stream.svh"
   `include "tb_tests_probe_regs.svh"
   `include "tb_tests_probe_release.svh"
-  `include "tb_tests_slice.svh"
 `endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
