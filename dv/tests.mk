@@ -126,12 +126,12 @@ mode_latent_rh0.params    := LATENT=1 RAD_HARD=0
 UNIT_TESTS                += latent
 latent.files              := dv/unit/latent/tb_latent.f
 latent.top                := tb_latent
-latent.c                  := dv/unit/latent/latent_ref.c
+latent.c                  := dv/unit/latent/latent_ref.c dv/model/pag_model_code.c
 
 UNIT_TESTS                += latent_seed2
 latent_seed2.files        := dv/unit/latent/tb_latent.f
 latent_seed2.top          := tb_latent
-latent_seed2.c            := dv/unit/latent/latent_ref.c
+latent_seed2.c            := dv/unit/latent/latent_ref.c dv/model/pag_model_code.c
 latent_seed2.seed         := 2
 
 UNIT_TESTS                += link

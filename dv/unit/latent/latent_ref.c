@@ -5,6 +5,8 @@
 #include <math.h>
 #include <string.h>
 
+#include "../../model/pag_model_int.h"
+
 #define HIDDEN  32
 #define LATENTS 16
 #define PIXELS  64
@@ -63,6 +65,7 @@ static int dec_hidden[HIDDEN];
 static int residual[PIXELS];
 static int rec[PIXELS];
 static int flags[LC_COUNT];
+static int model_mismatches;
 
 // ----------------------------------------------------------------------------
 // Weight banks
@@ -139,6 +142,7 @@ int lat_block(int b, int bound) {
   int               worst = 0;
 
   memset(flags, 0, sizeof flags);
+  model_mismatches = 0;
   for (int p = 0; p < PIXELS; p++) d[p] = cur[p] - refv[p];
 
   for (int j = 0; j < HIDDEN; j++) {
@@ -182,6 +186,28 @@ int lat_block(int b, int bound) {
     if (miss > worst) worst = miss;
   }
 
+  // the reference model's own network on the same block
+  {
+    pmi_weights mw;
+    int         ml[LATENTS];
+    int         me[PIXELS];
+    memset(&mw, 0, sizeof mw);
+    for (int j = 0; j < HIDDEN; j++) {
+      for (int p = 0; p < PIXELS; p++) mw.w1[j][p] = (int8_t)w->w1[j][p];
+      mw.s1[j] = (uint8_t)w->s1[j];
+      mw.s3[j] = (uint8_t)w->s3[j];
+    }
+    for (int k = 0; k < LATENTS; k++) {
+      for (int j = 0; j < HIDDEN; j++) mw.w2[k][j] = (int8_t)w->w2[k][j];
+      mw.s2[k] = (uint8_t)w->s2[k];
+    }
+    mw.t = (uint8_t)w->t;
+    pmi_latents(d, &mw, ml);
+    pmi_latent_error(ml, &mw, me);
+    for (int k = 0; k < LATENTS; k++) model_mismatches += ml[k] != latent[k];
+    for (int p = 0; p < PIXELS; p++) model_mismatches += me[p] != residual[p];
+  }
+
   if (worst == bound) flags[LC_BOUND_MET]++;
   if (worst == bound + 1) flags[LC_BOUND_MISSED]++;
   return worst <= bound;
@@ -194,3 +220,6 @@ int lat_residual(int p) { return residual[p & 63]; }
 int lat_rec(int p) { return rec[p & 63]; }
 int lat_flag(int n) { return (n >= 0 && n < LC_COUNT) ? flags[n] : 0; }
 int lat_flag_count(void) { return LC_COUNT; }
+
+// values of the last block on which the model's network disagrees
+int lat_model_mismatches(void) { return model_mismatches; }

@@ -54,6 +54,7 @@ module tb_latent;
   import "DPI-C" function int lat_rec(input int p);
   import "DPI-C" function int lat_flag(input int n);
   import "DPI-C" function int lat_flag_count();
+  import "DPI-C" function int lat_model_mismatches();
 
   // corners counted by the arithmetic, in its order
   localparam int ModelCorners = 28;
@@ -375,6 +376,9 @@ module tb_latent;
 
     for (int p = 0; p < Pixels; p++) lat_pixel(p, blk.x[p], blk.refv[p]);
     ok = lat_block(blk.bank, blk.bound);
+    if (lat_model_mismatches() != 0)
+      fail($sformatf("block at %0d: the reference model's network differs in %0d latents and residuals from the bench's",
+                     a, lat_model_mismatches()));
     for (int k = 0; k < Latents; k++) latents[k] = lat_latent(k);
     enc_plant = blk.plant_kind == KindEncL1 || blk.plant_kind == KindEncL2;
     dec_plant = blk.plant_kind == KindDecL1 || blk.plant_kind == KindDecL2;
