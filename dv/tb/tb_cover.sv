@@ -188,12 +188,43 @@ module tb_cover
     e_cp: coverpoint e {bins e[] = {[0 : 3]};}
   endgroup
 
+  // Hidden values clamped by the encoder and the decoder, rebuilt from the
+  // ports of the MAC arrays
+  localparam int CLAMP_ENC_LOW  = 0;
+  localparam int CLAMP_ENC_HIGH = 1;
+  localparam int CLAMP_DEC_LOW  = 2;
+  localparam int CLAMP_DEC_HIGH = 3;
+
+  covergroup cp_hidden_clamp with function sample (int clamp);
+    option.per_instance = 1;
+    clamp_cp: coverpoint clamp {
+      bins encoder_at_0   = {CLAMP_ENC_LOW};
+      bins encoder_at_255 = {CLAMP_ENC_HIGH};
+      bins decoder_at_0   = {CLAMP_DEC_LOW};
+      bins decoder_at_255 = {CLAMP_DEC_HIGH};
+    }
+  endgroup
+
+  // Weight slice port whose first request of a block names another bank
+  // than the port's request before it
+  covergroup cp_slice_bank_change with function sample (int port);
+    option.per_instance = 1;
+    port_cp: coverpoint port {
+      bins encoder_layer_1 = {0};
+      bins encoder_layer_2 = {1};
+      bins decoder_layer_1 = {2};
+      bins decoder_layer_2 = {3};
+    }
+  endgroup
+
   cp_mode_cause cg_mode_cause = new();
   cp_rate_level cg_rate_level = new();
   cp_log_code   cg_log_code   = new();
   cp_irq_bit    cg_irq_bit    = new();
   cp_roi_change cg_roi_change = new();
   cp_latent_e   cg_latent_e   = new();
+  cp_hidden_clamp      cg_hidden_clamp      = new();
+  cp_slice_bank_change cg_slice_bank_change = new();
 
   // samples by value, for the report
   int tally_pair[72];
@@ -203,6 +234,8 @@ module tb_cover
   int tally_irq[IRQ_W];
   int tally_roi[16];
   int tally_e[4];
+  int tally_clamp[4];
+  int tally_bank_change[4];
 
   // ==========================================================================
   // Event pulses
@@ -218,6 +251,7 @@ module tb_cover
   bit ev_reset_first_access;
   bit ev_latent_rejected_bound;
   bit ev_latent_rejected_cost;
+  bit ev_latent_veto;
 
   cp_ref_double_skip :          cover property (@(posedge clk) ev_ref_double_skip);
   cp_swap_last_cycle :          cover property (@(posedge clk) ev_swap_last_cycle);
@@ -228,6 +262,7 @@ module tb_cover
   cp_reset_first_access :       cover property (@(posedge clk) ev_reset_first_access);
   cp_latent_rejected_bound :    cover property (@(posedge clk) ev_latent_rejected_bound);
   cp_latent_rejected_cost :     cover property (@(posedge clk) ev_latent_rejected_cost);
+  cp_latent_veto :              cover property (@(posedge clk) ev_latent_veto);
 
   int count_ref_double_skip = 0;
   int count_swap_last_cycle = 0;
@@ -238,6 +273,7 @@ module tb_cover
   int count_reset_first_access = 0;
   int count_latent_rejected_bound = 0;
   int count_latent_rejected_cost = 0;
+  int count_latent_veto = 0;
 
   // ==========================================================================
   // Sampling
@@ -580,6 +616,120 @@ module tb_cover
       result_bad_q = rst_n && tb_top.u_dut.dec_mode_result.valid === 1'b1
                   && tb_top.u_dut.dec_mode_result.ok !== 1'b1;
     end
+
+    // ------------------------------------------------------------------------
+    // Slice parity veto, at the block result
+    // ------------------------------------------------------------------------
+    always @(posedge clk) begin
+      count_latent_veto += int'(ev_latent_veto);
+      ev_latent_veto = rst_n && tb_top.u_dut.dec_mode_result.valid === 1'b1
+                    && (tb_top.u_dut.dec_mode_result.enc_error === 1'b1
+                        || tb_top.u_dut.dec_mode_result.dec_error === 1'b1);
+    end
+
+    // ------------------------------------------------------------------------
+    // Hidden clamps and bank changes, at the ports of the MAC arrays
+    // ------------------------------------------------------------------------
+    // A slice is read in the cycle after its request, so the request, its
+    // line or latent pair are held for one cycle and met there by the slice.
+    // Each block's hidden sums are rebuilt from the slices it reads, and
+    // each clamp is counted once per block and layer.
+    wslice_req_t   request_q     [4];
+    value_line_t   enc_diff_q;
+    logic [1:0][LATENT_W-1:0] dec_latent_q;
+    longint        enc_sum       [NUM_HIDDEN];
+    longint        dec_sum       [NUM_HIDDEN];
+    bit            bank_known    [4];
+    bit            last_bank     [4];
+
+    function automatic longint round_shift(input longint a, input int s);
+      return (s == 0) ? a : ((a + (longint'(1) << (s - 1))) >>> s);
+    endfunction
+
+    always @(posedge clk) begin
+      wslice_req_t requests[4];
+      requests[0] = tb_top.u_dut.g_latent.u_enc.enc_wstore_l1_req;
+      requests[1] = tb_top.u_dut.g_latent.u_enc.enc_wstore_l2_req;
+      requests[2] = tb_top.u_dut.g_latent.u_dec.dec_wstore_l1_req;
+      requests[3] = tb_top.u_dut.g_latent.u_dec.dec_wstore_l2_req;
+      if (!rst_n) begin
+        foreach (request_q[p]) request_q[p] = '0;
+        foreach (bank_known[p]) bank_known[p] = 1'b0;
+      end else begin
+        // encoder layer 1, line r against its W1 columns
+        if (request_q[0].valid === 1'b1) begin
+          enc_l1_slice_t slice;
+          bit            low;
+          bit            high;
+          slice = tb_top.u_dut.g_latent.u_enc.wstore_enc_l1_slice;
+          low   = 1'b0;
+          high  = 1'b0;
+          for (int j = 0; j < NUM_HIDDEN; j++) begin
+            if (request_q[0].index == '0) enc_sum[j] = 0;
+            for (int c = 0; c < LINE_PIX; c++)
+              enc_sum[j] += longint'($signed(slice.w1.weight[j][c])) * longint'($signed(enc_diff_q[c]));
+            if (request_q[0].index == LINE_IDX_W'(BLK_DIM - 1)) begin
+              longint h;
+              h = round_shift(enc_sum[j], int'(slice.shift[j]));
+              if (h < 0) low = 1'b1;
+              if (h > 255) high = 1'b1;
+            end
+          end
+          if (low) begin
+            cg_hidden_clamp.sample(CLAMP_ENC_LOW);
+            tally_clamp[CLAMP_ENC_LOW]++;
+          end
+          if (high) begin
+            cg_hidden_clamp.sample(CLAMP_ENC_HIGH);
+            tally_clamp[CLAMP_ENC_HIGH]++;
+          end
+        end
+
+        // decoder layer 1, pair m against its W2 rows
+        if (request_q[2].valid === 1'b1) begin
+          dec_l1_slice_t slice;
+          bit            low;
+          bit            high;
+          slice = tb_top.u_dut.g_latent.u_dec.wstore_dec_l1_slice;
+          low   = 1'b0;
+          high  = 1'b0;
+          for (int j = 0; j < NUM_HIDDEN; j++) begin
+            if (request_q[2].index == '0) dec_sum[j] = 0;
+            for (int i = 0; i < 2; i++)
+              dec_sum[j] += longint'($signed(slice.w2.weight[i][j])) * longint'($signed(dec_latent_q[i]));
+            if (request_q[2].index == LINE_IDX_W'(NUM_PAIRS - 1)) begin
+              longint g;
+              g = round_shift(dec_sum[j], int'(slice.shift[j]));
+              if (g < 0) low = 1'b1;
+              if (g > 255) high = 1'b1;
+            end
+          end
+          if (low) begin
+            cg_hidden_clamp.sample(CLAMP_DEC_LOW);
+            tally_clamp[CLAMP_DEC_LOW]++;
+          end
+          if (high) begin
+            cg_hidden_clamp.sample(CLAMP_DEC_HIGH);
+            tally_clamp[CLAMP_DEC_HIGH]++;
+          end
+        end
+
+        // bank of each port's first request of a block
+        for (int p = 0; p < 4; p++) begin
+          if (requests[p].valid !== 1'b1) continue;
+          if (requests[p].index == '0 && bank_known[p] && requests[p].bank != last_bank[p]) begin
+            cg_slice_bank_change.sample(p);
+            tally_bank_change[p]++;
+          end
+          bank_known[p] = 1'b1;
+          last_bank[p]  = requests[p].bank;
+        end
+
+        foreach (request_q[p]) request_q[p] = requests[p];
+        enc_diff_q   = tb_top.u_dut.g_latent.u_enc.mode_enc_line.diff;
+        dec_latent_q = tb_top.u_dut.g_latent.u_dec.enc_dec_pair.latent;
+      end
+    end
   end
 
   // ==========================================================================
@@ -612,6 +762,11 @@ module tb_cover
       $display("cover cp_reset_first_access %0d", count_reset_first_access);
       $display("cover cp_latent_rejected_bound %0d", count_latent_rejected_bound);
       $display("cover cp_latent_rejected_cost %0d", count_latent_rejected_cost);
+      $display("cover cp_latent_veto %0d", count_latent_veto);
+      $display("cover cp_hidden_clamp %0.1f %%", cg_hidden_clamp.get_coverage());
+      $display("cover cp_hidden_clamp clamps %p", tally_clamp);
+      $display("cover cp_slice_bank_change %0.1f %%", cg_slice_bank_change.get_coverage());
+      $display("cover cp_slice_bank_change ports %p", tally_bank_change);
     end
   end
 
