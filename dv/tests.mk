@@ -358,14 +358,6 @@ latent_swap_upset.timeout               := 300
 TOP_TESTS                               += latent_degraded
 latent_degraded.timeout                 := 600
 
-# A flip in each weight slice register during a LATENT-rich stream
-TOP_TESTS                               += latent_slice_parity
-latent_slice_parity.timeout             := 300
-
-TOP_TESTS                               += latent_slice_parity_rh0
-latent_slice_parity_rh0.params          := RAD_HARD=0
-latent_slice_parity_rh0.timeout         := 300
-
 # Weight banks with parity in place of voting
 TOP_TESTS                               += latent_custom_weights_rh0
 latent_custom_weights_rh0.params        := RAD_HARD=0
@@ -374,6 +366,21 @@ latent_custom_weights_rh0.timeout       := 300
 TOP_TESTS                               += latent_swap_in_flight_rh0
 latent_swap_in_flight_rh0.params        := RAD_HARD=0
 latent_swap_in_flight_rh0.timeout       := 600
+
+# -----------------------------------------------------------------------------
+# Weight slices
+# -----------------------------------------------------------------------------
+# A flip in each weight slice register during a LATENT-rich stream
+TOP_TESTS                               += latent_slice_parity
+latent_slice_parity.timeout             := 300
+
+TOP_TESTS                               += latent_slice_parity_rh0
+latent_slice_parity_rh0.params          := RAD_HARD=0
+latent_slice_parity_rh0.timeout         := 300
+
+# hidden clamps on both layers and a bank change on every slice port
+TOP_TESTS                               += latent_cover_clamps
+latent_cover_clamps.timeout             := 300
 
 # -----------------------------------------------------------------------------
 # Upset campaign

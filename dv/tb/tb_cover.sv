@@ -292,6 +292,14 @@ module tb_cover
   } block_causes_t;
 
   block_causes_t pending[$];
+
+  // LATENT results of the blocks, in order, met by their coder headers
+  typedef struct {
+    bit ok;
+    bit slice_error;
+  } latent_note_t;
+
+  latent_note_t  latent_results[$];
   int            order_errors = 0;
 
   // Injected upsets may strike the decision pipeline, where the illegal
@@ -383,8 +391,14 @@ module tb_cover
         ev_reset_first_access = 1'b1;
     end
 
+    count_latent_rejected_bound += int'(ev_latent_rejected_bound);
+    count_latent_rejected_cost  += int'(ev_latent_rejected_cost);
+    ev_latent_rejected_bound = 1'b0;
+    ev_latent_rejected_cost  = 1'b0;
+
     if (!rst_n) begin
       pending.delete();
+      latent_results.delete();
       roi_known        = 1'b0;
       level_known      = 1'b0;
       block_ded        = 1'b0;
@@ -482,8 +496,12 @@ module tb_cover
           block_causes_t c;
           int            mode;
           int            causes[$];
+          bit            result_known;
+          latent_note_t  result;
           mode = int'(h.mode);
           causes.delete();
+          result_known = latent_results.size() > 0;
+          if (result_known) result = latent_results.pop_front();
           if (!sample_modes) begin
             pending.delete();
           end else if (pending.size() == 0) begin
@@ -491,6 +509,13 @@ module tb_cover
           end else begin
             c = pending.pop_front();
             if (c.brow != int'(h.brow) || c.bcol != int'(h.bcol)) order_errors++;
+
+            // step 5 reached by a block that is neither forced nor SKIP
+            if (result_known && !c.owed && !c.bad_row && !c.lb_error && !c.ref_ded && !c.poison
+                && !c.abort_skip && h.mode != MODE_SKIP && !result.slice_error) begin
+              if (!result.ok) ev_latent_rejected_bound = 1'b1;
+              else if (h.mode != MODE_LATENT) ev_latent_rejected_cost = 1'b1;
+            end
             if (!c.abort_skip) begin
               if (c.owed) begin
                 if (desc.causes.reset) causes.push_back(CAUSE_RESET);
@@ -597,24 +622,17 @@ module tb_cover
   // ==========================================================================
   // LATENT rejections (step 5 of the decision)
   // ==========================================================================
+  // The block results are taken at the port of pag_dec and met by the coder
+  // headers above, which come in the same order.
   if (LATENT) begin : g_latent
-    bit result_bad_q = 1'b0;
-
     always @(posedge clk) begin
-      count_latent_rejected_bound += int'(ev_latent_rejected_bound);
-      count_latent_rejected_cost  += int'(ev_latent_rejected_cost);
-      ev_latent_rejected_bound = 1'b0;
-      ev_latent_rejected_cost  = 1'b0;
-      if (rst_n) begin
-        if (result_bad_q && tb_top.u_dut.u_mode.g_latent.step4_reached === 1'b1)
-          ev_latent_rejected_bound = 1'b1;
-        if (tb_top.u_dut.u_mode.g_latent.result_ok_s28 === 1'b1
-            && tb_top.u_dut.u_mode.g_latent.step4_reached === 1'b1
-            && tb_top.u_dut.u_mode.g_latent.latent_bits >= tb_top.u_dut.u_mode.g_latent.winner_bits_s27)
-          ev_latent_rejected_cost = 1'b1;
+      if (rst_n && tb_top.u_dut.dec_mode_result.valid === 1'b1) begin
+        latent_note_t note;
+        note.ok          = tb_top.u_dut.dec_mode_result.ok === 1'b1;
+        note.slice_error = tb_top.u_dut.dec_mode_result.enc_error !== 1'b0
+                        || tb_top.u_dut.dec_mode_result.dec_error !== 1'b0;
+        latent_results.push_back(note);
       end
-      result_bad_q = rst_n && tb_top.u_dut.dec_mode_result.valid === 1'b1
-                  && tb_top.u_dut.dec_mode_result.ok !== 1'b1;
     end
 
     // ------------------------------------------------------------------------

@@ -80,6 +80,52 @@ task automatic test_poison_flip();
 endtask
 
 // ----------------------------------------------------------------------------
+// latent_cover_clamps
+// ----------------------------------------------------------------------------
+// The default set with W2[0][0] = 3 and W2[0][16] = -3. A flat step of 40
+// takes the encoder's hidden unit 0 or 16 past 255 and the other below 0,
+// latent 0 to its limit, and the decoder's units 0 and 16 past 255 and
+// below 0. Four such frames on the new set's bank are followed, after a
+// second swap, by a flat step of 7 on the other bank, which still holds the
+// default set. Every slice port then changes bank between two consecutive
+// blocks. The model checks every word and the reference.
+localparam int CLAMP_ROI    = 64;
+localparam int CLAMP_FRAMES = 6;
+
+task automatic test_latent_cover_clamps();
+  wset_t words;
+  int    blocks;
+  latent_setup(CLAMP_ROI, CLAMP_ROI, 1);
+  default_set(words);
+  set_w2(words, 0, 0, 3);
+  set_w2(words, 0, 16, -3);
+  words[IDX_SET_ID] = 32'h3A;
+  load_shadow_set(words, "the clamp set");
+  request_swap();
+  for (int f = 0; f < 4; f++) u_source.send_frame(flat_frame((f % 2 == 0) ? 40 : 80, CLAMP_ROI, CLAMP_ROI));
+  request_swap();
+  u_source.send_frame(flat_frame(40, CLAMP_ROI, CLAMP_ROI));
+  u_source.send_frame(flat_frame(47, CLAMP_ROI, CLAMP_ROI));
+  drain(CLAMP_FRAMES);
+  latent_report();
+
+  blocks = (CLAMP_ROI / 8) * (CLAMP_ROI / 8);
+  check_clean_run(CLAMP_FRAMES);
+  model_coverage_check(CLAMP_FRAMES * blocks);
+  void'(notes_check(0, 3, 8'h3A, 1));
+  check(notes_check(4, 5, 0, 1) > 0, "no LATENT block in the flat step on the default set");
+  error_counters_zero();
+  irq_status_check(7'h00);
+
+  // the cover points this test is written for
+  for (int n = 0; n < 4; n++) begin
+    check(u_cover.tally_clamp[n] > 0, $sformatf("hidden clamp %0d of cp_hidden_clamp not reached", n));
+    check(u_cover.tally_bank_change[n] > 0, $sformatf("no bank change on slice port %0d", n));
+  end
+  $display("hidden clamps %p, bank changes by port %p", u_cover.tally_clamp, u_cover.tally_bank_change);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_cover(output bit found);
@@ -87,6 +133,7 @@ task automatic run_tests_cover(output bit found);
   case (base_name)
     "roi_change_sizes": fork test_roi_change_sizes(); join
     "poison_flip":      fork test_poison_flip(); join
+    "latent_cover_clamps": fork test_latent_cover_clamps(); join
     default: found = 1'b0;
   endcase
 endtask

@@ -238,7 +238,7 @@ task automatic test_latent_slice_parity();
   reg_read(A_IRQ_STATUS, status);
   check(status[IRQ_SEU_CORRECTED] == 1'b1, "IRQ_STATUS bit 6 not set by the slice parity errors");
   irq_status_check(7'h40);
-  error_counters_zero();
+  error_counters_zero(32'(1) << pag_pkg::CNT_SLICE_PARITY);
 endtask
 
 // ----------------------------------------------------------------------------
