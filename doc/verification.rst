@@ -40,6 +40,15 @@ test, and prints the count of passed and failed runs.
 The unit tests are listed in the following table. Each runs with RAD_HARD=1
 and, where marked, again with RAD_HARD=0.
 
+The bench of ``pag_enc`` and ``pag_dec`` stands in for ``pag_wstore`` with a
+slice server. Each of its four slice registers loads in the cycle after a
+valid request and holds otherwise, with even parity computed from the bank's
+bits. A planted error inverts one bit of the registered slice. The bench counts
+every corner that it must reach and fails when one of them was never reached.
+Values that a planted error can change (latents after an encoder error, the
+bound flag and the reconstruction after any error) are not compared for that
+block, while its valid, index, bank and error flags are.
+
 ====================== =========== ================================================
 Test                   RAD_HARD=0  Checks
 ====================== =========== ================================================
@@ -64,11 +73,18 @@ mode_latent            yes         step 5 against a model of the decoder result:
                                    each winner, invalid results, forced, SKIP and
                                    abort blocks, write-back and coder lines,
                                    LATENT refused for a weight bank in error
-latent                 no          ``pag_enc`` with ``pag_dec`` against the model:
-                                   random and extreme residuals and weights,
-                                   saturation, every shift, rounding at halves,
-                                   clamp at 0 and 767, every bound met and missed
-                                   by one, both banks, reset under traffic
+latent, latent_seed2   no          ``pag_enc`` with ``pag_dec`` behind a slice
+                                   server holding two random banks, seeds 1
+                                   and 2: every request, latent pair, result
+                                   and reconstructed line in its cycle against
+                                   an independent network and the model's,
+                                   hidden clamps at 0 and 255 on both sides,
+                                   latents at -128 and 127, residuals
+                                   saturated both ways, exact halves of both
+                                   signs at all four roundings, shifts 0 and
+                                   15 of every kind, blocks every slot with
+                                   bank changes, a parity error planted in
+                                   each slice kind, reset under traffic
 bcode                  yes         every mode, runs, headers, padding, link space,
                                    throughput, upsets, stream read back by an
                                    independent reader, extreme latents, coder
@@ -168,8 +184,22 @@ latent_swap_upset              swap in a frame's last cycle with an upset in
                                without it, LATENT blocks on both sides
 latent_degraded                LATENT blocks in slices above level 0, bound
                                max(E, 2^(L-1)) on every pixel
-upset_campaign_0 to _3         1,000 single upsets in four shares of 250,
-                               section 8
+latent_slice_parity,           flat frames stepping by 7 at 128 x 128, coded
+latent_slice_parity_rh0        LATENT: one bit inverted in each weight slice
+                               register twice, in the cycle in which it
+                               serves a named block, and one block with an
+                               encoder and a decoder slice inverted. Each
+                               block leaves non-LATENT and the model agrees
+                               that LATENT would have won, SLICE_PARITY
+                               counts each block once, the log holds code
+                               0x0E with its row, column and side bits,
+                               IRQ_STATUS bit 6, stream and reference exact
+latent_cover_clamps            a set with W2[0][0] = 3 and W2[0][16] = -3 and
+                               flat steps of 40, then a swap back to the
+                               default bank: hidden clamps at 0 and 255 in
+                               both layers, a bank change on every slice port
+upset_campaign_0 to _3         1,000 single upsets in four shares of 250 and
+                               40 weight slice upsets, section 8
 upset_unprotected              50 upsets in unprotected pipeline registers,
                                section 8
 watchdog_restart               core stalled with input waiting and the link
@@ -544,15 +574,36 @@ release.
      - latent_e0 to latent_e3
      - 5,644, 4 of 4 bins
    * - ``cp_latent_rejected_bound``
-     - valid LATENT result missing the bound at a block that reaches step 5
+     - LATENT result of ``pag_dec`` missing the bound at a block that is neither forced nor SKIP
      - cover property
      - most full-build tests, e.g. smoke
-     - 46,862
+     - not yet run on this release
    * - ``cp_latent_rejected_cost``
-     - LATENT within the bound but not cheaper than the winner of step 4
+     - LATENT result within the bound and free of slice errors at a block that is neither forced nor SKIP and leaves in another mode
      - cover property
      - rate_control
-     - 98
+     - not yet run on this release
+   * - ``cp_latent_veto``
+     - block result of ``pag_dec`` with a slice parity error on either side
+     - cover property
+     - latent_slice_parity, latent_slice_parity_rh0, upset_campaign_0 to _3
+     - not yet run on this release
+   * - ``cp_hidden_clamp``
+     - hidden value of a block below 0 or above 255, in the encoder and in the decoder, rebuilt from the lines, latent pairs and slices at the ports of ``pag_enc`` and ``pag_dec``
+     - covergroup, 4 bins
+     - latent_cover_clamps
+     - not yet run on this release
+   * - ``cp_slice_bank_change``
+     - first request of a block on a weight slice port naming another bank than the port's request before it, each of the four ports
+     - covergroup, 4 bins
+     - latent_cover_clamps
+     - not yet run on this release
+
+The rejection points pair each block result of ``pag_dec`` with the block's
+coder header, which come in the same order, and take the forcing causes from
+the decision's capture. The hidden clamps are not visible at a port, so the
+cover module rebuilds each block's hidden sums from the slices that the
+block reads, in the cycle after each request.
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
@@ -836,6 +887,14 @@ image was built with them. Their file was linted and built by Verilator in a
 testbench whose ``pag_top`` is a stand-in with the same ports, and
 ``probe_framing`` ran there to its end, so Verilator takes the code.
 
+The unit tests ``latent`` and ``latent_seed2``, the tests
+``latent_slice_parity``, ``latent_slice_parity_rh0`` and
+``latent_cover_clamps``, the slice upsets of the campaign and the new cover
+points have not yet run on the hidden-layer RTL. The unit bench passed on both
+simulators against behavioural stand-ins of ``pag_enc`` and ``pag_dec`` written
+for the purpose, which agreed with the bench's and the model's arithmetic on
+every block.
+
 7. Known Issues
 ===============
 
@@ -1066,7 +1125,9 @@ within the requirement or which build it is confined to.
 The campaign injects 1,000 single upsets into triplicated and ECC-protected
 state and compares the output of every run, word for word, with the run of
 the same stimulus without an upset. The target is that at least 990 of them
-change no output bit.
+change no output bit. It also injects 40 upsets into the four weight slice
+registers, which carry parity instead, and checks each of those against the
+model (section 8.7).
 
 8.1 Injection
 -------------
@@ -1144,7 +1205,11 @@ Total                                                           911,446   1,000
 ========================== ==================================== ========= ======
 
 The weight copies feed only the MAC arrays, which compute the latents of
-every block of the full build, so they are in use there alone.
+every block of the full build, so they are in use there alone. The figures
+above are those of the single-layer banks of 260 words. Each bank now holds
+652 words, 20,812 bits, so the weight copies hold at least
+2 x 3 x 20,812 = 124,872 bits, which the test checks before the draw. The
+new figures are given once the campaign has run on the new RTL.
 
 8.3 Shares
 ----------
@@ -1172,10 +1237,12 @@ and cycle, and with the first word that differs.
 The test ``upset_unprotected`` checks the third invariant of the requirements
 on registers without protection. Each of its 50 runs sends 12 frames of
 32 x 32 pixels, so the refresh period is four frames, and inverts one bit of a
-pipeline or datapath register of ``pag_mode``, ``pag_bcode``, ``pag_enc`` or
-``pag_dec`` in the three frames after the first. The bit is drawn uniformly
-over 63 registers of 7,451 bits on the full build (49 registers of 3,183 bits
-on the LATENT=0 build). The model decodes every frame, with no reset and no register write
+pipeline or datapath register of ``pag_mode`` or ``pag_bcode``, or an
+output register of ``pag_enc`` or ``pag_dec`` (latent pair, block result,
+reconstructed line), in the three frames after the first. The bit is drawn
+uniformly over 46 registers on the full build (43 on the LATENT=0 build).
+Registers inside the MAC arrays are not named, so that the list does not
+depend on their structure. The model decodes every frame, with no reset and no register write
 after the upset. A frame is wrong when the model reports a mismatch in it or
 never decodes it. The run passes when the wrong frames span at most the
 refresh period plus one frame and the last two frames are right. The
@@ -1317,6 +1384,22 @@ and ``make test`` runs it on Verilator as well. The span of wrong or lost
 frames is at most five, within the refresh period plus one frame. In point
 11 the receiver loses its place until the next packet, which at 32 x 32
 holds several frames.
+
+8.7 Weight Slice Registers
+--------------------------
+
+The run without an upset records every block admission and the mode of every
+block. A slice upset names one register, drawn in proportion to its bits,
+one line or latent pair and one bit, and one admitted block, drawn from the
+blocks coded LATENT when there are any. It inverts the bit one time unit
+after the edge at which the register loaded that block's slice, which is the
+only cycle in which the slice is read. The model is told of the block and
+checks the run. The upset passes when the flip was made, the model finds no
+mismatch in the stream or the reference, decodes all three frames and meets
+the vetoed block, SLICE_PARITY reads 1, and the log holds one entry with code
+0x0E, the block's row and column and the side bit of the register. Each share
+runs its part of the 40, ten each, after its 250 upsets. No slice upset may
+fail.
 
 9. Code Coverage
 ================
