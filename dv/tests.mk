@@ -122,10 +122,17 @@ mode_latent_rh0.files     := dv/unit/mode/tb_mode.f
 mode_latent_rh0.top       := tb_mode
 mode_latent_rh0.params    := LATENT=1 RAD_HARD=0
 
+# pag_enc with pag_dec behind a slice server, on two seeds
 UNIT_TESTS                += latent
 latent.files              := dv/unit/latent/tb_latent.f
 latent.top                := tb_latent
 latent.c                  := dv/unit/latent/latent_ref.c dv/model/pag_model_code.c
+
+UNIT_TESTS                += latent_seed2
+latent_seed2.files        := dv/unit/latent/tb_latent.f
+latent_seed2.top          := tb_latent
+latent_seed2.c            := dv/unit/latent/latent_ref.c dv/model/pag_model_code.c
+latent_seed2.seed         := 2
 
 UNIT_TESTS                += link
 link.files                := dv/unit/link/tb_link.f
@@ -392,6 +399,21 @@ latent_custom_weights_rh0.timeout       := 300
 TOP_TESTS                               += latent_swap_in_flight_rh0
 latent_swap_in_flight_rh0.params        := RAD_HARD=0
 latent_swap_in_flight_rh0.timeout       := 600
+
+# -----------------------------------------------------------------------------
+# Weight slices
+# -----------------------------------------------------------------------------
+# A flip in each weight slice register during a LATENT-rich stream
+TOP_TESTS                               += latent_slice_parity
+latent_slice_parity.timeout             := 300
+
+TOP_TESTS                               += latent_slice_parity_rh0
+latent_slice_parity_rh0.params          := RAD_HARD=0
+latent_slice_parity_rh0.timeout         := 300
+
+# hidden clamps on both layers and a bank change on every slice port
+TOP_TESTS                               += latent_cover_clamps
+latent_cover_clamps.timeout             := 300
 
 # -----------------------------------------------------------------------------
 # Upset campaign

@@ -762,6 +762,7 @@ module tb_top
   `include "tb_tests_latent.svh"
   `include "tb_tests_hidden.svh"
 `ifndef PAG_NETLIST
+  `include "tb_tests_slice.svh"
   `include "tb_tests_upset.svh"
   `include "tb_tests_upset_hang.svh"
   `include "tb_tests_wdog_reset.svh"
@@ -831,6 +832,7 @@ module tb_top
         if (!found) run_tests_probe_stream(found);
         if (!found) run_tests_probe_regs(found);
         if (!found) run_tests_probe_release(found);
+        if (!found) run_tests_slice(found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
