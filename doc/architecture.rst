@@ -78,7 +78,7 @@ shared           rtl/common     SECDED, TMR register and voter, RAM wrappers,
 record, either a block or a control record (frame start, missing slice, frame
 end). It issues the next record of the slice queue when ``pag_bcode`` grants
 credit and, for a block, when no block with the same coordinates was issued in
-the three previous slots. A frame-start record that follows a frame of fewer
+the five previous slots (HAZARD_SLOTS). A frame-start record that follows a frame of fewer
 than ten block rows (DRAIN_ROWS) also waits for the coder to drain (section 3.3). A
 present slice reaches the queue only when its line-buffer half is complete,
 so that condition is implicit. Otherwise the slot is a bubble. Once issued, a
@@ -223,7 +223,19 @@ coder FIFO     128 x 96      two-port         SECDED 88 + 8 on value lines, pari
 poison map     1,024 bits    flops            TMR
 weights        2 x 652 words flops            TMR, parity in RAD_HARD=0
 weight slices  4 registers   flops            parity from the voted bits
+mode line ring 35 x 166      flops            TMR, parity in RAD_HARD=0
+decoder lines  26 x 167      flops            none (block in flight)
 ============== ============= ================ ===================================
+
+Two arrays above 4,096 bits stay in flops. The line ring of ``pag_mode``
+holds every block line for the 35 cycles between its counting pass and its
+output pass, and is written and read at a fixed distance in every cycle. In
+an SRAM with SECDED, a double error found on the output pass would come after
+the mode decision and the reference write-back of a SKIP or RAW block could
+then differ from the receiver's, so the ring stays triplicated as in release
+1.0. The held lines of ``pag_dec`` (current line, reference and bound, 26
+cycles) are a plain delay line of the block in flight. Both are counted in
+the flip-flops of ``make synth``.
 
 5. Flow Control
 ===============
@@ -386,7 +398,8 @@ slice into a register of its own after the output voters: the W1 columns of
 a block line (256 weights) for encoder layer 1 and decoder layer 2, and the W2
 rows of a latent pair (64 weights) for encoder layer 2 and decoder layer 1.
 The selection multiplexers therefore sit behind the voters and inside the
-store, and the top level carries four slices of at most 2,176 bits.
+store, and the top level carries four slices of at most 2,240 bits
+(the encoder's W1 slice with its s1 shifts and parity).
 
 A slice register is a single copy, so it carries one even-parity bit for
 each eight weights and for each shift, computed from the voted bits in front

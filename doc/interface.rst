@@ -482,7 +482,7 @@ latent vector, exactly the residual of the single-layer network of release
 gives the latents of that network too, except at an exact negative half: when
 sum over p of D[k][p] d_p is (n + 1/2) 2^9 for a negative n + 1/2, the latent
 is n rather than n + 1, because the negative half is rounded by the hidden
-unit 16 + k as a positive value. Where n + 1 is already below -128, both
+unit 16 + k as a positive value. Where n + 1 is at or below -128, both
 networks saturate to -128.
 
 A weight set of release 1.0 (table w, latent shifts s_k and decoder shift t)
@@ -906,9 +906,15 @@ Every unit with state that outlives a slice reports its voter mismatches, or
 its parity errors in RAD_HARD=0 builds. ``pag_enc`` and ``pag_dec`` hold no
 state beyond the block in flight and are refilled for every block, so they
 have no protected state. Their weights come from the weight slices of
-section 11.2, which carry parity. An upset in the accumulators or hidden
-values of ``pag_dec`` can leave one block of the reference different from
-the receiver's copy until the row's next refresh.
+section 11.2, which carry parity. An upset in the single-copy pipeline of
+``pag_dec`` can leave one LATENT block of the reference different from the
+receiver's copy until the row's next refresh: its accumulators, hidden
+values, shift copies and request fields, and the copy of the latents that
+goes to the stream, which is held apart from the copy that the decoder
+rebuilds the block from. So can a transient in the slice selection of
+``pag_wstore`` ahead of the parity bits, whose parity is then computed from
+the wrong bits. In every case the row's next refresh repairs the block, so
+decoded output is wrong for at most the refresh period plus one frame.
 
 In RAD_HARD=0 builds every SRAM word carries one even-parity bit and every
 protected register one parity bit. A parity error is handled as the
