@@ -206,7 +206,10 @@ header (the slice being coded, one complete slice and the partly received
 one), so while the output buffer does not fill, the header that follows a
 frame closed early waits at most 3 x ROI-width + 8 x M cycles, where M is the
 number of the frame's missing slices. A slot in which the coder withholds
-credit because the output buffer is full adds 8 cycles.
+credit because the output buffer is full adds 8 cycles. When the frame has
+fewer than ten block rows, its successor's start also waits for the coder
+to drain (section 8.3), which adds at most 277 cycles while the output
+buffer does not fill (the coding and quiet-time terms of section 11.1).
 
 4. Compander
 ============
