@@ -146,6 +146,17 @@ wstore_rh0.files          := dv/unit/wstore/tb_wstore.f
 wstore_rh0.top            := tb_wstore
 wstore_rh0.params         := LATENT=0 RAD_HARD=0
 
+# the weight slice ports, present in LATENT=1 builds only
+UNIT_TESTS                += wstore_latent
+wstore_latent.files       := dv/unit/wstore/tb_wstore.f
+wstore_latent.top         := tb_wstore
+wstore_latent.params      := LATENT=1
+
+UNIT_TESTS                += wstore_latent_rh0
+wstore_latent_rh0.files   := dv/unit/wstore/tb_wstore.f
+wstore_latent_rh0.top     := tb_wstore
+wstore_latent_rh0.params  := LATENT=1 RAD_HARD=0
+
 UNIT_TESTS                += ingest_blockscan
 ingest_blockscan.files    := dv/unit/ingest/tb_ingest_blockscan.f
 ingest_blockscan.top      := tb_ingest_blockscan

@@ -12,7 +12,10 @@ bind pag_refstore pag_refstore_assert u_assert (.*);
 bind pag_mode pag_mode_assert u_assert (.*);
 bind pag_bcode pag_bcode_assert u_assert (.*);
 bind pag_link pag_link_assert u_assert (.*);
-bind pag_wstore pag_wstore_assert u_assert (.*);
+bind pag_wstore pag_wstore_assert #(
+    .LATENT  (LATENT),
+    .RAD_HARD(RAD_HARD)
+) u_assert (.*);
 bind pag_mon pag_mon_assert u_assert (.*);
 bind pag_enc pag_enc_assert u_assert (.*);
 bind pag_dec pag_dec_assert u_assert (.*);

@@ -9,45 +9,45 @@ module pag_wstore
     parameter bit LATENT   = 1'b1,
     parameter bit RAD_HARD = 1'b1
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic        [           2:0]                   rst_tmr_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic          [           2:0]                   rst_tmr_n,
     // register bus
-    input  logic                                           psel,
-    input  logic                                           penable,
-    input  logic                                           pwrite,
-    input  logic        [APB_ADDR_W-1:0]                   paddr,
-    input  logic        [APB_DATA_W-1:0]                   pwdata,
-    input  logic        [    STRB_W-1:0]                   pstrb,
-    input  logic        [           2:0]                   pprot,
-    output logic        [APB_DATA_W-1:0]                   prdata,
-    output logic                                           pready,
-    output logic                                           pslverr,
+    input  logic                                             psel,
+    input  logic                                             penable,
+    input  logic                                             pwrite,
+    input  logic          [APB_ADDR_W-1:0]                   paddr,
+    input  logic          [APB_DATA_W-1:0]                   pwdata,
+    input  logic          [    STRB_W-1:0]                   pstrb,
+    input  logic          [           2:0]                   pprot,
+    output logic          [APB_DATA_W-1:0]                   prdata,
+    output logic                                             pready,
+    output logic                                             pslverr,
     // configuration
-    output hdr_cfg_t                                       wstore_ingest_hdr_cfg,
-    input  logic                                           ingest_wstore_hdr_accept,
-    input  logic                                           ingest_wstore_frame_open,
-    output misc_cfg_t                                      wstore_misc_cfg,
-    output logic        [           1:0]                   wstore_mode_bank_error,
+    output hdr_cfg_t                                         wstore_ingest_hdr_cfg,
+    input  logic                                             ingest_wstore_hdr_accept,
+    input  logic                                             ingest_wstore_frame_open,
+    output misc_cfg_t                                        wstore_misc_cfg,
+    output logic          [           1:0]                   wstore_mode_bank_error,
     // weight slices
-    input  wslice_req_t                                    enc_wstore_l1_req,
-    output enc_l1_slice_t                                  wstore_enc_l1_slice,
-    input  wslice_req_t                                    enc_wstore_l2_req,
-    output enc_l2_slice_t                                  wstore_enc_l2_slice,
-    input  wslice_req_t                                    dec_wstore_l1_req,
-    output dec_l1_slice_t                                  wstore_dec_l1_slice,
-    input  wslice_req_t                                    dec_wstore_l2_req,
-    output dec_l2_slice_t                                  wstore_dec_l2_slice,
+    input  wslice_req_t                                      enc_wstore_l1_req,
+    output enc_l1_slice_t                                    wstore_enc_l1_slice,
+    input  wslice_req_t                                      enc_wstore_l2_req,
+    output enc_l2_slice_t                                    wstore_enc_l2_slice,
+    input  wslice_req_t                                      dec_wstore_l1_req,
+    output dec_l1_slice_t                                    wstore_dec_l1_slice,
+    input  wslice_req_t                                      dec_wstore_l2_req,
+    output dec_l2_slice_t                                    wstore_dec_l2_slice,
     // sequencer and link status
-    input  logic        [           1:0][BANK_COUNT_W-1:0] seq_wstore_bank_count,
-    output logic                                           wstore_seq_restart,
-    input  logic                                           seq_wstore_restart_busy,
-    input  logic        [     OCC_W-1:0]                   link_wstore_occupancy,
+    input  logic          [           1:0][BANK_COUNT_W-1:0] seq_wstore_bank_count,
+    output logic                                             wstore_seq_restart,
+    input  logic                                             seq_wstore_restart_busy,
+    input  logic          [     OCC_W-1:0]                   link_wstore_occupancy,
     // monitor registers
-    output reg_req_t                                       wstore_mon_req,
-    input  logic        [APB_DATA_W-1:0]                   mon_wstore_rdata,
-    input  logic                                           mon_wstore_err,
-    output wstore_evt_t                                    wstore_mon_evt
+    output reg_req_t                                         wstore_mon_req,
+    input  logic          [APB_DATA_W-1:0]                   mon_wstore_rdata,
+    input  logic                                             mon_wstore_err,
+    output wstore_evt_t                                      wstore_mon_evt
 );
 
   localparam int NumBanks = 2;
@@ -59,64 +59,64 @@ module pag_wstore
 
   // address ranges, last word included
   localparam logic [APB_ADDR_W-1:0] CounterLast  = REG_COUNTER_BASE + APB_ADDR_W'(4 * (NUM_COUNTERS - 1));
-  localparam logic [APB_ADDR_W-1:0] LogLast      = REG_LOG_BASE + APB_ADDR_W'(8 * LOG_ENTRIES - 4);
-  localparam logic [APB_ADDR_W-1:0] ShW1Last     = REG_ACT_W1_BASE - WordStep;
-  localparam logic [APB_ADDR_W-1:0] ActW1Last    = REG_SH_W2_BASE - WordStep;
-  localparam logic [APB_ADDR_W-1:0] ShW2Last     = REG_ACT_W2_BASE - WordStep;
+  localparam logic [APB_ADDR_W-1:0] LogLast = REG_LOG_BASE + APB_ADDR_W'(8 * LOG_ENTRIES - 4);
+  localparam logic [APB_ADDR_W-1:0] ShW1Last = REG_ACT_W1_BASE - WordStep;
+  localparam logic [APB_ADDR_W-1:0] ActW1Last = REG_SH_W2_BASE - WordStep;
+  localparam logic [APB_ADDR_W-1:0] ShW2Last = REG_ACT_W2_BASE - WordStep;
   localparam logic [APB_ADDR_W-1:0] ActW2Last    = REG_ACT_W2_BASE + APB_ADDR_W'(4 * W2_WORDS) - WordStep;
 
   // bus
-  logic                                          port_open_q;
-  logic                                          access;
-  logic                                          capture;
-  logic       [APB_ADDR_W-1:0]                   setup_addr;
-  bus_req_t                                      setup_req;
-  bus_req_t                                      request_q;
-  logic                                          setup_done_q;
-  logic                                          bus_valid;
-  logic                                          setup_read;
-  logic                                          setup_bank_word;
-  logic       [           2:0]                   read_source_d;
-  logic       [           2:0]                   read_source_q;
-  logic                                          weight_bank;
-  logic       [APB_DATA_W-1:0]                   weight_word;
-  logic                                          bank_locked;
-  logic                                          access_error;
-  logic                                          write_ok;
-  logic       [APB_DATA_W-1:0]                   read_data;
-  logic                                          bank_write;
-  logic                                          command_write;
+  logic                                             port_open_q;
+  logic                                             access;
+  logic                                             capture;
+  logic          [APB_ADDR_W-1:0]                   setup_addr;
+  bus_req_t                                         setup_req;
+  bus_req_t                                         request_q;
+  logic                                             setup_done_q;
+  logic                                             bus_valid;
+  logic                                             setup_read;
+  logic                                             setup_bank_word;
+  logic          [           2:0]                   read_source_d;
+  logic          [           2:0]                   read_source_q;
+  logic                                             weight_bank;
+  logic          [APB_DATA_W-1:0]                   weight_word;
+  logic                                             bank_locked;
+  logic                                             access_error;
+  logic                                             write_ok;
+  logic          [APB_DATA_W-1:0]                   read_data;
+  logic                                             bank_write;
+  logic                                             command_write;
 
   // configuration
-  logic       [APB_DATA_W-1:0]                   cfg_bus_rdata;
-  logic                                          cfg_bus_roi_invalid;
-  frame_cfg_t                                    cfg_hdr_cfg;
-  logic                                          cfg_active;
-  logic                                          cfg_swap_pending;
-  logic                                          cfg_tmr_error;
-  logic                                          shadow;
+  logic          [APB_DATA_W-1:0]                   cfg_bus_rdata;
+  logic                                             cfg_bus_roi_invalid;
+  frame_cfg_t                                       cfg_hdr_cfg;
+  logic                                             cfg_active;
+  logic                                             cfg_swap_pending;
+  logic                                             cfg_tmr_error;
+  logic                                             shadow;
 
   // banks and CRC passes
-  bank_words_t [  NumBanks-1:0]                  bank_words;
-  logic       [  NumBanks-1:0]                   bank_write_en;
-  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] bus_read_word;
-  logic       [  NumBanks-1:0][  APB_DATA_W-1:0] crc_read_word;
-  logic       [  NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
-  logic       [  NumBanks-1:0][            31:0] crc_result;
-  logic       [  NumBanks-1:0]                   bank_tmr_error;
-  logic       [  NumBanks-1:0]                   bank_in_error;
-  logic       [  NumBanks-1:0]                   crc_tmr_error;
-  logic                                          port_tmr_error;
+  bank_words_t   [  NumBanks-1:0]                   bank_words;
+  logic          [  NumBanks-1:0]                   bank_write_en;
+  logic          [  NumBanks-1:0][  APB_DATA_W-1:0] bus_read_word;
+  logic          [  NumBanks-1:0][  APB_DATA_W-1:0] crc_read_word;
+  logic          [  NumBanks-1:0][BANK_INDEX_W-1:0] crc_index;
+  logic          [  NumBanks-1:0][            31:0] crc_result;
+  logic          [  NumBanks-1:0]                   bank_tmr_error;
+  logic          [  NumBanks-1:0]                   bank_in_error;
+  logic          [  NumBanks-1:0]                   crc_tmr_error;
+  logic                                             port_tmr_error;
 
   // weight slices
-  enc_l1_slice_t                                 slice_enc_l1_d;
-  enc_l1_slice_t                                 slice_enc_l1_q;
-  enc_l2_slice_t                                 slice_enc_l2_d;
-  enc_l2_slice_t                                 slice_enc_l2_q;
-  dec_l1_slice_t                                 slice_dec_l1_d;
-  dec_l1_slice_t                                 slice_dec_l1_q;
-  dec_l2_slice_t                                 slice_dec_l2_d;
-  dec_l2_slice_t                                 slice_dec_l2_q;
+  enc_l1_slice_t                                    slice_enc_l1_d;
+  enc_l1_slice_t                                    slice_enc_l1_q;
+  enc_l2_slice_t                                    slice_enc_l2_d;
+  enc_l2_slice_t                                    slice_enc_l2_q;
+  dec_l1_slice_t                                    slice_dec_l1_d;
+  dec_l1_slice_t                                    slice_dec_l1_q;
+  dec_l2_slice_t                                    slice_dec_l2_d;
+  dec_l2_slice_t                                    slice_dec_l2_q;
 
   // ==========================================================================
   // Port open
@@ -153,7 +153,7 @@ module pag_wstore
 
   always_comb begin
     setup_req.kind        = ACCESS_NONE;
-    setup_bank_word   = 1'b0;
+    setup_bank_word       = 1'b0;
     setup_req.active_bank = 1'b0;
     setup_req.bank_index  = BANK_INDEX_W'(INDEX_SHIFT) + BANK_INDEX_W'(setup_addr[2+:ShiftIndexW]);
     case (setup_addr)
@@ -169,23 +169,23 @@ module pag_wstore
       setup_req.kind = ACCESS_MON;
       default: begin
         if (setup_addr >= REG_SH_W_SHIFT_BASE && setup_addr <= REG_SH_W_SET_ID) begin
-          setup_req.kind      = ACCESS_BANK;
+          setup_req.kind  = ACCESS_BANK;
           setup_bank_word = 1'b1;
         end else if (setup_addr >= REG_ACT_W_SHIFT_BASE && setup_addr <= REG_ACT_W_SET_ID) begin
           setup_req.kind        = ACCESS_RO;
-          setup_bank_word   = 1'b1;
+          setup_bank_word       = 1'b1;
           setup_req.active_bank = 1'b1;
         end else if ((setup_addr >= REG_COUNTER_BASE && setup_addr <= CounterLast) ||
                      (setup_addr >= REG_LOG_BASE && setup_addr <= LogLast)) begin
           setup_req.kind = ACCESS_MON;
         end else if (setup_addr >= REG_SH_W1_BASE && setup_addr <= ActW1Last) begin
           setup_req.kind        = (setup_addr <= ShW1Last) ? ACCESS_BANK : ACCESS_RO;
-          setup_bank_word   = 1'b1;
+          setup_bank_word       = 1'b1;
           setup_req.active_bank = (setup_addr > ShW1Last);
           setup_req.bank_index  = BANK_INDEX_W'(setup_addr[2+:W1IndexW]);
         end else if (setup_addr >= REG_SH_W2_BASE && setup_addr <= ActW2Last) begin
           setup_req.kind        = (setup_addr <= ShW2Last) ? ACCESS_BANK : ACCESS_RO;
-          setup_bank_word   = 1'b1;
+          setup_bank_word       = 1'b1;
           setup_req.active_bank = (setup_addr > ShW2Last);
           setup_req.bank_index  = BANK_INDEX_W'(INDEX_W2) + BANK_INDEX_W'(setup_addr[2+:W2IndexW]);
         end
@@ -193,10 +193,10 @@ module pag_wstore
     endcase
   end
 
-  assign setup_req.write  = pwrite;
-  assign setup_req.addr   = setup_addr;
-  assign setup_req.wdata  = pwdata;
-  assign setup_req.strb   = pstrb;
+  assign setup_req.write = pwrite;
+  assign setup_req.addr  = setup_addr;
+  assign setup_req.wdata = pwdata;
+  assign setup_req.strb  = pstrb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,7 +217,7 @@ module pag_wstore
     end
   end
 
-  assign bus_valid = setup_done_q && port_open_q;
+  assign bus_valid        = setup_done_q && port_open_q;
 
   // Source of the read data, one-hot and registered, so that the access
   // phase only selects between words: monitor, bank word or register
@@ -336,7 +336,7 @@ module pag_wstore
   assign wstore_ingest_hdr_cfg = '{
           cfg: cfg_hdr_cfg,
           bank: cfg_swap_pending ? shadow : cfg_active,
-          set_id: bank_words[cfg_swap_pending ? shadow : cfg_active][INDEX_SET_ID][SET_ID_W-1:0]
+          set_id: bank_words[cfg_swap_pending?shadow : cfg_active][INDEX_SET_ID][SET_ID_W-1:0]
       };
 
   // ==========================================================================

@@ -1,36 +1,49 @@
 // ============================================================================
-// pag_wstore_assert.sv : register bus and swap checks
+// pag_wstore_assert.sv : register bus, swap and weight slice checks
 // ============================================================================
 
 module pag_wstore_assert
   import pag_pkg::*;
   import pag_wstore_pkg::*;
-(
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      psel,
-    input logic                      penable,
-    input logic                      pwrite,
-    input logic     [APB_ADDR_W-1:0] paddr,
-    input logic     [APB_DATA_W-1:0] pwdata,
-    input logic     [    STRB_W-1:0] pstrb,
-    input logic     [APB_DATA_W-1:0] prdata,
-    input logic                      pready,
-    input logic                      pslverr,
-    input logic                      access,
-    input logic                      capture,
-    input logic                      bus_valid,
-    input bus_req_t                  request_q,
-    input logic                      bank_locked,
-    input logic                      command_write,
-    input logic                      wstore_seq_restart,
-    input reg_req_t                  wstore_mon_req,
-    input logic                      ingest_wstore_hdr_accept,
-    input hdr_cfg_t                  wstore_ingest_hdr_cfg,
-    input logic                      cfg_active,
-    input logic                      cfg_swap_pending,
-    input logic                      cfg_tmr_error,
-    input logic     [           1:0] bank_tmr_error
+#(
+    parameter bit LATENT   = 1'b1,
+    parameter bit RAD_HARD = 1'b1
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           psel,
+    input logic                           penable,
+    input logic                           pwrite,
+    input logic          [APB_ADDR_W-1:0] paddr,
+    input logic          [APB_DATA_W-1:0] pwdata,
+    input logic          [    STRB_W-1:0] pstrb,
+    input logic          [APB_DATA_W-1:0] prdata,
+    input logic                           pready,
+    input logic                           pslverr,
+    input logic                           access,
+    input logic                           capture,
+    input logic                           bus_valid,
+    input bus_req_t                       request_q,
+    input logic                           bank_locked,
+    input logic                           command_write,
+    input logic                           wstore_seq_restart,
+    input reg_req_t                       wstore_mon_req,
+    input logic                           ingest_wstore_hdr_accept,
+    input hdr_cfg_t                       wstore_ingest_hdr_cfg,
+    input logic                           cfg_active,
+    input logic                           cfg_swap_pending,
+    input logic                           cfg_tmr_error,
+    input logic          [           1:0] bank_tmr_error,
+    input logic          [           1:0] bank_in_error,
+    input bank_words_t   [           1:0] bank_words,
+    input wslice_req_t                    enc_wstore_l1_req,
+    input wslice_req_t                    enc_wstore_l2_req,
+    input wslice_req_t                    dec_wstore_l1_req,
+    input wslice_req_t                    dec_wstore_l2_req,
+    input enc_l1_slice_t                  slice_enc_l1_q,
+    input enc_l2_slice_t                  slice_enc_l2_q,
+    input dec_l1_slice_t                  slice_dec_l1_q,
+    input dec_l2_slice_t                  slice_dec_l2_q
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -140,5 +153,189 @@ module pag_wstore_assert
     ingest_wstore_hdr_accept && cfg_swap_pending |=> $stable(
       wstore_ingest_hdr_cfg
   ));
+
+  a_no_bank_error_voted :
+  assert property (@(posedge clk) disable iff (in_reset) RAD_HARD |-> bank_in_error == 2'b00);
+
+  // ==========================================================================
+  // Weight slices
+  // ==========================================================================
+  // Expected slices, taken from the voted words by the layout of the bank
+  // words: W1[j][p] in byte p mod 4 of word 16j + p/4, W2[k][j] in byte
+  // j mod 4 of word 512 + 8k + j/4, shift q in bits 4(q mod 8) of word
+  // 640 + q/8.
+  function automatic logic [WEIGHT_W-1:0] w1_of(input bank_words_t words, input int unit,
+                                                input int pixel);
+    return words[(unit<<4)+(pixel>>2)][8*(pixel&3)+:8];
+  endfunction
+
+  function automatic logic [WEIGHT_W-1:0] w2_of(input bank_words_t words, input int latent,
+                                                input int unit);
+    return words[512+(latent<<3)+(unit>>2)][8*(unit&3)+:8];
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] shift_at(input bank_words_t words, input int q);
+    return words[640+(q>>3)][4*(q&7)+:4];
+  endfunction
+
+  function automatic w1_slice_t expected_w1(input bank_words_t words, input int line);
+    w1_slice_t slice;
+    for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+      for (int column = 0; column < LINE_PIX; column++) begin
+        slice.weight[unit][column] = w1_of(words, unit, 8 * line + column);
+      end
+      slice.parity[unit] = ^slice.weight[unit];
+    end
+    return slice;
+  endfunction
+
+  function automatic w2_slice_t expected_w2(input bank_words_t words, input int pair);
+    w2_slice_t slice;
+    for (int row = 0; row < 2; row++) begin
+      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+        slice.weight[row][unit] = w2_of(words, 2 * pair + row, unit);
+      end
+      for (int group = 0; group < NUM_HIDDEN / 8; group++) begin
+        slice.parity[row][group] = ^slice.weight[row][8*group+:8];
+      end
+    end
+    return slice;
+  endfunction
+
+  // Taken in the cycle of each request, to compare with the slice register
+  // in the next cycle
+  enc_l1_slice_t expected_enc_l1;
+  enc_l2_slice_t expected_enc_l2;
+  dec_l1_slice_t expected_dec_l1;
+  dec_l2_slice_t expected_dec_l2;
+
+  always_ff @(posedge clk) begin
+    if (enc_wstore_l1_req.valid) begin
+      expected_enc_l1.w1 <= expected_w1(
+          bank_words[enc_wstore_l1_req.bank], int'(enc_wstore_l1_req.index)
+      );
+      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+        expected_enc_l1.shift[unit]        <= shift_at(bank_words[enc_wstore_l1_req.bank], unit);
+        expected_enc_l1.shift_parity[unit] <= ^shift_at(bank_words[enc_wstore_l1_req.bank], unit);
+      end
+    end
+    if (enc_wstore_l2_req.valid) begin
+      expected_enc_l2.w2 <= expected_w2(
+          bank_words[enc_wstore_l2_req.bank], int'(enc_wstore_l2_req.index)
+      );
+      for (int row = 0; row < 2; row++) begin
+        expected_enc_l2.shift[row] <= shift_at(
+            bank_words[enc_wstore_l2_req.bank], 32 + 2 * int'(enc_wstore_l2_req.index) + row
+        );
+        expected_enc_l2.shift_parity[row] <= ^shift_at(
+            bank_words[enc_wstore_l2_req.bank], 32 + 2 * int'(enc_wstore_l2_req.index) + row
+        );
+      end
+    end
+    if (dec_wstore_l1_req.valid) begin
+      expected_dec_l1.w2 <= expected_w2(
+          bank_words[dec_wstore_l1_req.bank], int'(dec_wstore_l1_req.index)
+      );
+      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+        expected_dec_l1.shift[unit] <= shift_at(bank_words[dec_wstore_l1_req.bank], 48 + unit);
+        expected_dec_l1.shift_parity[unit] <= ^shift_at(
+            bank_words[dec_wstore_l1_req.bank], 48 + unit
+        );
+      end
+    end
+    if (dec_wstore_l2_req.valid) begin
+      expected_dec_l2.w1 <= expected_w1(
+          bank_words[dec_wstore_l2_req.bank], int'(dec_wstore_l2_req.index)
+      );
+      expected_dec_l2.shift <= shift_at(bank_words[dec_wstore_l2_req.bank], 80);
+      expected_dec_l2.shift_parity <= ^shift_at(bank_words[dec_wstore_l2_req.bank], 80);
+    end
+  end
+
+  // parity errors of a held slice, as the MAC arrays check them
+  function automatic logic w1_bad(input w1_slice_t slice);
+    logic bad;
+    bad = 1'b0;
+    for (int unit = 0; unit < NUM_HIDDEN; unit++) bad |= ^{slice.weight[unit], slice.parity[unit]};
+    return bad;
+  endfunction
+
+  function automatic logic w2_bad(input w2_slice_t slice);
+    logic bad;
+    bad = 1'b0;
+    for (int row = 0; row < 2; row++) begin
+      for (int group = 0; group < NUM_HIDDEN / 8; group++) begin
+        bad |= ^{slice.weight[row][8*group+:8], slice.parity[row][group]};
+      end
+    end
+    return bad;
+  endfunction
+
+  logic enc_l1_bad;
+  logic enc_l2_bad;
+  logic dec_l1_bad;
+  logic dec_l2_bad;
+
+  always_comb begin
+    enc_l1_bad = w1_bad(slice_enc_l1_q.w1);
+    dec_l1_bad = w2_bad(slice_dec_l1_q.w2);
+    for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
+      enc_l1_bad |= ^{slice_enc_l1_q.shift[unit], slice_enc_l1_q.shift_parity[unit]};
+      dec_l1_bad |= ^{slice_dec_l1_q.shift[unit], slice_dec_l1_q.shift_parity[unit]};
+    end
+    enc_l2_bad = w2_bad(slice_enc_l2_q.w2) ||
+        (^{slice_enc_l2_q.shift[0], slice_enc_l2_q.shift_parity[0]}) ||
+        (^{slice_enc_l2_q.shift[1], slice_enc_l2_q.shift_parity[1]});
+    dec_l2_bad = w1_bad(slice_dec_l2_q.w1) ||
+        (^{slice_dec_l2_q.shift, slice_dec_l2_q.shift_parity});
+  end
+
+  if (LATENT) begin : g_slices
+    // The value loaded is the voted bank bits of the request's cycle, with
+    // parity taken from them. Upsets are deposited in these registers, so a
+    // value that shows a parity error is let pass.
+    a_enc_l1_load :
+    assert property (@(posedge clk) disable iff (in_reset)
+      enc_wstore_l1_req.valid |=> (slice_enc_l1_q == expected_enc_l1) || enc_l1_bad);
+
+    a_enc_l2_load :
+    assert property (@(posedge clk) disable iff (in_reset)
+      enc_wstore_l2_req.valid |=> (slice_enc_l2_q == expected_enc_l2) || enc_l2_bad);
+
+    a_dec_l1_load :
+    assert property (@(posedge clk) disable iff (in_reset)
+      dec_wstore_l1_req.valid |=> (slice_dec_l1_q == expected_dec_l1) || dec_l1_bad);
+
+    a_dec_l2_load :
+    assert property (@(posedge clk) disable iff (in_reset)
+      dec_wstore_l2_req.valid |=> (slice_dec_l2_q == expected_dec_l2) || dec_l2_bad);
+
+    // A slice register changes only on its request
+    a_enc_l1_held :
+    assert property (@(posedge clk) disable iff (in_reset) !enc_wstore_l1_req.valid |=> $stable(
+        slice_enc_l1_q
+    ) || enc_l1_bad);
+
+    a_enc_l2_held :
+    assert property (@(posedge clk) disable iff (in_reset) !enc_wstore_l2_req.valid |=> $stable(
+        slice_enc_l2_q
+    ) || enc_l2_bad);
+
+    a_dec_l1_held :
+    assert property (@(posedge clk) disable iff (in_reset) !dec_wstore_l1_req.valid |=> $stable(
+        slice_dec_l1_q
+    ) || dec_l1_bad);
+
+    a_dec_l2_held :
+    assert property (@(posedge clk) disable iff (in_reset) !dec_wstore_l2_req.valid |=> $stable(
+        slice_dec_l2_q
+    ) || dec_l2_bad);
+
+  end else begin : g_no_slices
+    a_no_slices :
+    assert property (@(posedge clk)
+      (slice_enc_l1_q == '0) && (slice_enc_l2_q == '0) && (slice_dec_l1_q == '0) &&
+        (slice_dec_l2_q == '0));
+  end
 
 endmodule

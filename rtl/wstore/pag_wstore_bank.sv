@@ -26,120 +26,131 @@ module pag_wstore_bank
     output logic                           bank_in_error
 );
 
-  logic [BANK_WORDS-1:0][STRB_W-1:0] word_byte_en;
-  logic [ STORE_BYTES-1:0]           byte_en;
-  logic [     STORE_W-1:0]           write_mask;
-  logic [     STORE_W-1:0]           write_data;
-  logic [     STORE_W-1:0]           store;
-  logic                              store_err;
-  logic [  APB_DATA_W-1:0]           bus_word;
-  logic [  APB_DATA_W-1:0]           crc_word;
-  logic [             1:0]           read_err;
+  logic [   STORE_W-1:0] store;
+  logic                  store_err;
+  logic [APB_DATA_W-1:0] bus_word;
+  logic [APB_DATA_W-1:0] crc_word;
+  logic [           1:0] read_err;
 
   // ==========================================================================
   // Write decode
   // ==========================================================================
-  always_comb begin
-    for (int word = 0; word < BANK_WORDS; word++) begin
-      word_byte_en[word] = (bus_bank_write && (bus_bank_index == BANK_INDEX_W'(word))) ?
-          bus_bank_strb : '0;
-    end
+  logic [BANK_WORDS-1:0] word_en;
+  logic [APB_DATA_W-1:0] lane_mask;
+
+  for (genvar lane = 0; lane < STRB_W; lane++) begin : g_lane_mask
+    assign lane_mask[8*lane+:8] = {8{bus_bank_strb[lane]}};
   end
 
-  assign byte_en = {word_byte_en[INDEX_SET_ID][0], word_byte_en[INDEX_T][0],
-                    word_byte_en[FULL_WORDS-1:0]};
-
-  always_comb begin
-    for (int lane = 0; lane < FULL_WORDS * STRB_W; lane++) begin
-      write_mask[8*lane+:8] = {8{byte_en[lane]}};
-    end
-    write_mask[T_LSB+:SHIFT_W]     = {SHIFT_W{byte_en[BYTE_T]}};
-    write_mask[SET_ID_LSB+:SET_ID_W] = {SET_ID_W{byte_en[BYTE_SET_ID]}};
+  for (genvar word = 0; word < BANK_WORDS; word++) begin : g_word_en
+    assign word_en[word] = bus_bank_write && (bus_bank_index == BANK_INDEX_W'(word));
   end
-
-  assign write_data = {bus_bank_wdata[SET_ID_W-1:0], bus_bank_wdata[SHIFT_W-1:0],
-                       {FULL_WORDS{bus_bank_wdata}}};
 
   // ==========================================================================
   // Storage
   // ==========================================================================
   if (RAD_HARD) begin : g_tmr
-    logic [2:0][STORE_W-1:0] store_state;
-    logic [2:0][STORE_W-1:0] store_d;
+    logic [BANK_WORDS-1:0] word_err;
 
-    // Each copy merges the write into its own feedback vote, so that a
-    // transient in one voter reaches one copy only.
-    for (genvar copy = 0; copy < 3; copy++) begin : g_copy
-      assign store_d[copy] = (store_state[copy] & ~write_mask) | (write_data & write_mask);
+    // One triplicated register per word. Each copy merges a write into its
+    // own feedback vote, so that a transient in one voter reaches one copy
+    // only. SH_W_SHIFT[10] keeps t alone and SET_ID its low byte.
+    for (genvar word = 0; word < BANK_WORDS; word++) begin : g_word
+      localparam int Width = (word == INDEX_T) ? SHIFT_W :
+          (word == INDEX_SET_ID) ? SET_ID_W : APB_DATA_W;
+      localparam int Lsb = (word == INDEX_SET_ID) ? SET_ID_LSB : APB_DATA_W * word;
+
+      logic [2:0][Width-1:0] word_state;
+      logic [2:0][Width-1:0] word_d;
+
+      for (genvar copy = 0; copy < 3; copy++) begin : g_copy
+        assign word_d[copy] = (word_state[copy] & ~lane_mask[Width-1:0]) |
+            (bus_bank_wdata[Width-1:0] & lane_mask[Width-1:0]);
+      end
+
+      pag_tmr_loop #(
+          .WIDTH      (Width),
+          .RESET_VALUE(DEFAULT_WORDS[word][Width-1:0]),
+          .RAD_HARD   (1'b1)
+      ) u_word (
+          .clk    (clk),
+          .rst_n_i(rst_tmr_n),
+          .en_i   ({3{word_en[word]}}),
+          .d_i    (word_d),
+          .state_o(word_state),
+          .q_o    (store[Lsb+:Width]),
+          .err_o  (word_err[word])
+      );
     end
 
-    pag_tmr_loop #(
-        .WIDTH      (STORE_W),
-        .RESET_VALUE(DEFAULT_STORE),
-        .RAD_HARD   (1'b1)
-    ) u_store (
-        .clk    (clk),
-        .rst_n_i(rst_tmr_n),
-        .en_i   ({3{bus_bank_write}}),
-        .d_i    (store_d),
-        .state_o(store_state),
-        .q_o    (store),
-        .err_o  (store_err)
-    );
-
+    assign store_err     = |word_err;
     assign bank_in_error = 1'b0;
 
   end else begin : g_parity
     // Single copy with even parity per byte. Nothing repairs a flipped byte,
     // so its error is reported once and a flag holds it until the byte is
     // written.
-    logic [    STORE_W-1:0] copy0_q;
-    logic [STORE_BYTES-1:0] parity_q;
-    logic [STORE_BYTES-1:0] parity_d;
-    logic [STORE_BYTES-1:0] write_parity;
-    logic [STORE_BYTES-1:0] stored_parity;
-    logic [STORE_BYTES-1:0] parity_bad;
-    logic [STORE_BYTES-1:0] reported_q;
     logic [STORE_BYTES-1:0] byte_err;
     logic [STORE_BYTES-1:0] flag_q;
     logic [STORE_BYTES-1:0] flag_d;
+    logic [STORE_BYTES-1:0] byte_en;
     logic                   in_error_q;
-    logic [     STRB_W-1:0] lane_parity;
 
-    for (genvar lane = 0; lane < STRB_W; lane++) begin : g_lane
-      assign lane_parity[lane] = ^bus_bank_wdata[8*lane+:8];
-    end
+    for (genvar word = 0; word < BANK_WORDS; word++) begin : g_word
+      localparam int Width = (word == INDEX_T) ? SHIFT_W :
+          (word == INDEX_SET_ID) ? SET_ID_W : APB_DATA_W;
+      localparam int Lsb = (word == INDEX_SET_ID) ? SET_ID_LSB : APB_DATA_W * word;
+      localparam int Bytes = (Width + 7) / 8;
+      localparam int FirstByte = (word == INDEX_SET_ID) ? BYTE_SET_ID : STRB_W * word;
 
-    assign write_parity = {^bus_bank_wdata[SET_ID_W-1:0], ^bus_bank_wdata[SHIFT_W-1:0],
-                           {FULL_WORDS{lane_parity}}};
-    assign parity_d     = (parity_q & ~byte_en) | (write_parity & byte_en);
+      logic [Width-1:0] copy0_q;
+      logic [Bytes-1:0] parity_q;
+      logic [Bytes-1:0] parity_bad;
+      logic [Bytes-1:0] reported_q;
+      logic [Bytes-1:0] lane_en;
 
-    always_ff @(posedge clk or negedge rst_tmr_n[0]) begin
-      if (!rst_tmr_n[0]) begin
-        copy0_q  <= DEFAULT_STORE;
-        parity_q <= parity_of(DEFAULT_STORE);
-      end else if (bus_bank_write) begin
-        copy0_q  <= (copy0_q & ~write_mask) | (write_data & write_mask);
-        parity_q <= parity_d;
+      assign lane_en = word_en[word] ? bus_bank_strb[Bytes-1:0] : '0;
+
+      always_ff @(posedge clk or negedge rst_tmr_n[0]) begin
+        if (!rst_tmr_n[0]) begin
+          copy0_q <= DEFAULT_WORDS[word][Width-1:0];
+        end else if (word_en[word]) begin
+          copy0_q <= (copy0_q & ~lane_mask[Width-1:0]) |
+              (bus_bank_wdata[Width-1:0] & lane_mask[Width-1:0]);
+        end
       end
-    end
 
-    assign stored_parity = parity_of(copy0_q);
-    assign parity_bad    = stored_parity ^ parity_q;
+      for (genvar lane = 0; lane < Bytes; lane++) begin : g_lane
+        localparam int LaneW = (Width < 8) ? Width : 8;
 
-    // reported once, as a single-copy register is
-    always_ff @(posedge clk or negedge rst_tmr_n[0]) begin
-      if (!rst_tmr_n[0]) begin
-        reported_q <= '0;
-      end else begin
-        reported_q <= parity_bad & ~byte_en;
+        always_ff @(posedge clk or negedge rst_tmr_n[0]) begin
+          if (!rst_tmr_n[0]) begin
+            parity_q[lane] <= ^DEFAULT_WORDS[word][8*lane+:LaneW];
+          end else if (lane_en[lane]) begin
+            parity_q[lane] <= ^bus_bank_wdata[8*lane+:LaneW];
+          end
+        end
+
+        assign parity_bad[lane] = ^{copy0_q[8*lane+:LaneW], parity_q[lane]};
       end
-    end
 
-    assign byte_err = parity_bad & ~reported_q;
-    assign flag_d   = (flag_q | byte_err) & ~byte_en;
+      // reported once, as a single-copy register is
+      always_ff @(posedge clk or negedge rst_tmr_n[0]) begin
+        if (!rst_tmr_n[0]) begin
+          reported_q <= '0;
+        end else begin
+          reported_q <= parity_bad & ~lane_en;
+        end
+      end
+
+      assign byte_err[FirstByte+:Bytes] = parity_bad & ~reported_q;
+      assign byte_en[FirstByte+:Bytes]  = lane_en;
+      assign store[Lsb+:Width]          = copy0_q;
+    end
 
     // bank error state
+    assign flag_d = (flag_q | byte_err) & ~byte_en;
+
     always_ff @(posedge clk or negedge rst_tmr_n[0]) begin
       if (!rst_tmr_n[0]) begin
         flag_q     <= '0;
@@ -150,7 +161,6 @@ module pag_wstore_bank
       end
     end
 
-    assign store         = copy0_q;
     assign store_err     = |byte_err;
     assign bank_in_error = in_error_q;
 

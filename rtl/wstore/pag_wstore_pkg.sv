@@ -9,37 +9,37 @@ package pag_wstore_pkg;
   // --------------------------------------------------------------------------
   // Weight-bank words, in bank index and CRC order
   // --------------------------------------------------------------------------
-  localparam int W1_WORDS      = NUM_HIDDEN * BLOCK_PIX * WEIGHT_W / APB_DATA_W;    // 512
-  localparam int W2_WORDS      = NUM_LATENTS * NUM_HIDDEN * WEIGHT_W / APB_DATA_W;  // 128
-  localparam int NUM_SHIFTS    = 2 * NUM_HIDDEN + NUM_LATENTS + 1;                   // 81
+  localparam int W1_WORDS = NUM_HIDDEN * BLOCK_PIX * WEIGHT_W / APB_DATA_W;  // 512
+  localparam int W2_WORDS = NUM_LATENTS * NUM_HIDDEN * WEIGHT_W / APB_DATA_W;  // 128
+  localparam int NUM_SHIFTS = 2 * NUM_HIDDEN + NUM_LATENTS + 1;  // 81
   localparam int SHIFTS_PER_WORD = APB_DATA_W / SHIFT_W;
-  localparam int SHIFT_WORDS   = (NUM_SHIFTS + SHIFTS_PER_WORD - 1) / SHIFTS_PER_WORD;  // 11
-  localparam int BANK_WORDS    = W1_WORDS + W2_WORDS + SHIFT_WORDS + 1;              // 652
-  localparam int BANK_INDEX_W  = $clog2(BANK_WORDS);
-  localparam int INDEX_W2      = W1_WORDS;
-  localparam int INDEX_SHIFT   = W1_WORDS + W2_WORDS;
-  localparam int INDEX_T       = INDEX_SHIFT + SHIFT_WORDS - 1;
-  localparam int INDEX_SET_ID  = INDEX_SHIFT + SHIFT_WORDS;
-  localparam int STRB_W        = APB_DATA_W / 8;
+  localparam int SHIFT_WORDS = (NUM_SHIFTS + SHIFTS_PER_WORD - 1) / SHIFTS_PER_WORD;  // 11
+  localparam int BANK_WORDS = W1_WORDS + W2_WORDS + SHIFT_WORDS + 1;  // 652
+  localparam int BANK_INDEX_W = $clog2(BANK_WORDS);
+  localparam int INDEX_W2 = W1_WORDS;
+  localparam int INDEX_SHIFT = W1_WORDS + W2_WORDS;
+  localparam int INDEX_T = INDEX_SHIFT + SHIFT_WORDS - 1;
+  localparam int INDEX_SET_ID = INDEX_SHIFT + SHIFT_WORDS;
+  localparam int STRB_W = APB_DATA_W / 8;
 
   // shift list positions, section 12.5
-  localparam int SHIFT_S1      = 0;
-  localparam int SHIFT_S2      = NUM_HIDDEN;
-  localparam int SHIFT_S3      = NUM_HIDDEN + NUM_LATENTS;
+  localparam int SHIFT_S1 = 0;
+  localparam int SHIFT_S2 = NUM_HIDDEN;
+  localparam int SHIFT_S3 = NUM_HIDDEN + NUM_LATENTS;
 
   // --------------------------------------------------------------------------
   // Bank storage
   // --------------------------------------------------------------------------
   // Words below INDEX_T are held whole. SH_W_SHIFT[10] keeps t alone and
   // SET_ID its low byte, and each of the two counts as one byte.
-  localparam int FULL_WORDS    = INDEX_T;                               // 650
-  localparam int FULL_W        = FULL_WORDS * APB_DATA_W;
-  localparam int T_LSB         = FULL_W;
-  localparam int SET_ID_LSB    = T_LSB + SHIFT_W;
-  localparam int STORE_W       = SET_ID_LSB + SET_ID_W;                 // 20,812
-  localparam int STORE_BYTES   = FULL_WORDS * STRB_W + 2;               // 2,602
-  localparam int BYTE_T        = FULL_WORDS * STRB_W;
-  localparam int BYTE_SET_ID   = BYTE_T + 1;
+  localparam int FULL_WORDS = INDEX_T;  // 650
+  localparam int FULL_W = FULL_WORDS * APB_DATA_W;
+  localparam int T_LSB = FULL_W;
+  localparam int SET_ID_LSB = T_LSB + SHIFT_W;
+  localparam int STORE_W = SET_ID_LSB + SET_ID_W;  // 20,812
+  localparam int STORE_BYTES = FULL_WORDS * STRB_W + 2;  // 2,602
+  localparam int BYTE_T = FULL_WORDS * STRB_W;
+  localparam int BYTE_SET_ID = BYTE_T + 1;
 
   localparam logic [STORE_W-1:0] DEFAULT_STORE = {
     pag_weights_pkg::DEFAULT_SET_ID,
@@ -60,16 +60,7 @@ package pag_wstore_pkg;
     return words;
   endfunction
 
-  // even parity of each byte of the storage
-  function automatic logic [STORE_BYTES-1:0] parity_of(input logic [STORE_W-1:0] store);
-    logic [STORE_BYTES-1:0] parity;
-    for (int byte_index = 0; byte_index < BYTE_T; byte_index++) begin
-      parity[byte_index] = ^store[8*byte_index+:8];
-    end
-    parity[BYTE_T]      = ^store[T_LSB+:SHIFT_W];
-    parity[BYTE_SET_ID] = ^store[SET_ID_LSB+:SET_ID_W];
-    return parity;
-  endfunction
+  localparam bank_words_t DEFAULT_WORDS = store_words(DEFAULT_STORE);
 
   // access type of an address
   typedef enum logic [2:0] {

@@ -2,7 +2,10 @@
 // tb_wstore.sv : register store unit test
 // ============================================================================
 
-bind pag_wstore pag_wstore_assert u_assert (.*);
+bind pag_wstore pag_wstore_assert #(
+    .LATENT  (LATENT),
+    .RAD_HARD(RAD_HARD)
+) u_assert (.*);
 
 module tb_wstore;
 
@@ -15,68 +18,89 @@ module tb_wstore;
 
   localparam string Name = "tb_wstore";
   localparam realtime ClockPeriod = 15.625ns;
-  localparam int WatchdogCycles = 100_000;
-  localparam int CrcStaleCycles = 600;
+  localparam int WatchdogCycles = 400_000;
+  localparam int CrcBoundCycles = 1400;
   localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
-  localparam logic [11:0] MonErrorAddr = 12'h27C;
+  localparam logic [12:0] MonErrorAddr = 13'h0304;
+  localparam int BankWords = 652;
+  localparam int W2Index = 512;
+  localparam int ShiftIndex = 640;
+  localparam int SetIdIndex = 651;
 
   typedef struct packed {
-    logic [11:0] addr;
+    logic [12:0] addr;
     logic [31:0] value;
   } reset_entry_t;
 
-  // Reset values of section 12.2, but for the monitor's registers
-  localparam logic [31:0] Version = {16'h0001, 14'b0, RAD_HARD, LATENT};
+  // Reset values of section 12.2, but for the monitor's registers and the
+  // weight words, which the bank model holds
+  localparam logic [31:0] Version = {16'h0002, 14'b0, RAD_HARD, LATENT};
   localparam logic [31:0] Coding = LATENT ? 32'h0000_0001 : 32'h0000_0000;
-  localparam reset_entry_t ResetTable[29] = '{
-      '{12'h000, 32'h5041_4145},
-      '{12'h004, Version},
-      '{12'h008, 32'h0000_0001},
-      '{12'h00C, 32'h0000_0000},
-      '{12'h010, 32'h0000_0000},
-      '{12'h014, 32'h0000_0000},
-      '{12'h018, 32'h0000_4000},
-      '{12'h01C, 32'h0000_0800},
-      '{12'h020, 32'h0001_0000},
-      '{12'h040, 32'h0100_0100},
-      '{12'h044, Coding},
-      '{12'h048, 32'h0500_0400},
-      '{12'h04C, 32'h0680_05C0},
-      '{12'h050, 32'h0780_0700},
-      '{12'h054, 32'h0000_07D0},
-      '{12'h060, 32'h0100_0100},
-      '{12'h064, Coding},
-      '{12'h068, 32'h0500_0400},
-      '{12'h06C, 32'h0680_05C0},
-      '{12'h070, 32'h0780_0700},
-      '{12'h074, 32'h0000_07D0},
-      '{12'h100, 32'h9999_9999},
-      '{12'h104, 32'h9999_9999},
-      '{12'h108, 32'h0000_0009},
-      '{12'h10C, 32'h0000_0000},
-      '{12'h120, 32'h9999_9999},
-      '{12'h124, 32'h9999_9999},
-      '{12'h128, 32'h0000_0009},
-      '{12'h12C, 32'h0000_0000}
+  localparam reset_entry_t ResetTable[21] = '{
+      '{13'h000, 32'h5041_4145},
+      '{13'h004, Version},
+      '{13'h008, 32'h0000_0001},
+      '{13'h00C, 32'h0000_0000},
+      '{13'h010, 32'h0000_0000},
+      '{13'h014, 32'h0000_0000},
+      '{13'h018, 32'h0000_4000},
+      '{13'h01C, 32'h0000_0800},
+      '{13'h020, 32'h0001_0000},
+      '{13'h040, 32'h0100_0100},
+      '{13'h044, Coding},
+      '{13'h048, 32'h0500_0400},
+      '{13'h04C, 32'h0680_05C0},
+      '{13'h050, 32'h0780_0700},
+      '{13'h054, 32'h0000_07D0},
+      '{13'h060, 32'h0100_0100},
+      '{13'h064, Coding},
+      '{13'h068, 32'h0500_0400},
+      '{13'h06C, 32'h0680_05C0},
+      '{13'h070, 32'h0780_0700},
+      '{13'h074, 32'h0000_07D0}
   };
 
-  localparam logic [11:0] Unmapped[16] = '{
-      12'h024,
-      12'h03C,
-      12'h058,
-      12'h05C,
-      12'h078,
-      12'h0FC,
-      12'h114,
-      12'h134,
-      12'h188,
-      12'h1FC,
-      12'h288,
-      12'h2FC,
-      12'h388,
-      12'h3FC,
-      12'hC00,
-      12'hFFC
+  // Section 12.5: SH_W_SHIFT[0..3], [4..9] and [10] after reset
+  localparam logic [31:0] ShiftReset[11] = '{
+      32'h9999_9999,
+      32'h9999_9999,
+      32'h9999_9999,
+      32'h9999_9999,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0009
+  };
+
+  // holes of the map, the old weight window 0x400 to 0x7FF included
+  localparam logic [12:0] Unmapped[24] = '{
+      13'h0024,
+      13'h003C,
+      13'h0058,
+      13'h005C,
+      13'h0078,
+      13'h00FC,
+      13'h0134,
+      13'h013C,
+      13'h0174,
+      13'h017C,
+      13'h0188,
+      13'h01FC,
+      13'h027C,
+      13'h0284,
+      13'h02FC,
+      13'h0388,
+      13'h03FC,
+      13'h0400,
+      13'h0404,
+      13'h0600,
+      13'h07FC,
+      13'h1C00,
+      13'h1E04,
+      13'h1FFC
   };
 
   localparam logic [31:0] BadRoi[7] = '{
@@ -89,21 +113,24 @@ module tb_wstore;
       32'h01FF_01FF
   };
 
-  // Every shadow range: configuration, shifts and set ID, and weight words
-  localparam logic [11:0] ShadowAddr[13] = '{
-      12'h040,
-      12'h044,
-      12'h048,
-      12'h04C,
-      12'h050,
-      12'h054,
-      12'h100,
-      12'h104,
-      12'h108,
-      12'h10C,
-      12'h400,
-      12'h600,
-      12'h7FC
+  // Every shadow range: configuration, shifts and set ID, W1 and W2 words
+  localparam logic [12:0] ShadowAddr[16] = '{
+      13'h0040,
+      13'h0044,
+      13'h0048,
+      13'h004C,
+      13'h0050,
+      13'h0054,
+      13'h0100,
+      13'h0114,
+      13'h0128,
+      13'h012C,
+      13'h0800,
+      13'h0C00,
+      13'h0FFC,
+      13'h1800,
+      13'h1904,
+      13'h19FC
   };
   // SH_CODING after E = 3 is written
   localparam logic [31:0] CodingWritten = LATENT ? 32'h0000_0003 : 32'h0000_0000;
@@ -111,32 +138,40 @@ module tb_wstore;
   // ==========================================================================
   // DUT and reset
   // ==========================================================================
-  logic                                      clk;
-  logic                                      rst_n_ext;
-  logic                                      rst_sync_n;
-  logic        [      2:0]                   rst_tmr_n;
-  logic                                      psel;
-  logic                                      penable;
-  logic                                      pwrite;
-  logic        [     11:0]                   paddr;
-  logic        [     31:0]                   pwdata;
-  logic        [      3:0]                   pstrb;
-  logic        [     31:0]                   prdata;
-  logic                                      pready;
-  logic                                      pslverr;
-  hdr_cfg_t                                  hdr_cfg;
-  logic                                      hdr_accept;
-  logic                                      frame_open;
-  misc_cfg_t                                 misc_cfg;
-  wbank_t      [      1:0]                   core_bank;
-  logic        [      1:0][BANK_COUNT_W-1:0] bank_count;
-  logic                                      seq_restart;
-  logic                                      restart_busy;
-  logic        [OCC_W-1:0]                   occupancy;
-  reg_req_t                                  mon_req;
-  logic        [     31:0]                   mon_rdata;
-  logic                                      mon_err;
-  wstore_evt_t                               wstore_evt;
+  logic                                        clk;
+  logic                                        rst_n_ext;
+  logic                                        rst_sync_n;
+  logic          [      2:0]                   rst_tmr_n;
+  logic                                        psel;
+  logic                                        penable;
+  logic                                        pwrite;
+  logic          [     12:0]                   paddr;
+  logic          [     31:0]                   pwdata;
+  logic          [      3:0]                   pstrb;
+  logic          [     31:0]                   prdata;
+  logic                                        pready;
+  logic                                        pslverr;
+  hdr_cfg_t                                    hdr_cfg;
+  logic                                        hdr_accept;
+  logic                                        frame_open;
+  misc_cfg_t                                   misc_cfg;
+  logic          [      1:0]                   bank_error;
+  logic          [      1:0][BANK_COUNT_W-1:0] bank_count;
+  logic                                        seq_restart;
+  logic                                        restart_busy;
+  logic          [OCC_W-1:0]                   occupancy;
+  reg_req_t                                    mon_req;
+  logic          [     31:0]                   mon_rdata;
+  logic                                        mon_err;
+  wstore_evt_t                                 wstore_evt;
+  wslice_req_t                                 enc_l1_req;
+  wslice_req_t                                 enc_l2_req;
+  wslice_req_t                                 dec_l1_req;
+  wslice_req_t                                 dec_l2_req;
+  enc_l1_slice_t                               enc_l1_slice;
+  enc_l2_slice_t                               enc_l2_slice;
+  dec_l1_slice_t                               dec_l1_slice;
+  dec_l2_slice_t                               dec_l2_slice;
 
   initial clk = 1'b0;
   always #(ClockPeriod / 2) clk = !clk;
@@ -171,8 +206,15 @@ module tb_wstore;
       .ingest_wstore_hdr_accept(hdr_accept),
       .ingest_wstore_frame_open(frame_open),
       .wstore_misc_cfg         (misc_cfg),
-      .wstore_core_bank        (core_bank),
       .wstore_mode_bank_error  (bank_error),
+      .enc_wstore_l1_req       (enc_l1_req),
+      .wstore_enc_l1_slice     (enc_l1_slice),
+      .enc_wstore_l2_req       (enc_l2_req),
+      .wstore_enc_l2_slice     (enc_l2_slice),
+      .dec_wstore_l1_req       (dec_l1_req),
+      .wstore_dec_l1_slice     (dec_l1_slice),
+      .dec_wstore_l2_req       (dec_l2_req),
+      .wstore_dec_l2_slice     (dec_l2_slice),
       .seq_wstore_bank_count   (bank_count),
       .wstore_seq_restart      (seq_restart),
       .seq_wstore_restart_busy (restart_busy),
@@ -184,24 +226,27 @@ module tb_wstore;
   );
 
   // Monitor stand-in: answers with its address, refuses one address
-  assign mon_rdata = mon_req.valid ? {20'hC0FFE, mon_req.addr} : 32'hDEAD_BEEF;
+  assign mon_rdata = mon_req.valid ? {19'h7FFFF, mon_req.addr} : 32'hDEAD_BEEF;
   assign mon_err   = mon_req.valid && (mon_req.addr == MonErrorAddr);
 
   // ==========================================================================
   // Testbench state
   // ==========================================================================
   int              errors;
-  logic     [ 1:0] bank_error;
   hdr_cfg_t        hdr_cfg_in_access;
   int              restart_pulses;
   int              tmr_events;
-  logic     [31:0] default_weight    [256];
-  logic     [31:0] bank_model        [  2] [260];
-  logic     [31:0] shadow_cfg        [  6];
+  logic     [31:0] default_word      [BankWords];
+  logic     [31:0] bank_model        [        2] [BankWords];
+  logic     [31:0] shadow_cfg        [        6];
+  int              slice_checks;
+  int              cycle_count = 0;
+  int              crc_worst = 0;
 
   always @(posedge clk) begin
     if (seq_restart) restart_pulses++;
     if (wstore_evt.tmr_error) tmr_events++;
+    cycle_count++;
   end
 
   task automatic fail(input string text);
@@ -217,7 +262,8 @@ module tb_wstore;
   localparam int ZigzagV[16] = '{0, 1, 0, 2, 3, 1, 0, 2, 4, 5, 3, 1, 0, 2, 4, 6};
   localparam int ZigzagU[16] = '{0, 0, 1, 0, 0, 1, 2, 1, 0, 0, 1, 2, 3, 2, 1, 0};
 
-  function automatic int dct_weight(input int k, input int i);
+  // D[k][p], section 6.2
+  function automatic int dct_weight(input int k, input int p);
     real pi;
     real cv;
     real cu;
@@ -225,14 +271,38 @@ module tb_wstore;
     int  r;
     int  c;
     pi = 3.14159265358979323846;
-    r = i / 8;
-    c = i % 8;
+    r = p / 8;
+    c = p % 8;
     cv = (ZigzagV[k] == 0) ? $sqrt(0.5) : 1.0;
     cu = (ZigzagU[k] == 0) ? $sqrt(0.5) : 1.0;
     value = 512.0 * cv * cu / 4.0 * $cos((2 * r + 1) * ZigzagV[k] * pi / 16.0) *
         $cos((2 * c + 1) * ZigzagU[k] * pi / 16.0);
     // halves away from zero
     return (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+  endfunction
+
+  // default W1 = [D; -D] and W2 = [I, -I]
+  function automatic logic [7:0] default_w1(input int unit, input int p);
+    return (unit < 16) ? 8'(dct_weight(unit, p)) : 8'(-dct_weight(unit - 16, p));
+  endfunction
+
+  function automatic logic [7:0] default_w2(input int latent, input int unit);
+    if (unit == latent) return 8'sd1;
+    if (unit == latent + 16) return -8'sd1;
+    return 8'd0;
+  endfunction
+
+  // Weights of the model by section 12.5
+  function automatic logic [7:0] w1_of(input int bank, input int unit, input int p);
+    return bank_model[bank][16*unit+p/4][8*(p%4)+:8];
+  endfunction
+
+  function automatic logic [7:0] w2_of(input int bank, input int latent, input int unit);
+    return bank_model[bank][W2Index+8*latent+unit/4][8*(unit%4)+:8];
+  endfunction
+
+  function automatic logic [3:0] shift_of(input int bank, input int q);
+    return bank_model[bank][ShiftIndex+q/8][4*(q%8)+:4];
   endfunction
 
   function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [31:0] word);
@@ -246,29 +316,47 @@ module tb_wstore;
   function automatic logic [31:0] set_crc(input int bank);
     logic [31:0] crc;
     crc = 32'hFFFF_FFFF;
-    for (int word = 0; word < 260; word++) crc = crc_word(crc, bank_model[bank][word]);
+    for (int word = 0; word < BankWords; word++) crc = crc_word(crc, bank_model[bank][word]);
     return ~crc;
   endfunction
 
+  // Register address of bank word index, in the shadow or the active window
+  function automatic logic [12:0] word_addr(input int index, input bit active);
+    if (index < W2Index) return (active ? REG_ACT_W1_BASE : REG_SH_W1_BASE) + 13'(4 * index);
+    if (index < ShiftIndex)
+      return (active ? REG_ACT_W2_BASE : REG_SH_W2_BASE) + 13'(4 * (index - W2Index));
+    return (active ? REG_ACT_W_SHIFT_BASE : REG_SH_W_SHIFT_BASE) + 13'(4 * (index - ShiftIndex));
+  endfunction
+
   // Expected read of a shadow address with the given bank as shadow
-  function automatic logic [31:0] shadow_expected(input logic [11:0] addr, input int bank);
+  function automatic logic [31:0] shadow_expected(input logic [12:0] addr, input int bank);
     if (addr < REG_ACT_ROI) return shadow_cfg[(addr-REG_SH_ROI)/4];
-    if (addr < REG_SH_W_CRC) return bank_model[bank][256+(addr-REG_SH_W_SHIFT0)/4];
-    return bank_model[bank][(addr-REG_SH_WEIGHT_BASE)/4];
+    if (addr < REG_SH_W_CRC) return bank_model[bank][ShiftIndex+(addr-REG_SH_W_SHIFT_BASE)/4];
+    if (addr < REG_ACT_W1_BASE) return bank_model[bank][(addr-REG_SH_W1_BASE)/4];
+    return bank_model[bank][W2Index+(addr-REG_SH_W2_BASE)/4];
   endfunction
 
   // A value that each shadow register would take, a valid ROI included
-  function automatic logic [31:0] refused_value(input logic [11:0] addr);
+  function automatic logic [31:0] refused_value(input logic [12:0] addr);
     return (addr == REG_SH_ROI) ? 32'h0040_0040 : (32'h0123_4567 ^ 32'(addr));
   endfunction
 
+  // Word as the bank keeps it: bits 31:4 of SH_W_SHIFT[10] and 31:8 of
+  // SET_ID read 0, and unstrobed bytes keep their value
+  function automatic logic [31:0] merged_word(input int index, input logic [31:0] old,
+                                              input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] word;
+    for (int lane = 0; lane < 4; lane++)
+    word[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old[8*lane+:8];
+    if (index == ShiftIndex + 10) word &= 32'h0000_000F;
+    if (index == SetIdIndex) word &= 32'h0000_00FF;
+    return word;
+  endfunction
+
   task automatic model_reset();
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int word = 0; word < 256; word++) bank_model[bank][word] = default_weight[word];
-      bank_model[bank][256] = 32'h9999_9999;
-      bank_model[bank][257] = 32'h9999_9999;
-      bank_model[bank][258] = 32'h0000_0009;
-      bank_model[bank][259] = 32'h0000_0000;
+    for (int index = 0; index < BankWords; index++) begin
+      bank_model[0][index] = default_word[index];
+      bank_model[1][index] = default_word[index];
     end
   endtask
 
@@ -277,7 +365,7 @@ module tb_wstore;
   // ==========================================================================
   // One transfer, driven on the falling edge and sampled on the rising edge
   // that completes it. A header can be accepted in its access phase.
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+  task automatic apb(input bit write, input logic [12:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err,
                      input bit header_in_access = 1'b0);
     @(negedge clk);
@@ -300,7 +388,7 @@ module tb_wstore;
     hdr_accept = 1'b0;
   endtask
 
-  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+  task automatic write_reg(input logic [12:0] addr, input logic [31:0] data,
                            input bit expect_err = 1'b0, input logic [3:0] strb = 4'hF);
     logic [31:0] rdata;
     logic        err;
@@ -309,7 +397,7 @@ module tb_wstore;
       fail($sformatf("write %h: pslverr %b, expected %b", addr, err, expect_err));
   endtask
 
-  task automatic check_reg(input logic [11:0] addr, input logic [31:0] expected,
+  task automatic check_reg(input logic [12:0] addr, input logic [31:0] expected,
                            input bit expect_err = 1'b0);
     logic [31:0] rdata;
     logic        err;
@@ -317,6 +405,21 @@ module tb_wstore;
     if (err !== expect_err)
       fail($sformatf("read %h: pslverr %b, expected %b", addr, err, expect_err));
     if (rdata !== expected) fail($sformatf("read %h: %h, expected %h", addr, rdata, expected));
+  endtask
+
+  // Accepted write of a shadow bank word, kept in the model
+  task automatic write_word(input int bank, input int index, input logic [31:0] data,
+                            input logic [3:0] strb = 4'hF);
+    write_reg(word_addr(index, 1'b0), data, 1'b0, strb);
+    bank_model[bank][index] = merged_word(index, bank_model[bank][index], data, strb);
+  endtask
+
+  // Every word of both windows against the model
+  task automatic check_banks(input int shadow);
+    for (int index = 0; index < BankWords; index++) begin
+      check_reg(word_addr(index, 1'b0), bank_model[shadow][index]);
+      check_reg(word_addr(index, 1'b1), bank_model[1-shadow][index]);
+    end
   endtask
 
   // Header accepted in a cycle without a register access
@@ -327,15 +430,181 @@ module tb_wstore;
     hdr_accept = 1'b0;
   endtask
 
-  // Upset of one copy of a weight byte of bank 0
+  // Number of cycles until the CRC register shows the model's CRC, read
+  // back to back from the cycle after the last write
+  task automatic crc_settles(input logic [12:0] addr, input int bank, output int cycles);
+    logic [31:0] rdata;
+    logic        err;
+    int          start;
+    start  = cycle_count;
+    cycles = -1;
+    while (cycle_count - start <= CrcBoundCycles + 8) begin
+      apb(1'b0, addr, '0, '0, rdata, err);
+      if (rdata === set_crc(bank)) begin
+        cycles = cycle_count - start;
+        break;
+      end
+    end
+    if (cycles < 0 || cycles > CrcBoundCycles)
+      fail($sformatf("CRC at %h not settled within %0d cycles", addr, CrcBoundCycles));
+    else if (cycles > crc_worst) crc_worst = cycles;
+  endtask
+
+  // ==========================================================================
+  // Weight slices
+  // ==========================================================================
+  function automatic w1_slice_t expected_w1(input int bank, input int line);
+    w1_slice_t slice;
+    for (int unit = 0; unit < 32; unit++) begin
+      for (int column = 0; column < 8; column++) begin
+        slice.weight[unit][column] = w1_of(bank, unit, 8 * line + column);
+      end
+      slice.parity[unit] = ^slice.weight[unit];
+    end
+    return slice;
+  endfunction
+
+  function automatic w2_slice_t expected_w2(input int bank, input int pair);
+    w2_slice_t slice;
+    for (int row = 0; row < 2; row++) begin
+      for (int unit = 0; unit < 32; unit++)
+      slice.weight[row][unit] = w2_of(bank, 2 * pair + row, unit);
+      for (int group = 0; group < 4; group++)
+      slice.parity[row][group] = ^slice.weight[row][8*group+:8];
+    end
+    return slice;
+  endfunction
+
+  function automatic enc_l1_slice_t expected_enc_l1(input int bank, input int line);
+    enc_l1_slice_t slice;
+    slice.w1 = expected_w1(bank, line);
+    for (int unit = 0; unit < 32; unit++) begin
+      slice.shift[unit]        = shift_of(bank, unit);
+      slice.shift_parity[unit] = ^slice.shift[unit];
+    end
+    return slice;
+  endfunction
+
+  function automatic enc_l2_slice_t expected_enc_l2(input int bank, input int pair);
+    enc_l2_slice_t slice;
+    slice.w2 = expected_w2(bank, pair);
+    for (int row = 0; row < 2; row++) begin
+      slice.shift[row]        = shift_of(bank, 32 + 2 * pair + row);
+      slice.shift_parity[row] = ^slice.shift[row];
+    end
+    return slice;
+  endfunction
+
+  function automatic dec_l1_slice_t expected_dec_l1(input int bank, input int pair);
+    dec_l1_slice_t slice;
+    slice.w2 = expected_w2(bank, pair);
+    for (int unit = 0; unit < 32; unit++) begin
+      slice.shift[unit]        = shift_of(bank, 48 + unit);
+      slice.shift_parity[unit] = ^slice.shift[unit];
+    end
+    return slice;
+  endfunction
+
+  function automatic dec_l2_slice_t expected_dec_l2(input int bank, input int line);
+    dec_l2_slice_t slice;
+    slice.w1           = expected_w1(bank, line);
+    slice.shift        = shift_of(bank, 80);
+    slice.shift_parity = ^slice.shift;
+    return slice;
+  endfunction
+
+  // Requests of every index on the four ports, each port on its own bank
+  // and index order, the slices checked in the cycle after each request.
+  // A cycle without a request in between checks that the slices hold.
+  task automatic check_slices(input int first_bank);
+    int            bank        [4];
+    int            index       [4];
+    enc_l1_slice_t held_enc_l1;
+    for (int step = 0; step < 16; step++) begin
+      for (int port = 0; port < 4; port++) begin
+        bank[port]  = (first_bank + port + step / 8) % 2;
+        index[port] = (port % 2) ? (7 - step % 8) : ((step * 3 + port) % 8);
+      end
+      @(negedge clk);
+      enc_l1_req = '{valid: 1'b1, bank: bank[0], index: 3'(index[0])};
+      enc_l2_req = '{valid: 1'b1, bank: bank[1], index: 3'(index[1])};
+      dec_l1_req = '{valid: 1'b1, bank: bank[2], index: 3'(index[2])};
+      dec_l2_req = '{valid: 1'b1, bank: bank[3], index: 3'(index[3])};
+      @(negedge clk);
+      enc_l1_req = '{valid: 1'b0, bank: !bank[0], index: 3'(index[0] + 1)};
+      enc_l2_req = '{valid: 1'b0, bank: !bank[1], index: 3'(index[1] + 1)};
+      dec_l1_req = '{valid: 1'b0, bank: !bank[2], index: 3'(index[2] + 1)};
+      dec_l2_req = '{valid: 1'b0, bank: !bank[3], index: 3'(index[3] + 1)};
+      if (LATENT) begin
+        if (enc_l1_slice !== expected_enc_l1(bank[0], index[0]))
+          fail($sformatf("encoder layer 1 slice, bank %0d line %0d", bank[0], index[0]));
+        if (enc_l2_slice !== expected_enc_l2(bank[1], index[1]))
+          fail($sformatf("encoder layer 2 slice, bank %0d pair %0d", bank[1], index[1]));
+        if (dec_l1_slice !== expected_dec_l1(bank[2], index[2]))
+          fail($sformatf("decoder layer 1 slice, bank %0d pair %0d", bank[2], index[2]));
+        if (dec_l2_slice !== expected_dec_l2(bank[3], index[3]))
+          fail($sformatf("decoder layer 2 slice, bank %0d line %0d", bank[3], index[3]));
+        held_enc_l1 = enc_l1_slice;
+        @(negedge clk);
+        if (enc_l1_slice !== held_enc_l1 || enc_l2_slice !== expected_enc_l2(
+                bank[1], index[1]
+            ) || dec_l1_slice !== expected_dec_l1(
+                bank[2], index[2]
+            ) || dec_l2_slice !== expected_dec_l2(
+                bank[3], index[3]
+            )) begin
+          fail("slice changed without a request");
+        end
+        slice_checks++;
+      end else if (enc_l1_slice !== '0 || enc_l2_slice !== '0 || dec_l1_slice !== '0 ||
+                   dec_l2_slice !== '0) begin
+        fail("slice output not 0 in a LATENT=0 build");
+      end
+    end
+  endtask
+
+  // Upset of one copy of a storage bit of bank 0. Words 0 to 649 are held
+  // whole from bit 0 on, then t (4 bits) and the set ID.
+  localparam int FlipT = 32 * 650 + 1;
+  localparam int FlipSetId = 32 * 650 + 4 + 3;
+
+  function automatic int word_bit(input int index);
+    return 32 * index + 20;  // bit 4 of byte 2
+  endfunction
+
   if (RAD_HARD) begin : g_upset
-    task automatic flip();
-      u_wstore.g_bank[0].u_bank.g_word[7].g_byte[2].u_byte.g_tmr.copy1_q ^= 8'h10;
+    task automatic flip_bit(input int position);
+      if (position >= FlipSetId - 3) begin
+        u_wstore.g_bank[0].u_bank.g_tmr.g_word[651].u_word.g_tmr.copy1_q[position-FlipSetId+3] ^= 1'b1;
+      end else if (position >= FlipT - 1) begin
+        u_wstore.g_bank[0].u_bank.g_tmr.g_word[650].u_word.g_tmr.copy1_q[position-FlipT+1] ^= 1'b1;
+      end else begin
+        case (position / 32)
+          7: u_wstore.g_bank[0].u_bank.g_tmr.g_word[7].u_word.g_tmr.copy1_q[position%32] ^= 1'b1;
+          default:
+          u_wstore.g_bank[0].u_bank.g_tmr.g_word[600].u_word.g_tmr.copy1_q[position%32] ^= 1'b1;
+        endcase
+      end
     endtask
+    function automatic logic byte_written(input int index);
+      return u_wstore.g_bank[0].u_bank.word_en[index];
+    endfunction
   end else begin : g_upset
-    task automatic flip();
-      u_wstore.g_bank[0].u_bank.g_word[7].g_byte[2].u_byte.g_parity.copy0_q ^= 8'h10;
+    task automatic flip_bit(input int position);
+      if (position >= FlipSetId - 3) begin
+        u_wstore.g_bank[0].u_bank.g_parity.g_word[651].copy0_q[position-FlipSetId+3] ^= 1'b1;
+      end else if (position >= FlipT - 1) begin
+        u_wstore.g_bank[0].u_bank.g_parity.g_word[650].copy0_q[position-FlipT+1] ^= 1'b1;
+      end else begin
+        case (position / 32)
+          7:       u_wstore.g_bank[0].u_bank.g_parity.g_word[7].copy0_q[position%32] ^= 1'b1;
+          default: u_wstore.g_bank[0].u_bank.g_parity.g_word[600].copy0_q[position%32] ^= 1'b1;
+        endcase
+      end
     endtask
+    function automatic logic byte_written(input int index);
+      return u_wstore.g_bank[0].u_bank.word_en[index];
+    endfunction
   end
 
   // ==========================================================================
@@ -353,12 +622,12 @@ module tb_wstore;
   initial begin
     logic [31:0] rdata;
     logic        err;
-    int          shadow;
-    int          active;
+    int          cycles;
 
     errors         = 0;
     restart_pulses = 0;
     tmr_events     = 0;
+    slice_checks   = 0;
     rst_n_ext      = 1'b0;
     psel           = 1'b0;
     penable        = 1'b0;
@@ -371,12 +640,25 @@ module tb_wstore;
     bank_count     = '0;
     restart_busy   = 1'b0;
     occupancy      = '0;
+    enc_l1_req     = '0;
+    enc_l2_req     = '0;
+    dec_l1_req     = '0;
+    dec_l2_req     = '0;
 
-    for (int word = 0; word < 256; word++) begin
+    // default set of section 6.2 in the word layout of section 12.5
+    for (int index = 0; index < W2Index; index++) begin
       for (int lane = 0; lane < 4; lane++) begin
-        default_weight[word][8*lane+:8] = 8'(dct_weight(word / 16, 4 * (word % 16) + lane));
+        default_word[index][8*lane+:8] = default_w1(index / 16, 4 * (index % 16) + lane);
       end
     end
+    for (int index = W2Index; index < ShiftIndex; index++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        default_word[index][8*lane+:8] =
+            default_w2((index - W2Index) / 8, 4 * ((index - W2Index) % 8) + lane);
+      end
+    end
+    for (int n = 0; n < 11; n++) default_word[ShiftIndex+n] = ShiftReset[n];
+    default_word[SetIdIndex] = 32'h0000_0000;
     model_reset();
 
     // ------------------------------------------------------------------------
@@ -407,12 +689,11 @@ module tb_wstore;
     // Reset values
     // ------------------------------------------------------------------------
     foreach (ResetTable[index]) check_reg(ResetTable[index].addr, ResetTable[index].value);
+    check_reg(REG_SH_W_SET_ID, 32'h0000_0000);
+    check_reg(REG_ACT_W_SET_ID, 32'h0000_0000);
     check_reg(REG_SH_W_CRC, set_crc(1));
     check_reg(REG_ACT_W_CRC, set_crc(0));
-    for (int word = 0; word < 256; word++) begin
-      check_reg(REG_SH_WEIGHT_BASE + 12'(4 * word), default_weight[word]);
-      check_reg(REG_ACT_WEIGHT_BASE + 12'(4 * word), default_weight[word]);
-    end
+    check_banks(1);
     if (misc_cfg.idle_timeout !== 24'h00_4000 || misc_cfg.flush_timeout !== 16'h0800 ||
         misc_cfg.wdog_limit !== 24'h01_0000 || misc_cfg.wdog_restart_en !== 1'b1) begin
       fail("misc configuration reset values");
@@ -421,40 +702,53 @@ module tb_wstore;
         hdr_cfg.cfg.roi_h_blocks !== 6'd32 || hdr_cfg.cfg.e !== E_W'(LATENT)) begin
       fail("header configuration after reset");
     end
-    for (int word = 0; word < 256; word++) begin
-      if (core_bank[0].weight[word/16][4*(word%16)+:4] !== default_weight[word] ||
-          core_bank[1].weight[word/16][4*(word%16)+:4] !== default_weight[word]) begin
-        fail($sformatf("core bank weight word %0d", word));
-      end
-    end
+
+    // slices of the default set, both banks, every index
+    check_slices(0);
+    check_slices(1);
 
     // ------------------------------------------------------------------------
     // Access types
     // ------------------------------------------------------------------------
     // read-only registers refuse writes and keep their value
     foreach (ResetTable[index]) begin
-      automatic logic [11:0] addr = ResetTable[index].addr;
-      if (addr inside {12'h000, 12'h004, 12'h010, 12'h014, [12'h060 : 12'h074], [12'h120 : 12'h12C]}) begin
+      automatic logic [12:0] addr = ResetTable[index].addr;
+      if (addr inside {13'h000, 13'h004, 13'h010, 13'h014, [13'h060 : 13'h074]}) begin
         write_reg(addr, 32'hFFFF_FFFF, 1'b1);
         check_reg(addr, ResetTable[index].value);
       end
     end
     write_reg(REG_SH_W_CRC, 32'h1234_5678, 1'b1);
     write_reg(REG_ACT_W_CRC, 32'h1234_5678, 1'b1);
-    write_reg(REG_ACT_WEIGHT_BASE + 12'h010, 32'h1234_5678, 1'b1);
-    check_reg(REG_ACT_WEIGHT_BASE + 12'h010, default_weight[4]);
+    foreach (ShiftReset[n]) begin
+      write_reg(REG_ACT_W_SHIFT_BASE + 13'(4 * n), 32'h1234_5678, 1'b1);
+      check_reg(REG_ACT_W_SHIFT_BASE + 13'(4 * n), ShiftReset[n]);
+    end
+    write_reg(REG_ACT_W_SET_ID, 32'h0000_0012, 1'b1);
+    check_reg(REG_ACT_W_SET_ID, 32'h0000_0000);
+    write_reg(REG_ACT_W1_BASE + 13'h010, 32'h1234_5678, 1'b1);
+    write_reg(REG_ACT_W1_BASE + 13'h7FC, 32'h1234_5678, 1'b1);
+    write_reg(REG_ACT_W2_BASE, 32'h1234_5678, 1'b1);
+    write_reg(REG_ACT_W2_BASE + 13'h1FC, 32'h1234_5678, 1'b1);
+    check_reg(REG_ACT_W1_BASE + 13'h010, default_word[4]);
+    check_reg(REG_ACT_W1_BASE + 13'h7FC, default_word[511]);
+    check_reg(REG_ACT_W2_BASE, default_word[W2Index]);
+    check_reg(REG_ACT_W2_BASE + 13'h1FC, default_word[ShiftIndex-1]);
 
-    // unmapped addresses
+    // unmapped addresses, paddr[1:0] ignored
     foreach (Unmapped[index]) begin
       check_reg(Unmapped[index], '0, 1'b1);
+      check_reg(Unmapped[index] + 13'h003, '0, 1'b1);
       write_reg(Unmapped[index], 32'hFFFF_FFFF, 1'b1);
     end
+    check_reg(REG_SH_W1_BASE, default_word[0]);
+    check_reg(REG_SH_W2_BASE, default_word[W2Index]);
 
     // byte strobes, and paddr[1:0] ignored
     write_reg(REG_IDLE_TIMEOUT, 32'hAABB_CCDD, 1'b0, 4'b0010);
     check_reg(REG_IDLE_TIMEOUT, 32'h0000_CC00);
-    write_reg(REG_IDLE_TIMEOUT + 12'h003, 32'h1122_3344, 1'b0, 4'b0101);
-    check_reg(REG_IDLE_TIMEOUT + 12'h001, 32'h0022_CC44);
+    write_reg(REG_IDLE_TIMEOUT + 13'h003, 32'h1122_3344, 1'b0, 4'b0101);
+    check_reg(REG_IDLE_TIMEOUT + 13'h001, 32'h0022_CC44);
     write_reg(REG_FLUSH_TIMEOUT, 32'hFFFF_0040);
     write_reg(REG_WDOG_LIMIT, 32'hFF12_3456);
     write_reg(REG_CTRL, 32'hFFFF_FFFE);
@@ -487,10 +781,15 @@ module tb_wstore;
     check_reg(REG_SH_RC_T7, 32'h0000_0678);
     check_reg(REG_ACT_ROI, 32'h0100_0100);
 
-    // monitor registers are forwarded
-    check_reg(REG_COUNTER_BASE, {20'hC0FFE, REG_COUNTER_BASE});
-    check_reg(REG_IRQ_MASK, {20'hC0FFE, REG_IRQ_MASK});
-    check_reg(REG_LOG_CLEAR, {20'hC0FFE, REG_LOG_CLEAR});
+    // monitor registers are forwarded with the 13-bit address
+    check_reg(REG_COUNTER_BASE, {19'h7FFFF, REG_COUNTER_BASE});
+    check_reg(REG_COUNTER_BASE + 13'(4 * CNT_SLICE_PARITY), {
+              19'h7FFFF, REG_COUNTER_BASE + 13'(4 * CNT_SLICE_PARITY)});
+    check_reg(REG_IRQ_STATUS, {19'h7FFFF, REG_IRQ_STATUS});
+    check_reg(REG_IRQ_MASK, {19'h7FFFF, REG_IRQ_MASK});
+    check_reg(REG_LOG_BASE + 13'h07C, {19'h7FFFF, REG_LOG_BASE + 13'h07C});
+    check_reg(REG_LOG_STATUS, {19'h7FFFF, REG_LOG_STATUS});
+    check_reg(REG_LOG_CLEAR, {19'h7FFFF, REG_LOG_CLEAR});
     check_reg(MonErrorAddr, '0, 1'b1);
     write_reg(REG_COUNTER_CLEAR, 32'h0000_0001);
     write_reg(MonErrorAddr, 32'h0000_0001, 1'b1);
@@ -518,35 +817,40 @@ module tb_wstore;
     // Shadow bank lock
     // ------------------------------------------------------------------------
     bank_count[1] = 4'd2;
-    write_reg(REG_SH_WEIGHT_BASE + 12'h014, 32'h0102_0304, 1'b1);
-    write_reg(REG_SH_W_SHIFT0, 32'h1111_1111, 1'b1);
+    write_reg(REG_SH_W1_BASE + 13'h014, 32'h0102_0304, 1'b1);
+    write_reg(REG_SH_W2_BASE + 13'h014, 32'h0102_0304, 1'b1);
+    write_reg(REG_SH_W_SHIFT_BASE, 32'h1111_1111, 1'b1);
+    write_reg(REG_SH_W_SHIFT_BASE + 13'h028, 32'h0000_0001, 1'b1);
     write_reg(REG_SH_W_SET_ID, 32'h0000_0042, 1'b1);
-    check_reg(REG_SH_WEIGHT_BASE + 12'h014, default_weight[5]);
-    check_reg(REG_SH_W_SHIFT0, 32'h9999_9999);
+    check_reg(REG_SH_W1_BASE + 13'h014, default_word[5]);
+    check_reg(REG_SH_W2_BASE + 13'h014, default_word[W2Index+5]);
+    check_reg(REG_SH_W_SHIFT_BASE, 32'h9999_9999);
+    check_reg(REG_SH_W_SHIFT_BASE + 13'h028, 32'h0000_0009);
     check_reg(REG_SH_W_SET_ID, 32'h0000_0000);
     check_reg(REG_SH_W_CRC, set_crc(1));
     bank_count[1] = 4'd0;
 
     // accepted with the active bank in use, byte strobes honoured
-    write_reg(REG_SH_WEIGHT_BASE + 12'h014, 32'h0102_0304, 1'b0, 4'b1001);
-    bank_model[1][5] = {8'h01, default_weight[5][23:8], 8'h04};
-    check_reg(REG_SH_WEIGHT_BASE + 12'h014, bank_model[1][5]);
-    write_reg(REG_SH_W_SHIFT1, 32'h8765_4321);
-    bank_model[1][257] = 32'h8765_4321;
-    write_reg(REG_SH_W_DEC_SHIFT, 32'hFFFF_FFF7);
-    bank_model[1][258] = 32'h0000_0007;
-    check_reg(REG_SH_W_DEC_SHIFT, 32'h0000_0007);
-    write_reg(REG_SH_W_SET_ID, 32'h0000_00A5);
-    bank_model[1][259] = 32'h0000_00A5;
-    check_reg(REG_ACT_WEIGHT_BASE + 12'h014, default_weight[5]);
+    bank_count[0] = 4'd3;
+    write_word(1, 5, 32'h0102_0304, 4'b1001);
+    check_reg(REG_SH_W1_BASE + 13'h014, bank_model[1][5]);
+    write_word(1, W2Index + 17, 32'h7F80_01FF);
+    write_word(1, ShiftIndex + 1, 32'h8765_4321);
+    write_word(1, ShiftIndex + 5, 32'h0FED_CBA9, 4'b0110);
+    write_word(1, ShiftIndex + 10, 32'hFFFF_FFF7);
+    check_reg(REG_SH_W_SHIFT_BASE + 13'h028, 32'h0000_0007);
+    write_word(1, SetIdIndex, 32'hFFFF_FFA5);
+    check_reg(REG_SH_W_SET_ID, 32'h0000_00A5);
+    check_reg(REG_ACT_W1_BASE + 13'h014, default_word[5]);
     check_reg(REG_ACT_W_SET_ID, 32'h0000_0000);
+    bank_count[0] = 4'd0;
 
-    // the CRC follows within the stated time, even under shadow reads
-    for (int cycle = 0; cycle < CrcStaleCycles; cycle += 4) begin
-      check_reg(REG_SH_WEIGHT_BASE + 12'(4 * (cycle % 256)), bank_model[1][cycle%256]);
-    end
-    check_reg(REG_SH_W_CRC, set_crc(1));
+    // the CRC follows within the stated time
+    crc_settles(REG_SH_W_CRC, 1, cycles);
     check_reg(REG_ACT_W_CRC, set_crc(0));
+
+    // slices of the written set
+    check_slices(1);
 
     // ------------------------------------------------------------------------
     // Swap at a header
@@ -583,19 +887,16 @@ module tb_wstore;
     check_reg(REG_ACT_RC_T12, 32'h0FFF_0FFF);
     check_reg(REG_ACT_RC_T34, 32'h0123_0ABC);
     check_reg(REG_ACT_RC_T7, 32'h0000_0678);
-    check_reg(REG_ACT_W_SET_ID, 32'h0000_00A5);
-    check_reg(REG_ACT_W_SHIFT1, 32'h8765_4321);
-    check_reg(REG_ACT_WEIGHT_BASE + 12'h014, bank_model[1][5]);
-    check_reg(REG_SH_W_SET_ID, 32'h0000_0000);
-    check_reg(REG_SH_WEIGHT_BASE + 12'h014, default_weight[5]);
     check_reg(REG_SH_W_CRC, set_crc(0));
     check_reg(REG_ACT_W_CRC, set_crc(1));
+    check_banks(0);
     header();
     check_reg(REG_STATUS, 32'h0000_0001);
 
     // the lock now follows bank 0, the new shadow
     bank_count[0] = 4'd1;
     write_reg(REG_SH_W_SET_ID, 32'h0000_0077, 1'b1);
+    write_reg(REG_SH_W2_BASE + 13'h1FC, 32'h0000_0077, 1'b1);
     bank_count[0] = 4'd0;
 
     // ------------------------------------------------------------------------
@@ -603,8 +904,10 @@ module tb_wstore;
     // ------------------------------------------------------------------------
     // Shadow set before the request, as written above
     write_reg(REG_SH_ROI, 32'h0010_0020);
-    write_reg(REG_SH_W_SET_ID, 32'h0000_003C);
-    bank_model[0][259] = 32'h0000_003C;
+    write_word(0, SetIdIndex, 32'h0000_003C);
+    for (int index = 0; index < 24; index++) begin
+      write_word(0, (index * 29 + 11) % SetIdIndex, 32'h9E37_79B9 * (index + 1));
+    end
     shadow_cfg = '{
         32'h0010_0020,
         CodingWritten,
@@ -634,9 +937,8 @@ module tb_wstore;
     write_reg(REG_IDLE_TIMEOUT, 32'h0000_1234);
     check_reg(REG_IDLE_TIMEOUT, 32'h0000_1234);
 
-    // the CRC of the pending set is unchanged
-    repeat (CrcStaleCycles) @(posedge clk);
-    check_reg(REG_SH_W_CRC, set_crc(0));
+    // the CRC of the pending set follows its writes
+    crc_settles(REG_SH_W_CRC, 0, cycles);
 
     // a shadow write in the cycle a header takes the swap is refused too
     apb(1'b1, REG_SH_W_SET_ID, 32'h0000_0099, 4'hF, rdata, err, 1'b1);
@@ -654,16 +956,16 @@ module tb_wstore;
         hdr_cfg.cfg.roi_w_blocks !== 6'd4) begin
       fail("header configuration after the swap");
     end
+    check_slices(0);
 
     // once taken, the new shadow accepts writes while its count is 0
     bank_count[1] = 4'd1;
     write_reg(REG_SH_W_SET_ID, 32'h0000_0099, 1'b1);
-    write_reg(REG_SH_WEIGHT_BASE + 12'h3F0, 32'h0000_0000, 1'b1);
+    write_reg(REG_SH_W1_BASE + 13'h3F0, 32'h0000_0000, 1'b1);
     bank_count[1] = 4'd0;
-    write_reg(REG_SH_W_SET_ID, 32'h0000_0099);
-    bank_model[1][259] = 32'h0000_0099;
-    write_reg(REG_SH_WEIGHT_BASE + 12'h3F0, 32'hFEDC_BA98);
-    bank_model[1][252] = 32'hFEDC_BA98;
+    write_word(1, SetIdIndex, 32'h0000_0099);
+    write_word(1, 252, 32'hFEDC_BA98);
+    write_word(1, ShiftIndex + 7, 32'h3C5A_6E01);
     write_reg(REG_SH_RC_T56, 32'h0111_0222);
     shadow_cfg[4] = 32'h0111_0222;
     foreach (ShadowAddr[index]) begin
@@ -682,17 +984,18 @@ module tb_wstore;
     check_reg(REG_ACT_RC_T56, 32'h0111_0222);
     check_reg(REG_SH_RC_T56, 32'h0111_0222);
     check_reg(REG_ACT_W_SET_ID, 32'h0000_0099);
-    check_reg(REG_ACT_WEIGHT_BASE + 12'h3F0, 32'hFEDC_BA98);
+    check_reg(REG_ACT_W1_BASE + 13'h3F0, 32'hFEDC_BA98);
     check_reg(REG_STATUS, 32'h0000_0001);
     write_reg(REG_SH_RC_T56, 32'h0555_0666);
     check_reg(REG_SH_RC_T56, 32'h0555_0666);
     check_reg(REG_ACT_RC_T56, 32'h0111_0222);
     shadow_cfg[4] = 32'h0555_0666;
 
-    // both CRCs follow the model
-    repeat (CrcStaleCycles) @(posedge clk);
+    // both CRCs and both banks follow the model
+    crc_settles(REG_ACT_W_CRC, 1, cycles);
     check_reg(REG_SH_W_CRC, set_crc(0));
-    check_reg(REG_ACT_W_CRC, set_crc(1));
+    check_banks(0);
+    check_slices(0);
 
     // a request in the cycle a header takes the pending one has no effect
     write_reg(REG_COMMAND, 32'h0000_0002);
@@ -709,7 +1012,7 @@ module tb_wstore;
     // ------------------------------------------------------------------------
     tmr_events = 0;
     @(negedge clk);
-    g_upset.flip();
+    g_upset.flip_bit(word_bit(7));
     #1;
     if (bank_error !== 2'b00) fail("bank in error in the cycle of the flip");
     @(posedge clk);
@@ -719,44 +1022,72 @@ module tb_wstore;
     repeat (2) @(posedge clk);
     if (tmr_events == 0) fail("upset not reported");
     if (RAD_HARD) begin
-      check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
+      check_reg(REG_SH_W1_BASE + 13'h01C, bank_model[0][7]);
       tmr_events = 0;
       repeat (3) @(posedge clk);
       if (tmr_events != 0) fail("upset not voted out");
       check_reg(REG_STATUS, 32'h0000_0001);
+      for (int site = 0; site < 3; site++) begin
+        tmr_events = 0;
+        g_upset.flip_bit((site == 0) ? FlipT : (site == 1) ? FlipSetId : word_bit(600));
+        repeat (3) @(posedge clk);
+        if (tmr_events != 1) fail($sformatf("%0d events for one upset", tmr_events));
+      end
+      check_banks(0);
+      check_slices(0);
     end else begin
       // the bank stays in error until the flipped byte itself is written, a
       // second flip that restores its parity included
       check_reg(REG_STATUS, 32'h0000_0011);
       @(negedge clk);
-      g_upset.flip();
+      g_upset.flip_bit(word_bit(7));
       repeat (3) @(posedge clk);
       check_reg(REG_STATUS, 32'h0000_0011);
-      write_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7], 1'b0, 4'b1011);
+      write_reg(REG_SH_W1_BASE + 13'h01C, bank_model[0][7], 1'b0, 4'b1011);
       check_reg(REG_STATUS, 32'h0000_0011);
       if (bank_error !== 2'b01) fail("bank error cleared by a write of the other bytes");
       @(negedge clk);
-      g_upset.flip();
-      write_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7], 1'b0, 4'b0100);
+      g_upset.flip_bit(word_bit(7));
+      write_reg(REG_SH_W1_BASE + 13'h01C, bank_model[0][7], 1'b0, 4'b0100);
       if (bank_error !== 2'b00) fail("bank error kept after the flipped byte was written");
       check_reg(REG_STATUS, 32'h0000_0001);
-      check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
+      check_reg(REG_SH_W1_BASE + 13'h01C, bank_model[0][7]);
 
       // a flip in the cycle that writes the byte leaves it clean
       fork
-        write_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7], 1'b0, 4'b0100);
+        write_reg(REG_SH_W1_BASE + 13'h01C, bank_model[0][7], 1'b0, 4'b0100);
         begin
           repeat (2) @(negedge clk);
-          #1 g_upset.flip();
-          if (u_wstore.g_bank[0].u_bank.weight_en[7][2] !== 1'b1)
-            fail("flip not in the cycle of the byte write");
+          #1 g_upset.flip_bit(word_bit(7));
+          if (g_upset.byte_written(7) !== 1'b1) fail("flip not in the cycle of the byte write");
         end
       join
       if (bank_error !== 2'b00) fail("bank in error after a flip in the cycle of its write");
       check_reg(REG_STATUS, 32'h0000_0001);
-      check_reg(REG_SH_WEIGHT_BASE + 12'h01C, default_weight[7]);
+      check_reg(REG_SH_W1_BASE + 13'h01C, bank_model[0][7]);
+
+      // t and the set ID are one byte each, cleared by a write with strobe 0
+      tmr_events = 0;
+      @(negedge clk);
+      g_upset.flip_bit(FlipT);
+      repeat (2) @(posedge clk);
+      check_reg(REG_STATUS, 32'h0000_0011);
+      write_reg(REG_SH_W_SHIFT_BASE + 13'h028, bank_model[0][ShiftIndex+10], 1'b0, 4'b1110);
+      check_reg(REG_STATUS, 32'h0000_0011);
+      write_reg(REG_SH_W_SHIFT_BASE + 13'h028, bank_model[0][ShiftIndex+10], 1'b0, 4'b0001);
+      check_reg(REG_STATUS, 32'h0000_0001);
+      @(negedge clk);
+      g_upset.flip_bit(FlipSetId);
+      repeat (2) @(posedge clk);
+      check_reg(REG_STATUS, 32'h0000_0011);
+      write_reg(REG_SH_W_SET_ID, bank_model[0][SetIdIndex], 1'b0, 4'b0001);
+      check_reg(REG_STATUS, 32'h0000_0001);
+      if (tmr_events != 2) fail($sformatf("%0d parity reports for two flips", tmr_events));
+      check_banks(0);
     end
 
+    if (LATENT && slice_checks == 0) fail("no slice checked");
+    $display("%s: CRC settled at most %0d cycles after the last write", Name, crc_worst);
     if (errors != 0) begin
       $display("FAIL %s", Name);
       $fatal(1, "%0d checks failed", errors);
