@@ -762,11 +762,11 @@ int   weight_upsets     = 0;
 if (!RAD_HARD) begin : g_weight_upset
   always @(weight_upset) begin
     if (weight_upset_bank == 0) begin
-      u_dut.u_wstore.g_bank[0].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT] =
-          ~u_dut.u_wstore.g_bank[0].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT];
+      u_dut.u_wstore.g_bank[0].u_bank.g_parity.g_word[WEIGHT_UPSET_WORD].copy0_q[8*WEIGHT_UPSET_BYTE+WEIGHT_UPSET_BIT] =
+          ~u_dut.u_wstore.g_bank[0].u_bank.g_parity.g_word[WEIGHT_UPSET_WORD].copy0_q[8*WEIGHT_UPSET_BYTE+WEIGHT_UPSET_BIT];
     end else begin
-      u_dut.u_wstore.g_bank[1].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT] =
-          ~u_dut.u_wstore.g_bank[1].u_bank.g_word[WEIGHT_UPSET_WORD].g_byte[WEIGHT_UPSET_BYTE].u_byte.g_parity.copy0_q[WEIGHT_UPSET_BIT];
+      u_dut.u_wstore.g_bank[1].u_bank.g_parity.g_word[WEIGHT_UPSET_WORD].copy0_q[8*WEIGHT_UPSET_BYTE+WEIGHT_UPSET_BIT] =
+          ~u_dut.u_wstore.g_bank[1].u_bank.g_parity.g_word[WEIGHT_UPSET_WORD].copy0_q[8*WEIGHT_UPSET_BYTE+WEIGHT_UPSET_BIT];
     end
     weight_upsets++;
   end

@@ -613,11 +613,12 @@ module tb_top
   endtask
 `endif
 
-  // Flips one bit in copy 1 of a weight bank's SET_ID and of byte 1 of its
-  // weight word UPSET_WEIGHT_WORD. The copies exist in the RAD_HARD build
+  // Flips one bit in copy 1 of a weight bank's SET_ID word and of byte 1 of
+  // its W1 word UPSET_WEIGHT_WORD. The copies exist in the RAD_HARD build
   // only, so the flip runs in a generate branch started by an event and the
   // RAD_HARD=0 image still elaborates.
   localparam int UPSET_WEIGHT_WORD = 5;
+  localparam int UPSET_SET_ID_WORD = 651;  // bank index of SET_ID
   localparam int UPSET_SET_ID_BIT  = 2;
   localparam int UPSET_WEIGHT_BIT  = 14;
 
@@ -629,15 +630,15 @@ module tb_top
   if (RAD_HARD) begin : g_shadow_upset
     always @(shadow_upset) begin
       if (shadow_upset_bank == 0) begin
-        u_dut.u_wstore.g_bank[0].u_bank.u_set_id.g_tmr.copy1_q[UPSET_SET_ID_BIT] =
-            ~u_dut.u_wstore.g_bank[0].u_bank.u_set_id.g_tmr.copy1_q[UPSET_SET_ID_BIT];
-        u_dut.u_wstore.g_bank[0].u_bank.g_word[UPSET_WEIGHT_WORD].g_byte[1].u_byte.g_tmr.copy1_q[UPSET_WEIGHT_BIT-8] =
-            ~u_dut.u_wstore.g_bank[0].u_bank.g_word[UPSET_WEIGHT_WORD].g_byte[1].u_byte.g_tmr.copy1_q[UPSET_WEIGHT_BIT-8];
+        u_dut.u_wstore.g_bank[0].u_bank.g_tmr.g_word[UPSET_SET_ID_WORD].u_word.g_tmr.copy1_q[UPSET_SET_ID_BIT] =
+            ~u_dut.u_wstore.g_bank[0].u_bank.g_tmr.g_word[UPSET_SET_ID_WORD].u_word.g_tmr.copy1_q[UPSET_SET_ID_BIT];
+        u_dut.u_wstore.g_bank[0].u_bank.g_tmr.g_word[UPSET_WEIGHT_WORD].u_word.g_tmr.copy1_q[UPSET_WEIGHT_BIT] =
+            ~u_dut.u_wstore.g_bank[0].u_bank.g_tmr.g_word[UPSET_WEIGHT_WORD].u_word.g_tmr.copy1_q[UPSET_WEIGHT_BIT];
       end else begin
-        u_dut.u_wstore.g_bank[1].u_bank.u_set_id.g_tmr.copy1_q[UPSET_SET_ID_BIT] =
-            ~u_dut.u_wstore.g_bank[1].u_bank.u_set_id.g_tmr.copy1_q[UPSET_SET_ID_BIT];
-        u_dut.u_wstore.g_bank[1].u_bank.g_word[UPSET_WEIGHT_WORD].g_byte[1].u_byte.g_tmr.copy1_q[UPSET_WEIGHT_BIT-8] =
-            ~u_dut.u_wstore.g_bank[1].u_bank.g_word[UPSET_WEIGHT_WORD].g_byte[1].u_byte.g_tmr.copy1_q[UPSET_WEIGHT_BIT-8];
+        u_dut.u_wstore.g_bank[1].u_bank.g_tmr.g_word[UPSET_SET_ID_WORD].u_word.g_tmr.copy1_q[UPSET_SET_ID_BIT] =
+            ~u_dut.u_wstore.g_bank[1].u_bank.g_tmr.g_word[UPSET_SET_ID_WORD].u_word.g_tmr.copy1_q[UPSET_SET_ID_BIT];
+        u_dut.u_wstore.g_bank[1].u_bank.g_tmr.g_word[UPSET_WEIGHT_WORD].u_word.g_tmr.copy1_q[UPSET_WEIGHT_BIT] =
+            ~u_dut.u_wstore.g_bank[1].u_bank.g_tmr.g_word[UPSET_WEIGHT_WORD].u_word.g_tmr.copy1_q[UPSET_WEIGHT_BIT];
       end
       shadow_upsets++;
     end
