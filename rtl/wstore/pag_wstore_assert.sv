@@ -40,9 +40,13 @@ module pag_wstore_assert
     input wslice_req_t                    enc_wstore_l2_req,
     input wslice_req_t                    dec_wstore_l1_req,
     input wslice_req_t                    dec_wstore_l2_req,
+    input enc_l1_slice_t                  slice_enc_l1_d,
     input enc_l1_slice_t                  slice_enc_l1_q,
+    input enc_l2_slice_t                  slice_enc_l2_d,
     input enc_l2_slice_t                  slice_enc_l2_q,
+    input dec_l1_slice_t                  slice_dec_l1_d,
     input dec_l1_slice_t                  slice_dec_l1_q,
+    input dec_l2_slice_t                  slice_dec_l2_d,
     input dec_l2_slice_t                  slice_dec_l2_q
 );
 
@@ -209,6 +213,18 @@ module pag_wstore_assert
   dec_l1_slice_t expected_dec_l1;
   dec_l2_slice_t expected_dec_l2;
 
+  enc_l1_slice_t loaded_enc_l1;
+  enc_l2_slice_t loaded_enc_l2;
+  dec_l1_slice_t loaded_dec_l1;
+  dec_l2_slice_t loaded_dec_l2;
+
+  always_ff @(posedge clk) begin
+    if (enc_wstore_l1_req.valid) loaded_enc_l1 <= slice_enc_l1_d;
+    if (enc_wstore_l2_req.valid) loaded_enc_l2 <= slice_enc_l2_d;
+    if (dec_wstore_l1_req.valid) loaded_dec_l1 <= slice_dec_l1_d;
+    if (dec_wstore_l2_req.valid) loaded_dec_l2 <= slice_dec_l2_d;
+  end
+
   always_ff @(posedge clk) begin
     if (enc_wstore_l1_req.valid) begin
       expected_enc_l1.w1 <= expected_w1(
@@ -292,23 +308,40 @@ module pag_wstore_assert
 
   if (LATENT) begin : g_slices
     // The value loaded is the voted bank bits of the request's cycle, with
-    // parity taken from them. Upsets are deposited in these registers, so a
-    // value that shows a parity error is let pass.
+    // parity taken from them
+    a_enc_l1_source :
+    assert property (@(posedge clk) disable iff (in_reset)
+      enc_wstore_l1_req.valid |=> loaded_enc_l1 == expected_enc_l1);
+
+    a_enc_l2_source :
+    assert property (@(posedge clk) disable iff (in_reset)
+      enc_wstore_l2_req.valid |=> loaded_enc_l2 == expected_enc_l2);
+
+    a_dec_l1_source :
+    assert property (@(posedge clk) disable iff (in_reset)
+      dec_wstore_l1_req.valid |=> loaded_dec_l1 == expected_dec_l1);
+
+    a_dec_l2_source :
+    assert property (@(posedge clk) disable iff (in_reset)
+      dec_wstore_l2_req.valid |=> loaded_dec_l2 == expected_dec_l2);
+
+    // and the register takes it. Upsets are deposited in these registers, so
+    // a value that shows a parity error is let pass.
     a_enc_l1_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      enc_wstore_l1_req.valid |=> (slice_enc_l1_q == expected_enc_l1) || enc_l1_bad);
+      enc_wstore_l1_req.valid |=> (slice_enc_l1_q == loaded_enc_l1) || enc_l1_bad);
 
     a_enc_l2_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      enc_wstore_l2_req.valid |=> (slice_enc_l2_q == expected_enc_l2) || enc_l2_bad);
+      enc_wstore_l2_req.valid |=> (slice_enc_l2_q == loaded_enc_l2) || enc_l2_bad);
 
     a_dec_l1_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      dec_wstore_l1_req.valid |=> (slice_dec_l1_q == expected_dec_l1) || dec_l1_bad);
+      dec_wstore_l1_req.valid |=> (slice_dec_l1_q == loaded_dec_l1) || dec_l1_bad);
 
     a_dec_l2_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      dec_wstore_l2_req.valid |=> (slice_dec_l2_q == expected_dec_l2) || dec_l2_bad);
+      dec_wstore_l2_req.valid |=> (slice_dec_l2_q == loaded_dec_l2) || dec_l2_bad);
 
     // A slice register changes only on its request
     a_enc_l1_held :
