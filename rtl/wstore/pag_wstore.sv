@@ -414,26 +414,36 @@ module pag_wstore
     return slice;
   endfunction
 
-  // shift q of the list s1, s2, s3, t
-  function automatic logic [SHIFT_W-1:0] shift_of(input bank_words_t words, input int q);
-    return words[INDEX_SHIFT+q/SHIFTS_PER_WORD][SHIFT_W*(q%SHIFTS_PER_WORD)+:SHIFT_W];
-  endfunction
+  // the shift list s1, s2, s3, t of a bank, entry q at bits 4q+3:4q
+  typedef logic [SHIFT_WORDS*SHIFTS_PER_WORD-1:0][SHIFT_W-1:0] shift_list_t;
 
   if (LATENT) begin : g_slices
+    shift_list_t [   NumBanks-1:0]              bank_shifts;
+    logic        [NUM_LATENTS-1:0][SHIFT_W-1:0] latent_shifts;
+    logic                                       unused_shift_pad;
+
+    for (genvar index = 0; index < NumBanks; index++) begin : g_shifts
+      assign bank_shifts[index] = shift_list_t'(bank_words[index][INDEX_SHIFT+:SHIFT_WORDS]);
+    end
+
+    // entries past t are the unused bits 31:4 of SH_W_SHIFT[10]
+    assign unused_shift_pad = ^{bank_shifts[0][$high(bank_shifts[0]):NUM_SHIFTS],
+                                bank_shifts[1][$high(bank_shifts[1]):NUM_SHIFTS]};
+
     // Read from the voted words, parity included, before the register
     always_comb begin
       slice_enc_l1_d.w1 = w1_slice(bank_words[enc_wstore_l1_req.bank], enc_wstore_l1_req.index);
       for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-        slice_enc_l1_d.shift[unit] = shift_of(bank_words[enc_wstore_l1_req.bank], SHIFT_S1 + unit);
+        slice_enc_l1_d.shift[unit] = bank_shifts[enc_wstore_l1_req.bank][SHIFT_S1+unit];
         slice_enc_l1_d.shift_parity[unit] = ^slice_enc_l1_d.shift[unit];
       end
     end
 
     always_comb begin
       slice_enc_l2_d.w2 = w2_slice(bank_words[enc_wstore_l2_req.bank], enc_wstore_l2_req.index);
+      latent_shifts = bank_shifts[enc_wstore_l2_req.bank][SHIFT_S2+:NUM_LATENTS];
       for (int row = 0; row < 2; row++) begin
-        slice_enc_l2_d.shift[row] = shift_of(bank_words[enc_wstore_l2_req.bank],
-                                             SHIFT_S2 + 2 * int'(enc_wstore_l2_req.index) + row);
+        slice_enc_l2_d.shift[row] = latent_shifts[{enc_wstore_l2_req.index, 1'(row)}];
         slice_enc_l2_d.shift_parity[row] = ^slice_enc_l2_d.shift[row];
       end
     end
@@ -441,14 +451,14 @@ module pag_wstore
     always_comb begin
       slice_dec_l1_d.w2 = w2_slice(bank_words[dec_wstore_l1_req.bank], dec_wstore_l1_req.index);
       for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-        slice_dec_l1_d.shift[unit] = shift_of(bank_words[dec_wstore_l1_req.bank], SHIFT_S3 + unit);
+        slice_dec_l1_d.shift[unit] = bank_shifts[dec_wstore_l1_req.bank][SHIFT_S3+unit];
         slice_dec_l1_d.shift_parity[unit] = ^slice_dec_l1_d.shift[unit];
       end
     end
 
     always_comb begin
       slice_dec_l2_d.w1 = w1_slice(bank_words[dec_wstore_l2_req.bank], dec_wstore_l2_req.index);
-      slice_dec_l2_d.shift = shift_of(bank_words[dec_wstore_l2_req.bank], NUM_SHIFTS - 1);
+      slice_dec_l2_d.shift = bank_shifts[dec_wstore_l2_req.bank][NUM_SHIFTS-1];
       slice_dec_l2_d.shift_parity = ^slice_dec_l2_d.shift;
     end
 
