@@ -552,6 +552,7 @@ function automatic void draw_slice_upsets();
   for (int n = 0; n < UPSET_SLICE_TOTAL; n++) begin
     upset_slice_t u;
     int           offset;
+    int           pick;
     offset = int'(upset_below(total_bits));
     u.kind = 0;
     while (offset >= slice_width(u.kind)) begin
@@ -560,7 +561,8 @@ function automatic void draw_slice_upsets();
     end
     u.bit_index = offset;
     u.index     = int'(upset_below(8));
-    u.block     = candidates[int'(upset_below(candidates.size()))];
+    pick        = int'(upset_below(candidates.size()));
+    u.block     = candidates[pick];
     upset_slice_plan.push_back(u);
   end
   $display("slice upsets drawn on %0d blocks of %0d admitted, %s", candidates.size(), upset_admissions.size(),
