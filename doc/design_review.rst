@@ -755,3 +755,134 @@ The findings are listed in the following table.
        register (``u_refused_reg`` in ``pag_bcode``).
      - The upset campaign draws from the register's copies
        (``upset_campaign_0`` to ``_3``).
+
+3. Hidden Layer
+===============
+
+The plan for the hidden layer (a 64-32-16 network with ReLU, weight slices
+read from the store, a longer block pipeline and an 8 KB register map) was
+read before design work by a reviewer with no part in it, who had only the
+requirements and the plan, and who added findings H1 to H4. The
+specification and the RTL of the change were then read by another reviewer
+with no part in them, from the documents and the RTL and without a
+simulation run, who added findings R1 to R5 and worked through the
+following cases without finding a fault: blocks back to back and with gaps
+through both MAC units (no register overwritten before its last use, every
+slice request naming its own block's bank across a swap or a bank change),
+the veto from a slice parity error to step 5, the counter, the log and the
+interrupt, a swap taken while blocks of the earlier frame are still in the
+MAC pipeline, shadow writes under the frame-count lock, the CRC pass over
+652 words, the RAD_HARD=0 bank flags against the bank-error read at A+40,
+every listed and unlisted register address, restarts and aborts with the
+deeper pipeline, the coder credit of ten in sixteen slots with the owed-row
+and drain arguments, the same-block window of five slots against D = 43,
+the default set against release 1.0, and the latency, ring, records-in-flight
+and watchdog budgets, recomputed. The findings are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - H1
+     - The weight slice registers after the voters are single copies. A flip
+       of bit t of a decoder layer-2 weight moves one residual by exactly 1.
+       If the reconstruction still meets E, LATENT is chosen and the on-chip
+       reference differs from the receiver's until the refresh row reaches
+       the block.
+     - medium
+     - Even parity over each eight weights and each shift of a slice,
+       computed from the voted bits ahead of the slice register and checked
+       where the MAC unit uses the slice. A parity error in any slice of a
+       block vetoes LATENT for that block, and the block is counted
+       (SLICE_PARITY), logged (code 0x0E with its side) and raises IRQ bit 6
+       (interface section 11.2).
+     - ``latent_slice_parity`` and ``latent_slice_parity_rh0`` (a flip in
+       each slice register during a LATENT-rich stream, stream and
+       reference exact against the model), the slice upsets of
+       ``upset_campaign_0`` to ``_3``, unit tests ``latent`` and
+       ``latent_seed2`` (a parity error planted in each slice kind), the
+       ``pag_mode`` checker (no LATENT block with a slice error).
+   * - H2
+     - An entry of -128 in release 1.0's table has no INT8 negation, so
+       W1 = [D; -D] cannot hold it and the default set would not reproduce
+       release 1.0.
+     - low
+     - The generator of the default table exits with an error when an entry
+       of D lies outside -127 to +127, and interface section 6.2 states the
+       rule for carrying a release 1.0 set over.
+     - The generator's check; ``make model-test`` (the default set against
+       release 1.0's decoder for 104,100 latent vectors including -128 and
+       127 in every position, and its encoder on 200,360 blocks, equal
+       except at negative exact halves).
+   * - H3
+     - The plan left the lite builds unchanged while widening ``paddr`` and
+       raising VERSION.
+     - low
+     - Every build takes ``paddr[12:0]``, the new map and VERSION 2, and the
+       weight windows of the LATENT=0 builds behave as in LATENT=1 builds.
+     - ``registers``, ``registers_rh0``, ``registers_lite``,
+       ``registers_lite_rh0`` and ``reg_first_access`` on all four builds
+       (every register at its new address, unmapped addresses including the
+       old weight window, the first access after each of five resets).
+   * - H4
+     - The plan's schedule table put decoder layer 2 in slot n+2 although
+       its last latent pair arrives then, so the latencies derived from it
+       would be wrong.
+     - low
+     - Every latency is derived from the stage counts of the RTL and stated
+       in interface section 6.3 (D = 43, five hazard slots, credit of ten,
+       35 held lines, legal stall of 900 cycles).
+     - ``make formal-refstore`` (bank schedule at D = 43, unbounded) with
+       its SVA twin in the ``pag_refstore`` checker, the steady-state
+       admission check, and ``workload_200`` (no input stall at full ROI).
+   * - R1
+     - The microarchitecture still said that a block waits while the same
+       block was admitted in the three previous slots. A block admitted 32
+       cycles after another with the same coordinates would read each line
+       before the earlier block writes it 44 cycles after its admission.
+     - low
+     - Text corrected to five slots (HAZARD_SLOTS); the RTL and its
+       checker already used five.
+     - The ``pag_seq`` checker and unit test ``seq`` (hazard waits from the
+       oldest of the five slots), ``roi_tall_missing``.
+   * - R2
+     - The microarchitecture gave 2,176 bits as the widest slice, leaving
+       out the parity bits. The encoder's W1 slice is 2,240 bits.
+     - low
+     - Text corrected.
+     - None needed.
+   * - R3
+     - The latents that go to the stream are held in ``pag_dec`` apart from
+       the copy that the decoder rebuilds the block from. A flip in the
+       stream copy after the rebuild makes the receiver add a different
+       residual than the on-chip reference holds. The same holds for the
+       decoder's accumulators, hidden values, shift copies and request
+       fields, and for a transient in the slice selection ahead of the
+       parity bits.
+     - low
+     - Listed in interface section 11 as single-copy paths of the block in
+       flight. The row's next refresh repairs the block, so decoded output
+       is wrong for at most the refresh period plus one frame, and nothing
+       hangs. No RTL change.
+     - ``upset_unprotected`` draws from the MAC units' output registers; the
+       stream copy of the latents is not among its targets.
+   * - R4
+     - Two flop arrays exceed the 4,096 bits above which the microarchitecture
+       puts arrays in SRAM: the ``pag_mode`` line ring (35 x 166 bits) and
+       the ``pag_dec`` held lines (26 x 167 bits).
+     - low
+     - Both stay in flops, with the reason in microarchitecture section 4:
+       a double error in an SRAM ring would be found after the decision.
+     - ``make synth`` (flip-flop counts).
+   * - R5
+     - Interface section 6.2 said that both networks saturate where n + 1 is
+       below -128; at n + 1 = -128 they also agree.
+     - low
+     - Text corrected to "at or below".
+     - ``make model-test``.
