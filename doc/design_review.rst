@@ -127,7 +127,8 @@ The findings are listed in the following table.
      - A coder FIFO sized at the pipeline depth refuses credit one slot in
        four, so the core runs at 75 % and the input stalls every slice.
      - medium
-     - The FIFO holds the pipeline's records plus margin (8 for 5) and credit
+     - The FIFO holds the pipeline's records plus margin (8 for 5, and
+       credit for 10 in 16 slots for 7 since the hidden layer) and credit
        is registered.
      - ``workload_200`` counts input stall cycles.
    * - 7
@@ -827,7 +828,8 @@ table.
      - Every build takes ``paddr[12:0]``, the new map and VERSION 2, and the
        weight windows of the LATENT=0 builds behave as in LATENT=1 builds.
      - ``registers``, ``registers_rh0``, ``registers_lite``,
-       ``registers_lite_rh0`` and ``reg_first_access`` on all four builds
+       ``registers_lite_rh0`` and ``reg_first_access`` with its ``_rh0``,
+       ``_lite`` and ``_lite_rh0`` variants, on all four builds
        (every register at its new address, unmapped addresses including the
        old weight window, the first access after each of five resets).
    * - H4
@@ -839,8 +841,10 @@ table.
        in interface section 6.3 (D = 43, five hazard slots, credit of ten,
        35 held lines, legal stall of 900 cycles).
      - ``make formal-refstore`` (bank schedule at D = 43, unbounded) with
-       its SVA twin in the ``pag_refstore`` checker, the steady-state
-       admission check, and ``workload_200`` (no input stall at full ROI).
+       its SVA twin in the ``pag_refstore`` checker, unit test ``bcode``
+       (credit closes at exactly ten records held), and ``workload_200``
+       (no input stall at full ROI, so a block is admitted in every slot
+       that has one ready).
    * - R1
      - The microarchitecture still said that a block waits while the same
        block was admitted in the three previous slots. A block admitted 32
