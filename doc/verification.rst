@@ -863,9 +863,6 @@ them on control lines, from lines drawn with ``shuf`` on a fixed seed.
 ====== ================================= ========================== ===============================================
 Row    Change                            Outcome                    Reason
 ====== ================================= ========================== ===============================================
-m034   ``pag_enc`` resets ``bank_s3``    equivalent                 The register is loaded with every
-       to 1                              (``mutant_m034.eqy``)      ``valid_s2`` and read only under ``valid_s3``,
-                                                                    so its reset value never reaches a port.
 m036   ``pag_dec`` resets ``ok_run_q``   equivalent                 The register is read only for lines 1 to 7.
        to 1                              (``mutant_m036.eqy``)      The decoder's own line counter starts every
                                                                     block at line 0, so the register is loaded
@@ -883,6 +880,36 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
                                                                     eqy proof over the packer's word generator,
                                                                     FIFO and CRC did not end within 15 minutes.
 ====== ================================= ========================== ===============================================
+
+A row leaves the table only if its mutant does not build or its line is gone.
+A line whose only change is the alignment of its assignment has not gone, and
+its row follows it (m036 and m037). The rows that have left are listed in the
+following table.
+
+====== ============================= ==================================================
+Row    File                          Reason
+====== ============================= ==================================================
+m006   ``rtl/mon/pag_mon.sv``        The register decode compares the address up to
+                                     bit ``AddrTop`` of the 13-bit address, so the
+                                     line with ``addr[11:2]`` is gone.
+m008   ``rtl/mon/pag_mon.sv``        The same change removed the line with
+                                     ``addr[11:7]``.
+m011   ``rtl/wstore/pag_wstore.sv``  The line was gone in an earlier revision of the
+                                     register read.
+m018   ``rtl/wstore/pag_wstore.sv``  The line was gone in an earlier revision of the
+                                     register decode.
+m033   ``rtl/enc/pag_enc.sv``        The encoder gained the hidden layer, and its
+                                     stages are named by layer (``l1_valid_s1``,
+                                     ``l2_valid_s1``), so the line is gone.
+m034   ``rtl/enc/pag_enc.sv``        The same change removed ``bank_s3``. Its proof
+                                     ``mutant_m034.eqy`` was removed with it.
+m035   ``rtl/enc/pag_enc.sv``        The accumulation of the first layer starts from
+                                     the shifts of stage 2 and adds its products on
+                                     the same line, so the line is gone.
+m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
+                                     (``sum_l3``, ``shift_l3``) behind the hidden
+                                     layer, so the line is gone.
+====== ============================= ==================================================
 
 6. Not Yet Run
 ==============
