@@ -879,6 +879,14 @@ m040   ``pag_link_pack`` resets          waived                     The flag is 
                                                                     earlier, so no test can see the mutant. An
                                                                     eqy proof over the packer's word generator,
                                                                     FIFO and CRC did not end within 15 minutes.
+m043   ``pag_enc`` resets                equivalent                 The register is read only with pair 0 of
+       ``hidden_error_q`` to 1           (``mutant_m043.eqy``)      layer 2, which enters stage 1 at the edge
+                                                                    that loads the register from the block's last
+                                                                    line of layer 1, so its reset value never
+                                                                    reaches a port.
+m045   ``pag_dec`` resets                equivalent                 The register is loaded with every ``valid_l2``
+       ``dec_error_l3`` to 1             (``mutant_m045.eqy``)      and read only under ``valid_l3``, so its reset
+                                                                    value never reaches a port.
 ====== ================================= ========================== ===============================================
 
 A row leaves the table only if its mutant does not build or its line is gone.
