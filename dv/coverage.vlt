@@ -19,8 +19,8 @@ coverage_off -file "rtl/common/pag_ram_tp.sv" -lines 55-109       // macro choic
 coverage_off -file "rtl/refstore/pag_refstore.sv" -lines 50-62    // correctable syndromes
 
 // Default arms that the enum cannot reach
-coverage_off -file "rtl/seq/pag_seq.sv" -lines 213-214            // 2-bit event kind, three values with arms of their own
-coverage_off -file "rtl/link/pag_link_pack.sv" -lines 284         // 2-bit word kind, three values with arms of their own
+coverage_off -file "rtl/seq/pag_seq.sv" -lines 246-247            // 2-bit event kind, three values with arms of their own
+coverage_off -file "rtl/link/pag_link_pack.sv" -lines 324         // 2-bit word kind, three values with arms of their own
 coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 164    // 2-bit beat kind, four values with arms of their own
 coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 295    // 2-bit beat kind, four values with arms of their own
 coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 332-334  // 2-bit parse state, three values with arms of their own
@@ -29,9 +29,9 @@ coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 332-334  // 2-bit par
 // An if arm that ends in a return is never counted by the simulator
 // (5.052), although the block around it counts more entries than the other
 // arms.
-coverage_off -file "rtl/mode/pag_mode.sv" -lines 68               // slice bound at level 0, taken by the mode test
-coverage_off -file "rtl/mon/pag_mon_log.sv" -lines 48-49          // idle request, taken by every idle cycle
-coverage_off -file "rtl/enc/pag_enc.sv" -lines 38-43              // latent saturation to 8 bits
-coverage_off -file "rtl/dec/pag_dec.sv" -lines 61-66              // error saturation to 11 bits
-coverage_off -file "rtl/dec/pag_dec.sv" -lines 71-76              // index clamp to 0..767
+coverage_off -file "rtl/mode/pag_mode.sv" -lines 70               // slice bound at level 0, taken by the mode test
+coverage_off -file "rtl/mon/pag_mon_log.sv" -lines 46-47          // idle request, taken by every idle cycle
+coverage_off -file "rtl/enc/pag_enc.sv" -lines 61-66              // latent saturation to 8 bits
+coverage_off -file "rtl/dec/pag_dec.sv" -lines 88-93              // error saturation to 11 bits
+coverage_off -file "rtl/dec/pag_dec.sv" -lines 98-103             // index clamp to 0..767
 coverage_off -file "rtl/blockscan/pag_blockscan.sv" -lines 44-51  // compander segments, each checked by ingest_blockscan
