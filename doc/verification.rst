@@ -95,9 +95,14 @@ bcode                  yes         every mode, runs, headers, padding, link spac
 mon                    yes         counters, meeting rules, log, alarm, watchdog
 link                   yes         packets, idle fill, flush, held backpressure,
                                    output-buffer double error
-wstore                 yes         reset values, access types, lock, pending swap,
-                                   set CRCs, weight-bank error state and STATUS
-                                   bits (RAD_HARD=0)
+wstore, wstore_latent  yes         reset values and access types of the 8 KB map,
+                                   lock, pending swap, set CRCs within 1,400
+                                   cycles, weight-bank error state and STATUS
+                                   bits (RAD_HARD=0). ``wstore`` runs LATENT=0,
+                                   and ``wstore_latent`` runs LATENT=1 and
+                                   checks every index of the four weight slice
+                                   ports on both banks, parity included, and
+                                   that a slice holds between requests
 ingest_blockscan       yes         parser faults, truncation, missing slices,
                                    compander, column release, line-buffer errors
 ====================== =========== ================================================
@@ -521,8 +526,8 @@ produce a pair that a fault-free design never does.
 The cover points are listed in the following table. The count of a
 coverpoint is the sum over its legal bins, with the bins hit beside it, and
 the count of a cover property is the number of its matches, both summed over
-every run. The counts are those of the clean-clone two-core run of this
-release.
+every run. The counts are those of the clean-clone two-core run of release
+1.0, before the hidden layer.
 
 .. list-table::
    :header-rows: 1
@@ -924,8 +929,9 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
 outside CI. The layouts and their equivalence and triplication checks were
-made from the current RTL. The equivalence check of the synthesized full build and
-the netlist test were run on the RTL with the hang recovery. The netlist test
+made from the RTL of release 1.0, before the hidden layer. The equivalence
+check of the synthesized full build and the netlist test were run on the RTL
+with the hang recovery. The netlist test
 is one test at a 32 x 32 ROI. KLayout DRC and LVS, simulation of a routed
 netlist and a netlist upset run are not run.
 
@@ -980,7 +986,7 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On the RTL of this release the estimate leaves 0.12 ns in the
+       path. On the RTL of release 1.0 the estimate leaves 0.12 ns in the
        full build on the reference read path against its budget of the
        period less 1 ns, 0.42 ns in the RAD_HARD=0 full build and 0.03 ns in
        the RAD_HARD=1 lite build on the path from the packer's per-copy write
@@ -999,12 +1005,12 @@ within the requirement or which build it is confined to.
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist
        takes unknown values as don't-care. The x is the read
-       ``bank_word[crc_bank_read_index]`` in ``pag_wstore_bank.sv``, whose
-       9-bit index can name words 260 to 511 of the 260-word bank. The compare
-       around it selects 0 for those indices, so the x reaches no output,
-       and the index, triplicated, reset to 0 and wrapping after 259, never
-       reaches them. On the earlier layout the check with unknowns free was
-       also equivalent (956 s); on the current one it was not run.
+       ``bank_words[crc_bank_read_index]`` in ``pag_wstore_bank.sv``, whose
+       10-bit index can name words 652 to 1,023 of the 652-word bank. The
+       compare around it selects 0 for those indices, so the x reaches no
+       output, and the index, triplicated, reset to 0 and wrapping after 651,
+       never reaches them. On the earlier layout the check with unknowns free
+       was also equivalent (956 s); on the current one it was not run.
        It is a limit of the check, not a behaviour of the block.
    * - Layout files beyond the configuration and constraints
      - Besides ``pnr/config.mk``, ``pnr/pag_unit.sdc`` and the report reader
@@ -1017,7 +1023,7 @@ within the requirement or which build it is confined to.
      - ``.ci/run`` does not finish within 60 minutes on two cores. The
        reduced builds' top-level images are compiled at ``-O0``, and the
        probe tests and the long tests of the watchdog from reset run on the
-       team's simulator only (section 10). A clean-clone run of this release
+       team's simulator only (section 10). A clean-clone run of release 1.0
        on two cores (``taskset -c 0,1``, empty ``HOME``), with synthesis and
        layout on the machine's other six cores, passed every target in
        3,989 s (66.5 minutes), against 3,869 s for the best earlier run of a
@@ -1034,8 +1040,8 @@ within the requirement or which build it is confined to.
      - A triplicated register loads all three copies from logic that they
        share whenever its enable is high, so a transient in that logic or in
        the voter behind it reaches every copy of a register written in every
-       cycle (design review finding 20). The sequencer state (138 bits) and
-       slot phase (3 bits) and the ring pointer of ``pag_mode`` (5 bits) now
+       cycle (design review finding 20). The sequencer state (160 bits) and
+       slot phase (3 bits) and the ring pointer of ``pag_mode`` (6 bits) now
        compute the next value of each copy from that copy's own feedback
        voter (``pag_tmr_loop``), because one wrong value in all three copies
        issued records for a tag with no started frame until the test timed
@@ -1059,7 +1065,7 @@ within the requirement or which build it is confined to.
        decodes the same. The weight store's bus and CRC read words, CRC
        index and pending flags reach only APB read data, so a transient
        gives one wrong weight read, or a wrong SH_W_CRC or ACT_W_CRC for
-       under 800 cycles until a complete pass ends. The coder FIFO pointers,
+       under 1,700 cycles until a complete pass ends. The coder FIFO pointers,
        credit count and admission timer compute each copy's next value on
        its own (finding 37), so a transient in the credit's output voter
        reaches the sequencer for one cycle and can admit one record too
@@ -1136,12 +1142,12 @@ within the requirement or which build it is confined to.
        the refresh period plus one frame and are recovered without
        software. No test strikes the queue count.
    * - Legal stall bound of the watchdog by derivation
-     - The bound of 682 counted cycles for the longest legal stall
-       (interface section 11.1) is derived from the specification and the
-       microarchitecture and was recomputed by the release review, not
-       proved. The most that any test measured is 19 counted cycles. A legal
-       stall would have to be 96 times longer than the bound to reach the
-       reset WDOG_LIMIT, so a spurious restart is not expected. A spurious
+     - The longest legal stall of 845 counted cycles, taken as a bound of
+       900 (interface section 11.1), is derived from the specification and
+       the microarchitecture and was recomputed by the review of the hidden
+       layer, not proved. The most that any test measured is 19 counted
+       cycles. A legal stall would have to be 72 times longer than the bound
+       to reach the reset WDOG_LIMIT, so a spurious restart is not expected. A spurious
        restart would lose the frames in flight and recover on the next frame.
    * - Packetizer read-enable transient
      - A transient on the packetizer's read enable, one net shared by the
@@ -1162,9 +1168,9 @@ within the requirement or which build it is confined to.
        the testbench out of line coverage.
        They concern the coverage figures alone.
    * - Synthesized netlist not proved equal in whole
-     - ``make eqcheck`` proves every kept unit of the full build's netlist
-       equal to the RTL but ``pag_wstore`` and ``pag_mon``, which are proved
-       together (10 of 11 jobs, the top's wiring with 0 faults in 35,926
+     - On release 1.0, ``make eqcheck`` proved every kept unit of the full
+       build's netlist equal to the RTL but ``pag_wstore`` and ``pag_mon``,
+       which are proved together (10 of 11 jobs, the top's wiring with 0 faults in 35,926
        bits). Input bits that synthesis dropped as constants or copies are
        driven so in the reading unit's proof and proved of the producer's
        RTL. The job of ``pag_wstore`` with ``pag_mon`` starts from a reset of
@@ -1265,11 +1271,12 @@ Total                                                           911,446   1,000
 ========================== ==================================== ========= ======
 
 The weight copies feed only the MAC arrays, which compute the latents of
-every block of the full build, so they are in use there alone. The figures
-above are those of the single-layer banks of 260 words. Each bank now holds
-652 words, 20,812 bits, so the weight copies hold at least
-2 x 3 x 20,812 = 124,872 bits, which the test checks before the draw. The
-new figures are given once the campaign has run on the new RTL.
+every block of the full build, so they are in use there alone. The table is
+that of release 1.0, with single-layer banks of 260 words and a coder FIFO of
+64 words. Each bank now holds 652 words, 20,812 bits, so the weight copies
+hold at least 2 x 3 x 20,812 = 124,872 bits, which the test checks before the
+draw, and the coder FIFO holds 128 words, 12,288 bits. The new figures are
+given once the campaign has run on the new RTL.
 
 8.3 Shares
 ----------
@@ -1314,9 +1321,8 @@ switched off in this test. Verilator ignores the scope of
 -----------
 
 The results at seed 1 on the team's simulator, in the clean-clone two-core
-run of this release, are listed in the following table. The campaign now
-also draws from the copies of every ``pag_tmr_loop`` register, which this
-release adds.
+run of release 1.0, are listed in the following table. That campaign also
+drew from the copies of every ``pag_tmr_loop`` register.
 
 ================== ============================================== =========
 Test               Result on the full build                       Run time
@@ -1553,7 +1559,7 @@ that ends in a return.
 -----------
 
 The following table gives the figures that ``make coverage`` printed in the
-clean-clone two-core run of this release, merged from its 95 Verilator runs
+clean-clone two-core run of release 1.0, merged from its 95 Verilator runs
 (25 unit runs and the top-level runs of the four builds), after the
 exclusions. The target passed.
 
@@ -1575,7 +1581,7 @@ wstore     151 of 151       100.0     146 of 152       96.1
 total      2,190 of 2,192   99.9      3,836 of 3,868   99.2
 ========== ================ ========= ================ =========
 
-The lines and branches left are guards of this release that only an upset
+The lines and branches left are guards of release 1.0 that only an upset
 or a transient reaches on the Verilator images (the cut of an over-long
 segment length in the packer, the refusal and empty-read guards of the
 output buffer and packet ring, a default arm of the packetizer), since the
@@ -1609,9 +1615,10 @@ the saturation of the link's quiet count (``pag_link_pack``), the
 ``latent_wins`` arm of the header's mode in the images of ``mode_latent`` and
 ``mode_latent_rh0`` (``pag_mode``, counted for each image), the out-of-range arm of the weight CRC read, which only an
 upset of the CRC index can reach (``pag_wstore_bank``), and the write of E
-in a LATENT=1 build (``pag_wstore_cfg``, whose unit test runs LATENT=0
-only). The unit tests alone hit no ``cp_`` point, because the cover points
-are bound into the top-level testbench, so the target failed on them.
+in a LATENT=1 build (``pag_wstore_cfg``, whose unit test then ran LATENT=0
+only, before ``wstore_latent`` was added). The unit tests alone hit no
+``cp_`` point, because the cover points are bound into the top-level
+testbench, so the target failed on them.
 
 9.4 Cost
 --------
@@ -1681,8 +1688,8 @@ the 36 probe tests             They check registers, alarms, the log and the
                                reached by the unit tests alone (section 9.3),
                                and no cover point lists a probe test. Each
                                build keeps its other top-level tests on both
-                               simulators: 53 of the full build, 10 of
-                               RAD_HARD=0, 4 of LATENT=0 and 1 of both. The
+                               simulators: 60 of the full build, 13 of
+                               RAD_HARD=0, 5 of LATENT=0 and 3 of both. The
                                30 Verilator runs are put at 350 to 700 CPU
                                seconds, from ``probe_apb_sweep_lite``, which
                                took 16 s on Verilator and 10 s on the team's
