@@ -1170,8 +1170,8 @@ within the requirement or which build it is confined to.
    * - Synthesized netlist not proved equal in whole
      - On release 1.0, ``make eqcheck`` proved every kept unit of the full
        build's netlist equal to the RTL but ``pag_wstore`` and ``pag_mon``,
-       which are proved together (10 of 11 jobs, the top's wiring with 0 faults in 35,926
-       bits). Input bits that synthesis dropped as constants or copies are
+       which are proved together (10 of 11 jobs, the top's wiring with 0
+       faults in 35,926 bits). Input bits that synthesis dropped as constants or copies are
        driven so in the reading unit's proof and proved of the producer's
        RTL. The job of ``pag_wstore`` with ``pag_mon`` starts from a reset of
        the block and ends in a difference on ``prdata``, in the last clock of
