@@ -574,7 +574,7 @@ every run. The counts are those of the clean-clone two-core run of release
      - reset_mid_frame
      - 1
    * - ``cp_log_code``
-     - every log code 0x01 to 0x0D requested
+     - every log code 0x01 to 0x0E requested
      - covergroup, 13 bins
      - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
      - 123, 13 of 13 bins

@@ -147,6 +147,7 @@ module tb_cover
       bins restart          = {LOG_RESTART};
       bins register_parity  = {LOG_REG_PARITY};
       bins cf_uncorrectable = {LOG_CF_UNCORR};
+      bins slice_parity     = {LOG_SLICE_PARITY};
     }
   endgroup
 
