@@ -912,13 +912,28 @@ image was built with them. Their file was linted and built by Verilator in a
 testbench whose ``pag_top`` is a stand-in with the same ports, and
 ``probe_framing`` ran there to its end, so Verilator takes the code.
 
-The unit tests ``latent`` and ``latent_seed2``, the tests
-``latent_slice_parity``, ``latent_slice_parity_rh0`` and
-``latent_cover_clamps``, the slice upsets of the campaign and the new cover
-points have not yet run on the hidden-layer RTL. The unit bench passed on both
-simulators against behavioural stand-ins of ``pag_enc`` and ``pag_dec`` written
-for the purpose, which agreed with the bench's and the model's arithmetic on
-every block.
+The tests of the hidden layer were run on the team's simulator at their
+registered seeds, and all passed: ``latent`` and ``latent_seed2`` (also on
+Verilator), ``latent_slice_parity``, ``latent_slice_parity_rh0``,
+``latent_cover_clamps`` and ``upset_campaign_0``. Shares 1 to 3 of the
+campaign, ``upset_unprotected``, the top-level tests above on Verilator and
+``make coverage`` were not run, so the counts of the new cover points are not
+yet given. The figures of these runs are listed in the following table.
+
+======================== ========================================================
+Test                     Result
+======================== ========================================================
+latent, latent_seed2     1,064 blocks each, every counted corner reached, the
+                         bench's network and the model's equal on every block
+latent_slice_parity,     10 flips in 9 blocks, each block vetoed where LATENT
+latent_slice_parity_rh0  would have won, 1,191 other LATENT blocks exact
+latent_cover_clamps      hidden clamps in 384, 320, 384 and 256 blocks (encoder
+                         at 0 and 255, decoder at 0 and 255), one bank change
+                         on each slice port
+upset_campaign_0         250 of 250 upsets changed no output bit, the weight
+                         copies hold 125,712 bits, 10 of 10 slice upsets vetoed
+                         and exact, 5 of them on the one block coded LATENT
+======================== ========================================================
 
 7. Known Issues
 ===============
@@ -1415,8 +1430,9 @@ holds several frames.
 
 The run without an upset records every block admission and the mode of every
 block. A slice upset names one register, drawn in proportion to its bits,
-one line or latent pair and one bit, and one admitted block, drawn from the
-blocks coded LATENT when there are any. It inverts the bit one time unit
+one line or latent pair and one bit, and one admitted block, drawn for every
+other upset from the blocks coded LATENT, when there are any, and for the
+rest from every block. It inverts the bit one time unit
 after the edge at which the register loaded that block's slice, which is the
 only cycle in which the slice is read. The model is told of the block and
 checks the run. The upset passes when the flip was made, the model finds no

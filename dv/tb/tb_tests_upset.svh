@@ -495,8 +495,9 @@ endfunction
 // Weight slice registers
 // ----------------------------------------------------------------------------
 // The upset-free run records every block admission and every block's mode.
-// A slice upset strikes one admitted block, preferably one coded LATENT, at
-// the cycle in which its register serves that block.
+// A slice upset strikes one admitted block at the cycle in which its register
+// serves that block. Every other upset takes a block coded LATENT, when
+// there is one, and the rest any block.
 typedef struct {
   longint at;
   int     frame_number;
@@ -536,6 +537,7 @@ end
 // Registers in proportion to their bits, then a line or pair and a bit
 function automatic void draw_slice_upsets();
   int candidates[$];
+  int any_block[$];
   int total_bits;
   upset_rng_state = upset_mix(64'(seed) ^ 64'h534C_4943_4500_0000);
   foreach (upset_admissions[i]) begin
@@ -546,6 +548,7 @@ function automatic void draw_slice_upsets();
       candidates.push_back(i);
   end
   if (candidates.size() == 0) foreach (upset_admissions[i]) candidates.push_back(i);
+  foreach (upset_admissions[i]) any_block.push_back(i);
   total_bits = 0;
   for (int k = 0; k < SLICE_KINDS; k++) total_bits += slice_width(k);
   upset_slice_plan.delete();
@@ -561,12 +564,17 @@ function automatic void draw_slice_upsets();
     end
     u.bit_index = offset;
     u.index     = int'(upset_below(8));
-    pick        = int'(upset_below(candidates.size()));
-    u.block     = candidates[pick];
+    if (n % 2 == 0) begin
+      pick    = int'(upset_below(candidates.size()));
+      u.block = candidates[pick];
+    end else begin
+      pick    = int'(upset_below(any_block.size()));
+      u.block = any_block[pick];
+    end
     upset_slice_plan.push_back(u);
   end
-  $display("slice upsets drawn on %0d blocks of %0d admitted, %s", candidates.size(), upset_admissions.size(),
-           candidates.size() < upset_admissions.size() ? "those coded LATENT" : "none coded LATENT, so any");
+  $display("slice upsets drawn alternately on %0d blocks coded LATENT and on all %0d admitted",
+           candidates.size() < upset_admissions.size() ? candidates.size() : 0, upset_admissions.size());
 endfunction
 
 // One slice upset in a run checked by the model. Returns an empty verdict
