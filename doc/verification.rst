@@ -913,12 +913,13 @@ testbench whose ``pag_top`` is a stand-in with the same ports, and
 ``probe_framing`` ran there to its end, so Verilator takes the code.
 
 The tests of the hidden layer were run on the team's simulator at their
-registered seeds, and all passed: ``latent`` and ``latent_seed2`` (also on
-Verilator), ``latent_slice_parity``, ``latent_slice_parity_rh0``,
-``latent_cover_clamps`` and ``upset_campaign_0``. Shares 1 to 3 of the
-campaign, ``upset_unprotected``, the top-level tests above on Verilator and
-``make coverage`` were not run, so the counts of the new cover points are not
-yet given. The figures of these runs are listed in the following table.
+registered seeds, and all passed: ``latent`` and ``latent_seed2``,
+``latent_slice_parity``, ``latent_slice_parity_rh0``, ``latent_cover_clamps``
+and ``upset_campaign_0``. On Verilator ``latent``, ``latent_seed2``,
+``latent_slice_parity`` and ``latent_cover_clamps`` passed as well. Shares 1
+to 3 of the campaign, ``upset_unprotected``, ``latent_slice_parity_rh0`` on
+Verilator and ``make coverage`` were not run, so the counts of the new cover
+points are not yet given. The figures of these runs are listed in the following table.
 
 ======================== ========================================================
 Test                     Result
