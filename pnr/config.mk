@@ -46,13 +46,14 @@ utilization.pag_bcode     = 35
 utilization.pag_blockscan = 20
 utilization.pag_ingest    = 40
 
-# The weight banks pass between wstore and the coder arrays as some 16,000
-# port bits. wstore takes a pin on every track. The coder arrays get a core
-# large enough for the pins rather than for the cells. All three place their
-# pins on two layers each way. With a pin on every track of one layer their
-# edges were nearly full, and routing left thousands of spacing faults there.
-# wstore left about 1,300 at its left and right edges this way with a pin on
-# every track, so it gets a larger core and a pin on every other track.
+# The weight slices pass between wstore and the coder arrays as some 5,600
+# port bits, and the whole banks did as some 16,000 before them. All three
+# place their pins on two layers each way, and the coder arrays keep a core
+# sized for their pins, on which they were first laid out. With a pin on
+# every track of one layer the edges were nearly full, and routing left
+# thousands of spacing faults there. wstore left about 1,300 at its left and
+# right edges with a pin on every track, so it takes a pin on every other
+# track.
 utilization.pag_wstore = 40
 utilization.pag_enc = 20
 utilization.pag_dec = 20
