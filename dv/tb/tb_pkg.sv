@@ -326,47 +326,6 @@ package tb_pkg;
     '{16, 24, 32, 40, 48, 55, 60, 63}
   };
 
-  function automatic int default_weight(input int k, input int i);
-    real pi;
-    real cu;
-    real cv;
-    real f;
-    real scaled;
-    int  r;
-    int  c;
-    int  v;
-    int  u;
-    for (int row = 0; row < 8; row++) begin
-      for (int column = 0; column < 8; column++) begin
-        if (LUMA_INTRA_SCAN[row][column] == k) begin
-          v = row;
-          u = column;
-        end
-      end
-    end
-    pi     = 3.14159265358979323846;
-    r      = i / 8;
-    c      = i % 8;
-    cu     = (u == 0) ? $sqrt(1.0 / 8.0) : 0.5;
-    cv     = (v == 0) ? $sqrt(1.0 / 8.0) : 0.5;
-    f      = cu * cv * $cos((2.0 * c + 1.0) * u * pi / 16.0)
-                     * $cos((2.0 * r + 1.0) * v * pi / 16.0);
-    scaled = 512.0 * f;
-    if (scaled >= 0.0) return int'($floor(scaled + 0.5));
-    return -int'($floor(-scaled + 0.5));
-  endfunction
-
-  // Default set: W1 = [D; -D], W2 = [I, -I]
-  function automatic int default_w1(input int j, input int p);
-    return (j < 16) ? default_weight(j, p) : -default_weight(j - 16, p);
-  endfunction
-
-  function automatic int default_w2(input int k, input int j);
-    if (j == k) return 1;
-    if (j == k + 16) return -1;
-    return 0;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Weight set words
   // --------------------------------------------------------------------------
@@ -394,30 +353,79 @@ package tb_pkg;
     return int'(words[IDX_SHIFT + q / 8][4*(q%8)+:4]);
   endfunction
 
-  // Word n of the default set in bank index order
-  function automatic bit [31:0] default_set_word(input int n);
-    bit [31:0] word;
-    word = '0;
-    if (n < IDX_W2) begin
-      for (int m = 0; m < 4; m++) word[8*m+:8] = 8'(default_w1(n / 16, 4 * (n % 16) + m));
-    end else if (n < IDX_SHIFT) begin
-      for (int m = 0; m < 4; m++) word[8*m+:8] = 8'(default_w2((n - IDX_W2) / 8, 4 * ((n - IDX_W2) % 8) + m));
-    end else if (n < IDX_SET_ID) begin
-      word = default_shift_word(n - IDX_SHIFT);
-    end
-    return word;
-  endfunction
-
-  function automatic void default_set(output wset_t words);
+  // The default set is computed once, out of line, and read from a copy from
+  // then on. Verilator inlines a function at each call and unrolls constant
+  // loops, so computing it at every call multiplied the compiled testbench.
+  function automatic void compute_default_words(output wset_t words);
+    /*verilator no_inline_task*/
+    real pi;
+    real cu;
+    real cv;
+    real f;
+    real scaled;
+    int  v;
+    int  u;
+    int  weight;
+    pi = 3.14159265358979323846;
     for (int n = 0; n < SET_WORDS; n++) words[n] = '0;
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      for (int p = 0; p < 64; p++) set_w1(words, j, p, default_w1(j, p));
-    end
     for (int k = 0; k < 16; k++) begin
-      for (int j = 0; j < NUM_HIDDEN; j++) set_w2(words, k, j, default_w2(k, j));
+      v = 0;
+      u = 0;
+      for (int row = 0; row < 8; row++) begin
+        for (int column = 0; column < 8; column++) begin
+          if (LUMA_INTRA_SCAN[row][column] == k) begin
+            v = row;
+            u = column;
+          end
+        end
+      end
+      cu = (u == 0) ? $sqrt(1.0 / 8.0) : 0.5;
+      cv = (v == 0) ? $sqrt(1.0 / 8.0) : 0.5;
+      for (int i = 0; i < 64; i++) begin
+        f = cu * cv * $cos((2.0 * (i % 8) + 1.0) * u * pi / 16.0)
+                    * $cos((2.0 * (i / 8) + 1.0) * v * pi / 16.0);
+        scaled = 512.0 * f;
+        weight = (scaled >= 0.0) ? int'($floor(scaled + 0.5)) : -int'($floor(-scaled + 0.5));
+        // W1 = [D; -D]
+        words[16 * k + i / 4][8*(i%4)+:8] = 8'(weight);
+        words[16 * (k + 16) + i / 4][8*(i%4)+:8] = 8'(-weight);
+      end
+      // W2 = [I, -I]
+      words[IDX_W2 + 8 * k + k / 4][8*(k%4)+:8] = 8'(1);
+      words[IDX_W2 + 8 * k + (k + 16) / 4][8*((k+16)%4)+:8] = 8'(-1);
     end
     for (int n = 0; n < SHIFT_WORDS; n++) words[IDX_SHIFT + n] = default_shift_word(n);
   endfunction
+
+  wset_t default_words;
+  bit    default_words_ready = 1'b0;
+
+  function automatic void default_set(output wset_t words);
+    if (!default_words_ready) begin
+      compute_default_words(default_words);
+      default_words_ready = 1'b1;
+    end
+    words = default_words;
+  endfunction
+
+  function automatic bit [31:0] default_set_word(input int n);
+    if (!default_words_ready) begin
+      compute_default_words(default_words);
+      default_words_ready = 1'b1;
+    end
+    return default_words[n];
+  endfunction
+
+  // D[k][i], the release 1.0 table, which W1 holds in rows 0 to 15
+  function automatic int default_weight(input int k, input int i);
+    if (!default_words_ready) begin
+      compute_default_words(default_words);
+      default_words_ready = 1'b1;
+    end
+    return int'($signed(default_words[16 * k + i / 4][8*(i%4)+:8]));
+  endfunction
+
+
 
   // A single-layer set (table w of 16 x 64, latent shifts s, decoder shift
   // t) carried over: W1 = [w; -w], W2 = [I, -I], s1 = [s, s], s2 = s3 = 0.
