@@ -415,7 +415,9 @@ module pag_wstore
   endfunction
 
   // the shift list s1, s2, s3, t of a bank, entry q at bits 4q+3:4q
-  typedef logic [SHIFT_WORDS*SHIFTS_PER_WORD-1:0][SHIFT_W-1:0] shift_list_t;
+  localparam int ShiftEntries = SHIFT_WORDS * SHIFTS_PER_WORD;
+
+  typedef logic [ShiftEntries-1:0][SHIFT_W-1:0] shift_list_t;
 
   if (LATENT) begin : g_slices
     shift_list_t [   NumBanks-1:0]              bank_shifts;
@@ -427,8 +429,8 @@ module pag_wstore
     end
 
     // entries past t are the unused bits 31:4 of SH_W_SHIFT[10]
-    assign unused_shift_pad = ^{bank_shifts[0][$high(bank_shifts[0]):NUM_SHIFTS],
-                                bank_shifts[1][$high(bank_shifts[1]):NUM_SHIFTS]};
+    assign unused_shift_pad = ^{bank_shifts[0][ShiftEntries-1:NUM_SHIFTS],
+                                bank_shifts[1][ShiftEntries-1:NUM_SHIFTS]};
 
     // Read from the voted words, parity included, before the register
     always_comb begin

@@ -5,7 +5,8 @@ hybrid-pixel detector module, written in SystemVerilog for IHP SG13G2 at one
 64 MHz clock. It takes 8 twelve-bit pixels per cycle on a 128-bit AXI4-Stream,
 codes 8 x 8 blocks in SKIP, LATENT, RAW or INTRA against an on-chip reference
 rebuilt by a bit-exact decoder, and sends a B-Code stream in 256-word packets
-on a 32-bit AXI4-Stream.
+on a 32-bit AXI4-Stream. LATENT blocks are coded by a 64-32-16 network with a
+ReLU hidden layer in the encoder and its mirror in the decoder.
 
 ```
  s_axis 128b ──► pag_ingest ──► pag_blockscan ──┐ line buffer, 2 halves (SECDED)
@@ -14,9 +15,10 @@ on a 32-bit AXI4-Stream.
                     ▲   (admission, restart)   (reference,     │ ▲  │       (B-Code,      (packets,
                     │                          SECDED, poison) │ │  │        packer)       CRC, idle)
                     │                                 pag_enc ─┘ │  └─► write-back
-                    │                         (16 latents) └─► pag_dec (rebuild, bound)
+                    │              (32 hidden, 16 latents) └─► pag_dec (32 hidden, rebuild, bound)
                     └──────── credit, owed rows ◄──────────────────────── pag_bcode
  APB ──► pag_wstore (registers, configuration, weight banks, TMR) ◄──► pag_mon (counters, log, watchdog) ──► irq
+             └── four weight-slice ports ──► pag_enc, pag_dec
 ```
 
 ## Release status
@@ -64,19 +66,25 @@ What was not done, each in the known-issues list of `doc/verification.rst`:
   in two halves with column-granular release.
 - Reference of 256 x 256 indices in two SRAM banks by row parity, SECDED with
   correction written back in the same block slot, poison map.
-- LATENT mode: 128 multiply-accumulators of 11-bit residual by INT8 weight give
-  16 latents per block with rounding, per-latent shift and saturation, and a
-  mirror array of 128 MACs rebuilds the block, clamps it and checks the error
-  bound at every pixel. Weights come from the bank named in each frame's
-  descriptor.
+- LATENT mode: a 64-32-16 network with a ReLU hidden layer. The encoder's 256
+  multiply-accumulators take one residual line a cycle into 32 hidden units
+  and its 64 more give two latents a cycle, with per-unit rounded shifts,
+  the clamp to 0..255 and INT8 saturation. The decoder's 320 rebuild the
+  block through its own 32 hidden units, clamp it and check the error bound
+  at every pixel. One block every 8 cycles, never stalled. The default
+  weights reproduce the single-layer DCT transform of release 1.0.
+- Weights reach the MAC arrays as slices through four registered ports of
+  the weight store, each slice with parity from the voted bits. A slice
+  parity error vetoes LATENT for its block, which is counted and logged.
 - Mode decision by exact coded bits with the 134/128 bias, LATENT taken only
   when valid and strictly cheaper, forced INTRA for the refresh row, owed
   rows, bad rows, reset, restart, ROI change and uncorrectable reference words.
 - Slice-level rate control from output-buffer occupancy.
 - B-Code stream with pair coding, frame and slice headers, fixed 256-word
   packets with sequence number and CRC-32, idle fill and flush timeout.
-- APB4 register file with shadow and active configuration, two weight banks
-  with a frame-count lock, counters, error log and alarm.
+- APB4 register file (8 KB map) with shadow and active configuration, two
+  weight banks of 652 words with a frame-count lock and a CRC each,
+  counters, error log and alarm.
 - Triplicated control state with one feedback voter per copy (RAD_HARD=1),
   with counters, pointers and state machines that compute each copy's next
   state on its own, or single copies with parity reported once per flip
