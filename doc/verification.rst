@@ -1047,6 +1047,22 @@ within the requirement or which build it is confined to.
        The next levers are fewer Verilator runs of the top-level tests of
        the reduced builds and a shorter mutant run. It concerns the test
        flow alone.
+   * - Single-copy paths of the decoder
+     - The latents that go to the stream are held in ``pag_dec`` apart
+       from the copy that the decoder rebuilds the block from, and the
+       decoder's accumulators, hidden values, shift copies and request
+       fields are single copies too, as is the slice selection of
+       ``pag_wstore`` ahead of the parity bits (design review R3). An upset
+       there in a LATENT block leaves that block of the reference different
+       from the receiver's until the row's next refresh, so decoded output
+       is wrong for at most the refresh period plus one frame and nothing
+       hangs. ``upset_unprotected`` draws from the MAC units' output
+       registers but not from the stream copy of the latents.
+   * - Two flop arrays above 4,096 bits
+     - The line ring of ``pag_mode`` (35 x 166 bits, triplicated) and the
+       held lines of ``pag_dec`` (26 x 167 bits) stay in flip-flops, with
+       the reason in microarchitecture section 4 (design review R4). They
+       cost area, not function.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
