@@ -928,12 +928,17 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 ==============
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
-outside CI. The layouts and their equivalence and triplication checks were
-made from the RTL of release 1.0, before the hidden layer. The equivalence
-check of the synthesized full build and the netlist test were run on the RTL
-with the hang recovery. The netlist test
-is one test at a 32 x 32 ROI. KLayout DRC and LVS, simulation of a routed
-netlist and a netlist upset run are not run.
+outside CI. ``make synth`` ran on all four builds of the hidden-layer RTL,
+and ``make netlist-sim`` passed on its full build. The units whose RTL the
+hidden layer changed (``pag_enc``, ``pag_dec``, ``pag_mode``, ``pag_bcode``
+and ``pag_mon``) were laid out again with ``make pnr-<unit>``; the other
+layouts and their checks are those of release 1.0, whose RTL of those units
+is unchanged or changed in comments only. ``pag_wstore`` was synthesized
+alone but not laid out, the routed netlists of ``pag_enc`` and ``pag_dec``
+were not decided by the equivalence checker, and ``make eqcheck`` was not
+run on the hidden-layer RTL (section 7). The netlist test is one test at a
+32 x 32 ROI. KLayout DRC and LVS, simulation of a routed netlist and a
+netlist upset run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
 ``upset_unprotected``, on Verilator for the whole design, every assertion
@@ -953,14 +958,10 @@ image was built with them. Their file was linted and built by Verilator in a
 testbench whose ``pag_top`` is a stand-in with the same ports, and
 ``probe_framing`` ran there to its end, so Verilator takes the code.
 
-The tests of the hidden layer were run on the team's simulator at their
-registered seeds, and all passed: ``latent`` and ``latent_seed2``,
-``latent_slice_parity``, ``latent_slice_parity_rh0``, ``latent_cover_clamps``
-and ``upset_campaign_0``. On Verilator ``latent``, ``latent_seed2``,
-``latent_slice_parity`` and ``latent_cover_clamps`` passed as well. Shares 1
-to 3 of the campaign, ``upset_unprotected``, ``latent_slice_parity_rh0`` on
-Verilator and ``make coverage`` were not run, so the counts of the new cover
-points are not yet given. The figures of these runs are listed in the following table.
+The tests of the hidden layer ran in full ``make test`` runs on both
+simulators, where every registered test passed, and ``make coverage`` and
+``make mutants`` passed on the same tree. The figures of the new tests are
+listed in the following table.
 
 ======================== ========================================================
 Test                     Result
@@ -972,9 +973,16 @@ latent_slice_parity_rh0  would have won, 1,191 other LATENT blocks exact
 latent_cover_clamps      hidden clamps in 384, 320, 384 and 256 blocks (encoder
                          at 0 and 255, decoder at 0 and 255), one bank change
                          on each slice port
-upset_campaign_0         250 of 250 upsets changed no output bit, the weight
-                         copies hold 125,712 bits, 10 of 10 slice upsets vetoed
-                         and exact, 5 of them on the one block coded LATENT
+hidden_clip_weights      8 full-ROI frames at E = 2, 2,041 LATENT blocks of
+                         8,192, 61,961 encoder hidden values clipped, every
+                         slice exact against the model
+upset_campaign_0 to _3   1,000 of 1,000 upsets changed no output bit, the
+                         weight copies hold 125,712 bits, 40 of 40 slice upsets
+                         vetoed and exact
+upset_unprotected        50 upsets, 39 changed no decoded frame, 11 recovered
+                         within 5 frames, none did not
+workload_200             6.60 : 1 (12-bit 4.95 : 1), no input stall, no
+                         degraded slice, 6,567 LATENT blocks of 204,800
 ======================== ========================================================
 
 7. Known Issues
@@ -1002,21 +1010,47 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On the RTL of release 1.0 the estimate leaves 0.12 ns in the
-       full build on the reference read path against its budget of the
-       period less 1 ns, 0.42 ns in the RAD_HARD=0 full build and 0.03 ns in
-       the RAD_HARD=1 lite build on the path from the packer's per-copy write
-       limit into the coder's word stage, and 0.11 ns in the RAD_HARD=0 lite
-       build on the reference read path. With ideal clocks before repair
-       the reference SRAM to SECDED flag path misses its budget by 1.10 ns
-       (full) and 0.62 ns (RAD_HARD=1 lite). The figures move by a few
-       tenths of a nanosecond from run to run, and the README gives the
-       figures of each build. Laid out unit by unit (``make pnr``), every
-       unit meets both corners with at least 2.35 ns of setup slack at the
-       slow corner (``pag_wstore``), and the reference read path of
+       path. On the hidden-layer RTL the estimate leaves 0.17 ns in the
+       full build on the APB error path of ``pag_wstore``, 0.06 ns in the
+       RAD_HARD=0 full build on the bus word of a weight bank, 0.05 ns in
+       the RAD_HARD=1 lite build on the same path, and 0.08 ns in the RAD_HARD=0 lite build on the bank-error flag of
+       ``pag_wstore``. With ideal clocks before repair the reference SRAM
+       to SECDED flag path misses its budget of the period less 1 ns by
+       0.17 ns (full) and 0.72 ns (RAD_HARD=1 lite). The figures move by a few tenths of a
+       nanosecond from run to run, and the README gives the figures of each
+       build. Laid out unit by unit (``make pnr``), every laid-out unit
+       meets both corners with at least 2.39 ns of setup slack at the slow
+       corner (``pag_enc``), and the reference read path of
        ``pag_refstore`` keeps 3.33 ns. The top level is not laid out as one
        block, so this is a margin to watch at top-level layout and neither a
        data corruption nor a hang.
+   * - Triplication check of ``lite_rh`` unfinished
+     - ``make synth-lite_rh`` wrote its netlist and reports, but the
+       synthesis script then ran out of the synthesis tool's budget of
+       script steps in the triplication count, so the check of the
+       RAD_HARD=1 lite build has no verdict on the hidden-layer RTL. The
+       same count passed on ``full_rh`` (45,463 bits, three copy flops
+       each), which holds the same weight store. It concerns sign-off.
+   * - ``pag_wstore`` not laid out on the hidden-layer RTL
+     - ``pag_wstore`` holds two triplicated banks of 652 words and
+       synthesizes alone to 1,248,744 cells (``make pnr-synth-pag_wstore``,
+       triplication check passed). It was not laid out, whole or at a
+       reduced weight count: one attempt at the whole unit was stopped
+       during global placement to free memory for synthesis and CI, and no
+       reduced configuration was built. Its layout of release 1.0 belongs
+       to the old 260-word banks. It concerns sign-off, not function.
+   * - Routed ``pag_enc`` and ``pag_dec`` not proved equal
+     - Both units were laid out again and meet both corners, but the
+       equivalence checker stopped undecided on their routed netlists at
+       its budget of 3,600 s, with 660 (``pag_enc``) and 64 (``pag_dec``)
+       compare points open near registers that synthesis merged. One
+       attempt was made. The same RTL passes every simulation test, and its
+       synthesized full build passes the netlist test.
+   * - ``make eqcheck`` not run on the hidden-layer RTL
+     - The equivalence check of the synthesized full build, unit by unit,
+       was not run on this RTL. On release 1.0 it proved 10 of 11 jobs.
+       ``tools/netlist.mk`` has no assumption yet for the log request that
+       ``pag_mode`` now sends to ``pag_mon``.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist

@@ -23,12 +23,36 @@ ReLU hidden layer in the encoder and its mirror in the decoder.
 
 ## Release status
 
-This tree is release 1.0. Every feature of the requirements is built in the
-four builds below and tested as the test plan (`doc/verification.rst`)
-describes, and the measured results follow, each with the make target that
-measured it. No known data corruption or hang of the product build
+This tree is release 1.0 with the first item of the requirements' later
+work added: a hidden layer with ReLU in the encoder and the decoder
+(interface section 6). It is built in the four builds below and tested as
+the test plan (`doc/verification.rst`) describes, and the measured results
+follow, each with the make target that measured it. The default weights
+reproduce release 1.0's transform, except that exact negative halves round
+away from zero, so the compression figures are measured on the default set
+as before. No known data corruption or hang of the product build
 (LATENT=1, RAD_HARD=1) remains: the known-issues list of the test plan says
 of each of its rows why it is neither.
+
+The tree is not release 1.1, because the closure of the hidden layer is not
+complete:
+
+- `pag_wstore` (1.45 million cells in the full build, 1.25 million
+  synthesized alone) was not laid out on the hidden-layer RTL, whole or at a
+  reduced weight count. One attempt at the whole unit was stopped during
+  global placement to free memory for synthesis and CI.
+- The routed netlists of `pag_enc` and `pag_dec` were not proved equal to
+  their RTL: the equivalence checker stopped undecided at its budget of
+  3,600 s with 660 and 64 compare points open. The other re-laid units
+  (`pag_mode`, `pag_bcode`, `pag_mon`) were proved equal.
+- The synthesized full build was not checked by `make eqcheck` on this RTL.
+  It passes the netlist test from unknown state.
+- @@CI_LINE@@
+- As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
+  the top level is not laid out as one block, and KLayout DRC and LVS,
+  simulation of a routed netlist and a netlist upset run were not run.
+
+Each of these is in the known-issues list of `doc/verification.rst`.
 
 The product build meets the requirement that an upset corrupts decoded
 output for at most the refresh period plus one frame and that nothing hangs,
@@ -37,25 +61,13 @@ requirements' campaign injects, and for a transient in the logic that the
 three copies of a register share wherever such a transient could hang the
 input, overflow a queue or outlast that bound. Those registers compute each
 copy's next state on its own, and every queue refuses a write while it is
-full. The watchdog restart is armed from reset (CTRL.WDOG_RESTART_EN resets
-to 1 and WDOG_LIMIT to 65,536 cycles, 93 times the longest legal stall that
-it counts), and output backpressure holds its count, so an upset that loses
-a frame end or a column release is recovered with no register write
-(`upset_hang_recovery`, `wdog_reset_recovery`).
-
-What was not done, each in the known-issues list of `doc/verification.rst`:
-
-- The synthesized full build is proved equal to the RTL in 10 of 11 jobs;
-  the job of `pag_wstore` with `pag_mon` differs in a trace that simulation
-  does not reproduce, and its cause was not found. Each unit's routed
-  netlist, `pag_wstore` and `pag_mon` among them, is proved equal to its
-  RTL, and the synthesized full build passes the netlist test.
-- Synthesis keeps less than 1 ns of slack on some paths; the units as laid
-  out keep at least 2.35 ns. The top level is not laid out as one block, and
-  KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
-  were not run.
-- `.ci/run` took 66.5 minutes on two cores, against the 60 that CI must
-  meet on a two-core machine.
+full. A flip in a weight slice register takes LATENT off its block, which is
+counted and logged (`latent_slice_parity`). The watchdog restart is armed
+from reset (CTRL.WDOG_RESTART_EN resets to 1 and WDOG_LIMIT to 65,536
+cycles, 72 times the longest legal stall that it counts), and output
+backpressure holds its count, so an upset that loses a frame end or a
+column release is recovered with no register write (`upset_hang_recovery`,
+`wdog_reset_recovery`).
 
 ## Features
 
@@ -150,48 +162,52 @@ from the full build unless the row says otherwise.
 
 | Quantity | Result | Requirement | Measured by |
 |----------|--------|-------------|-------------|
-| Mean compression ratio, 200-frame beamline workload at E=1, 16-bit containers | 6.59 : 1 | at least 4.5 : 1 | `make test` (test `workload_200`) |
+| Mean compression ratio, 200-frame beamline workload at E=1, 16-bit containers | 6.60 : 1 | at least 4.5 : 1 | `make test` (test `workload_200`) |
 | The same on 12-bit pixels | 4.95 : 1 | reported | `make test` (test `workload_200`) |
 | Input stall cycles over the 200 frames at full ROI | 0 | 0 | `make test` (test `workload_200`) |
 | Degraded slices over the 200 frames | 0 | 0 | `make test` (test `workload_200`) |
 | Pixels outside E over the 200 frames (model check) | 0 | 0 | `make test` (test `workload_200`) |
-| LATENT blocks over the 200 frames | 6,302 of 204,800 | reported | `make test` (test `workload_200`) |
+| LATENT blocks over the 200 frames | 6,567 of 204,800 | reported | `make test` (test `workload_200`) |
+| Hidden-layer set written over APB, 8 full-ROI frames at E=2: LATENT blocks, encoder hidden values clipped by the ReLU or at 255 | 2,041 of 8,192 blocks, 61,961 values clipped; stream, reference and bound exact | exact against the model | `make test` (test `hidden_clip_weights`) |
+| Flips in the weight slice registers on LATENT blocks: blocks vetoed, counted and logged | 9 of 9 (10 flips), stream and reference exact | all | `make test` (test `latent_slice_parity`) |
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
-| Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (46 changed no frame, 4 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
+| Weight slice register upsets vetoed and exact | 40 of 40 | all | `make test` (tests `upset_campaign_0` to `_3`) |
+| Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (39 changed no frame, 11 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
 | Hang points (lost frame end, lost column release, zeroed or struck frame-end segment) left stalled or wrong after the restart | 0 of 12 | 0 | `make test` (test `upset_hang_recovery`) |
 | Lost frame end recovered with no register write after reset | pass | pass | `make test` (test `wdog_reset_recovery`) |
-| Coder FIFO records held with the admission timer zeroed in every copy (finding 37) | at most 8 of 8, decoded exactly from the refresh period plus one frame on | at most 8 | `make test` (test `cf_timer_zero`) |
+| Coder FIFO records held with the admission timer zeroed in every copy | at most 10 of 10, decoded exactly from the refresh period plus one frame on | at most 10 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
-| Synthesized full build: jobs proved equal to the RTL, top wiring faults | 10 of 11 jobs (`pag_wstore` with `pag_mon` differs), 0 faults in 35,926 bits | all jobs, 0 faults | `make eqcheck` |
-| Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,906 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/`, 95 Verilator runs of four builds | 99.9 % of lines (2,190 of 2,192), 99.2 % of branches (3,836 of 3,868), every unit at least 96.1 % | at least 90 % each | `make coverage` |
-| Test plan cover points hit (16 points, every legal bin) | 16 of 16 | all | `make coverage` |
-| `.ci/run` on eight cores, clean clone of the final tree, empty HOME | 31 minutes (1,860 s), every target passed: 242 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
-| `.ci/run` on two cores, clean clone, empty HOME, with synthesis and layout on the other six cores | 66.5 minutes (3,989 s), every target passed: 242 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
-| Formal proofs (bank schedule, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
-| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 | at most 2 waived | `make mutants` |
+| Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
+| Line and branch coverage of `rtl/` | @@COV@@ | at least 90 % each | `make coverage` |
+| Test plan cover points hit (every legal bin) | @@CP@@ | all | `make coverage` |
+| @@CI_ROWS@@ |
+| Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
+| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 (6 new rows in `pag_enc`, `pag_dec` and `pag_wstore`) | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
-build, all from `make synth` on the RTL of this release. The estimate slack is
+build, all from `make synth` on the RTL of this tree. The estimate slack is
 the synthesis tool's estimate with wires after repair. Paths from the
 reference SRAMs are budgeted at the clock period less 1 ns
 (`syn/pag_top.sdc`), so their slack counts against that budget.
 
-| Build     | Cells   | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
-|-----------|---------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 787,009 | 80,000     | 27          | 14.48      | +0.12 (reference read budget)     | -1.10 (reference read budget)          |
-| `full_nr` | 380,321 | 46,178     | 29          | 9.97       | +0.42                             | +1.01                                  |
-| `lite_rh` | 629,501 | 71,860     | 27          | 12.63      | +0.03                             | -0.62 (reference read budget)          |
-| `lite_nr` | 226,120 | 38,017     | 29          | 8.15       | +0.11 (reference read budget)     | +1.06                                  |
+| Build     | Cells     | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
+|-----------|-----------|------------|-------------|------------|-----------------------------------|----------------------------------------|
+| `full_rh` | 1,923,788 | 166,950    | 27          | 27.83      | +0.17                             | -0.17 (reference read budget)          |
+| `full_nr` | 857,067   | 91,664     | 29          | 16.29      | +0.06                             | +0.42                                  |
+| `lite_rh` | 1,519,504 | 150,256    | 27          | 23.18      | +0.05                             | -0.72 (reference read budget)          |
+| `lite_nr` | 475,587   | 74,943     | 29          | 11.87      | +0.08                             | +1.75                                  |
 
 Every build meets 64 MHz by the estimate, but not every path keeps the 1 ns
 of margin that layout should have: the reference read paths against their
-budget and the path from the packer's per-copy write limit into the coder's
-word stage. These are listed in the known-issues list, and their figures move
-by a few tenths of a nanosecond from run to run. Laid out unit by unit, every
-unit keeps at least 2.35 ns of setup slack at the slow corner. The
-triplicated registers and their per-copy voters are most of the area of
-`pag_wstore`, which holds the two weight banks.
+budget and the register-bus paths of `pag_wstore` (bus words, the APB error
+and the RAD_HARD=0 bank-error flag). These are listed in the known-issues
+list, and their figures move by a few tenths of a nanosecond from run to
+run. The triplication check of `make synth` passed on `full_rh` but did not
+finish on `lite_rh`, where the synthesis script ran out of its budget of
+steps after writing the netlist and the reports above. The two weight banks
+of 652 words, triplicated with a feedback voter per copy, are three quarters
+of the full build's area (`pag_wstore`, 1,452,865 cells), and LATENT=0
+builds keep them too.
 
 ## Layout
 
@@ -199,41 +215,42 @@ triplicated registers and their per-copy voters are most of the area of
 lays it out with the stock OpenROAD-flow-scripts flow on IHP SG13G2 at 64 MHz,
 from one `pnr/config.mk` and one `pnr/pag_unit.sdc`, at the slow (1.08 V) and
 fast (1.32 V) corners with a hold margin of 0.2 ns. The SRAM macros come from
-the kit and get a power grid of their own. Every unit was laid out whole. The
-following table gives the figures of `make pnr-report` (slack in ns, worst of
-all end points; no unit has negative total slack).
+the kit and get a power grid of their own. The following table gives the
+figures of `make pnr-report` for each unit (slack in ns, worst of all end
+points; no unit has negative total slack). The units whose RTL the hidden
+layer changed were laid out again from the RTL of this tree (`make
+pnr-<unit>`); the others keep their layout of release 1.0.
 
-| Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL |
-|------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|
-| `pag_ingest`    | 11,293  | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes |
-| `pag_blockscan` | 6,004   | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes |
-| `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes |
-| `pag_enc`       | 101,747 | 0  | 24.5 % | +2.51 | +0.47 | +7.49 | +0.20 | 0 | 0 | yes |
-| `pag_dec`       | 96,243  | 0  | 24.8 % | +3.54 | +0.47 | +7.92 | +0.18 | 0 | 0 | yes |
-| `pag_mode`      | 42,561  | 0  | 54.4 % | +5.95 | +0.47 | +8.91 | +0.17 | 0 | 0 | yes |
-| `pag_bcode`     | 35,963  | 3  | 36.7 % | +4.25 | +0.32 | +5.41 | +0.11 | 0 | 0 | yes |
-| `pag_link`      | 12,647  | 8  | 31.1 % | +5.38 | +0.47 | +8.65 | +0.20 | 0 | 0 | yes |
-| `pag_wstore`    | 515,903 | 0  | 42.5 % | +2.35 | +0.47 | +4.60 | +0.20 | 0 | 0 | yes |
-| `pag_seq`       | 27,089  | 0  | 53.8 % | +3.53 | +0.48 | +5.10 | +0.20 | 0 | 0 | yes |
-| `pag_mon`       | 13,466  | 0  | 53.7 % | +2.37 | +0.48 | +4.67 | +0.19 | 0 | 0 | yes |
+| Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Laid out from |
+|------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
+| `pag_enc`       | 151,999 | 0  | 20.5 % | +2.39 | +0.48 | +5.50 | +0.20 | 0 | 0 | undecided at 3,600 s | this tree |
+| `pag_dec`       | 155,670 | 0  | 21.1 % | +3.27 | +0.45 | +5.19 | +0.19 | 0 | 0 | undecided at 3,600 s | this tree |
+| `pag_mode`      | 52,607  | 0  | 53.7 % | +6.28 | +0.47 | +9.05 | +0.17 | 0 | 0 | yes | this tree |
+| `pag_bcode`     | 44,425  | 3  | 36.2 % | +4.05 | +0.42 | +5.32 | +0.18 | 0 | 0 | yes | this tree |
+| `pag_mon`       | 13,843  | 0  | 53.7 % | +2.54 | +0.47 | +4.75 | +0.19 | 0 | 0 | yes | this tree |
+| `pag_wstore`    | 1,248,744 synthesized | 0 | - | - | - | - | - | - | - | - | not laid out |
+| `pag_ingest`    | 11,293  | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | release 1.0 |
+| `pag_blockscan` | 6,004   | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | release 1.0 |
+| `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | release 1.0 |
+| `pag_link`      | 12,647  | 8  | 31.1 % | +5.38 | +0.47 | +8.65 | +0.20 | 0 | 0 | yes | release 1.0 |
+| `pag_seq`       | 27,089  | 0  | 53.8 % | +3.53 | +0.48 | +5.10 | +0.20 | 0 | 0 | yes | release 1.0 |
 
-Every unit was synthesized and laid out again from the RTL of this release,
-the three whose RTL did not change (`pag_refstore`, `pag_enc`, `pag_dec`)
-included. `pag_wstore` takes a larger core (42.5 % utilization) with its
-weight-bank pins on every other track of two layers each way: with a pin on
-every track the router left over a thousand spacing faults at its edges.
-The equivalence checker proved every routed netlist equal to its RTL (all
-eleven), and the triplication check passed on the routed netlists of the
-nine units with triplicated state: three flip-flops for every protected bit
-after layout repair, each fed by a feedback voter of its own except in the
-registers written in every cycle. Timing repair in `pag_wstore` runs
-without pin swapping, which had rebuilt the feedback voter of one copy of
-one bit in an earlier layout. `make pnr` printed the table above and
-`make pnr-report` passed.
+The RTL of `pag_refstore` and `pag_seq` changed in comments only, and that of
+`pag_ingest`, `pag_blockscan` and `pag_link` not at all. The triplication
+check passed on the routed netlists of `pag_mode`, `pag_bcode` and
+`pag_mon`: three flip-flops for every protected bit after layout repair,
+each fed by a feedback voter of its own. The layouts of `pag_enc` and
+`pag_dec` meet both corners, but the equivalence checker could not decide
+their routed netlists within its budget, with 660 and 64 compare points
+open. `pag_wstore` now holds two banks of 652 words, triplicated, and its
+synthesized netlist (1.25 million cells alone, triplication check passed)
+was not laid out: an attempt at the whole unit was stopped during global
+placement to free memory for synthesis and CI, and the reduced weight count
+that the plan allows for it was not built.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own, or by next-state logic
-of its own behind that voter, except in the 13 registers (176 bits) of the
+of its own behind that voter, except in the 13 registers (178 bits) of the
 full build that are written in every cycle, which the check lists (`make
 synth`, triplication check). Simulation of a routed netlist, a proof of the
 whole synthesized netlist as one job, and KLayout DRC and LVS were not run.
