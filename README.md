@@ -47,7 +47,8 @@ complete:
   (`pag_mode`, `pag_bcode`, `pag_mon`) were proved equal.
 - The synthesized full build was not checked by `make eqcheck` on this RTL.
   It passes the netlist test from unknown state.
-- @@CI_LINE@@
+- `.ci/run` took 76.6 minutes on two cores, against the 60 that CI aims at
+  on a two-core machine.
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
   the top level is not laid out as one block, and KLayout DRC and LVS,
   simulation of a routed netlist and a netlist upset run were not run.
@@ -178,9 +179,9 @@ from the full build unless the row says otherwise.
 | Coder FIFO records held with the admission timer zeroed in every copy | at most 10 of 10, decoded exactly from the refresh period plus one frame on | at most 10 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/` | @@COV@@ | at least 90 % each | `make coverage` |
-| Test plan cover points hit (every legal bin) | @@CP@@ | all | `make coverage` |
-| @@CI_ROWS@@ |
+| Line and branch coverage of `rtl/` | 99.5 % of lines (2,457 of 2,470), 99.1 % of branches (4,302 of 4,339), every unit at least 96.6 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
+| Test plan cover points hit (every legal bin) | 19 of 19 (9 covergroups, 10 cover properties) | all | `make coverage` |
+| `.ci/run` on two cores, clean clone, empty HOME, with synthesis on the other six cores | 76.6 minutes (4,598 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 (6 new rows in `pag_enc`, `pag_dec` and `pag_wstore`) | at most 2 waived | `make mutants` |
 
