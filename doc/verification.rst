@@ -1070,17 +1070,17 @@ within the requirement or which build it is confined to.
        and the slack and unrouted-net report (``pnr/signoff.tcl``).
        They concern the layout flow alone.
    * - Two-core CI time over 60 minutes
-     - ``.ci/run`` does not finish within 60 minutes on two cores. The
-       reduced builds' top-level images are compiled at ``-O0``, and the
-       probe tests and the long tests of the watchdog from reset run on the
-       team's simulator only (section 10). A clean-clone run of release 1.0
-       on two cores (``taskset -c 0,1``, empty ``HOME``), with synthesis and
-       layout on the machine's other six cores, passed every target in
-       3,989 s (66.5 minutes), against 3,869 s for the best earlier run of a
-       tree with 16 fewer top-level tests (``tools/README.rst`` section 8).
-       The next levers are fewer Verilator runs of the top-level tests of
-       the reduced builds and a shorter mutant run. It concerns the test
-       flow alone.
+     - ``.ci/run`` does not finish within 60 minutes on two cores. A
+       clean-clone run of the hidden-layer tree on two cores (``taskset -c
+       0,1``, empty ``HOME``), with synthesis on the machine's other six
+       cores, passed every target in 4,598 s (76.6 minutes), against
+       3,989 s for release 1.0. The larger weight store and the new tests
+       made each top-level Verilator image larger; a testbench function
+       that computed the default weight set at every call had multiplied
+       the compiled testbench (156 MB of C++ for one image) and now runs
+       once, out of line (59 MB). The reduced builds' images carry cover
+       points that no full-build run reaches, so their Verilator runs stay.
+       It concerns the test flow alone.
    * - Single-copy paths of the decoder
      - The latents that go to the stream are held in ``pag_dec`` apart
        from the copy that the decoder rebuilds the block from, and the
@@ -1626,9 +1626,10 @@ that ends in a return.
 -----------
 
 The following table gives the figures that ``make coverage`` printed in the
-clean-clone two-core run of release 1.0, merged from its 95 Verilator runs
-(25 unit runs and the top-level runs of the four builds), after the
-exclusions. The target passed.
+clean-clone two-core run of the hidden-layer tree, merged from its Verilator
+runs (the unit runs and the top-level runs of the four builds), after the
+exclusions. The target passed, and every cover point of section 4 was hit
+with every legal bin (19 of 19).
 
 ========== ================ ========= ================ =========
 Unit       Lines            %         Branches         %
@@ -1636,56 +1637,26 @@ Unit       Lines            %         Branches         %
 bcode      337 of 338       99.7      522 of 528       98.9
 blockscan  96 of 96         100.0     174 of 174       100.0
 common     74 of 74         100.0     91 of 91         100.0
-dec        120 of 120       100.0     227 of 228       99.6
-enc        77 of 77         100.0     129 of 130       99.2
+dec        193 of 199       97.0      338 of 338       100.0
+enc        170 of 176       96.6      242 of 242       100.0
 ingest     265 of 265       100.0     381 of 387       98.4
-link       178 of 179       99.4      284 of 291       97.6
-mode       470 of 470       100.0     1,200 of 1,204   99.7
-mon        145 of 145       100.0     172 of 173       99.4
+link       178 of 178       100.0     284 of 291       97.6
+mode       494 of 494       100.0     1,294 of 1,304   99.2
+mon        146 of 146       100.0     172 of 173       99.4
 refstore   120 of 120       100.0     228 of 228       100.0
 seq        157 of 157       100.0     282 of 282       100.0
-wstore     151 of 151       100.0     146 of 152       96.1
-total      2,190 of 2,192   99.9      3,836 of 3,868   99.2
+wstore     227 of 227       100.0     294 of 301       97.7
+total      2,457 of 2,470   99.5      4,302 of 4,339   99.1
 ========== ================ ========= ================ =========
 
-The lines and branches left are guards of release 1.0 that only an upset
-or a transient reaches on the Verilator images (the cut of an over-long
-segment length in the packer, the refusal and empty-read guards of the
-output buffer and packet ring, a default arm of the packetizer), since the
-deposit test of the output buffer runs on the team's simulator, and the
-branches listed for the unit tests below.
-
-The following table gives the figures that ``make coverage-report`` printed
-for the 25 Verilator runs of the unit tests alone, after the exclusions.
-
-========== ================ ========= ================ =========
-Unit       Lines            %         Branches         %
-========== ================ ========= ================ =========
-bcode      306 of 306       100.0     276 of 276       100.0
-blockscan  91 of 91         100.0     116 of 116       100.0
-common     74 of 74         100.0     91 of 91         100.0
-dec        120 of 120       100.0     68 of 68         100.0
-enc        77 of 77         100.0     32 of 32         100.0
-ingest     256 of 256       100.0     254 of 258       98.4
-link       127 of 127       100.0     198 of 200       99.0
-mode       468 of 468       100.0     767 of 771       99.5
-mon        145 of 145       100.0     100 of 100       100.0
-refstore   120 of 120       100.0     152 of 152       100.0
-seq        157 of 157       100.0     188 of 188       100.0
-wstore     151 of 151       100.0     98 of 102        96.1
-total      2,092 of 2,092   100.0     2,340 of 2,354   99.4
-========== ================ ========= ================ =========
-
-The branches that no unit test reached are the saturation of the row beat
-count and the wait of a closing slice for queue space (``pag_ingest_parse``),
-the saturation of the link's quiet count (``pag_link_pack``), the
-``latent_wins`` arm of the header's mode in the images of ``mode_latent`` and
-``mode_latent_rh0`` (``pag_mode``, counted for each image), the out-of-range arm of the weight CRC read, which only an
-upset of the CRC index can reach (``pag_wstore_bank``), and the write of E
-in a LATENT=1 build (``pag_wstore_cfg``, whose unit test then ran LATENT=0
-only, before ``wstore_latent`` was added). The unit tests alone hit no
-``cp_`` point, because the cover points are bound into the top-level
-testbench, so the target failed on them.
+The lines and branches left are guards that only an upset or a transient
+reaches on the Verilator images (the cut of an over-long segment length in
+the packer, the refusal and empty-read guards of the output buffer and
+packet ring, a default arm of the packetizer, the out-of-range arm of the
+weight CRC read), since the deposit tests run on the team's simulator, and
+in ``pag_enc`` and ``pag_dec`` the arms of the clamp functions that their
+callers never reach. The figures of the unit tests alone were taken on
+release 1.0 and were not taken again.
 
 9.4 Cost
 --------
