@@ -1654,9 +1654,11 @@ reaches on the Verilator images (the cut of an over-long segment length in
 the packer, the refusal and empty-read guards of the output buffer and
 packet ring, a default arm of the packetizer, the out-of-range arm of the
 weight CRC read), since the deposit tests run on the team's simulator, and
-in ``pag_enc`` and ``pag_dec`` the arms of the clamp functions that their
-callers never reach. The figures of the unit tests alone were taken on
-release 1.0 and were not taken again.
+in ``pag_enc`` and ``pag_dec`` the six lines of each hidden clamp function,
+whose arms end in a return and are never counted by the simulator (section
+9.2), though cover point ``cp_hidden_clamp`` shows the clamps at 0 and 255
+taken in both units. They are not excluded. The figures of the unit tests
+alone were taken on release 1.0 and were not taken again.
 
 9.4 Cost
 --------
