@@ -181,7 +181,7 @@ from the full build unless the row says otherwise.
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/` | 99.5 % of lines (2,457 of 2,470), 99.1 % of branches (4,302 of 4,339), every unit at least 96.6 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 19 of 19 (9 covergroups, 10 cover properties) | all | `make coverage` |
-| `.ci/run` on eight cores, clean clone of the final tree, empty HOME | 34.9 minutes (2,093 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
+| `.ci/run` on eight cores, clean clone (the final RTL and tests; later commits touch documents only), empty HOME | 34.9 minutes (2,093 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
 | `.ci/run` on two cores, clean clone, empty HOME, with synthesis on the other six cores | 76.6 minutes (4,598 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 (6 new rows in `pag_enc`, `pag_dec` and `pag_wstore`) | at most 2 waived | `make mutants` |
