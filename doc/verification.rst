@@ -1615,8 +1615,10 @@ only in images built after the change. They fall in three groups:
   beat kind and parse state).
 - ``if`` arms that end in a ``return``, which Verilator 5.052 never counts
   although the enclosing block counts more entries than the other arms
-  (``pag_mode`` bound, ``pag_mon_log`` request tree, saturation in
-  ``pag_enc`` and ``pag_dec``, compander segments in ``pag_blockscan``).
+  (``pag_mode`` bound, ``pag_mon_log`` request tree, hidden clamps and
+  saturation in ``pag_enc`` and ``pag_dec``, compander segments in
+  ``pag_blockscan``). Cover point ``cp_hidden_clamp`` shows the hidden
+  clamps at 0 and 255 taken in both units.
 
 An exclusion covers whole lines, so on the lines of ``pag_mode`` and
 ``pag_mon_log`` the empty ``else`` of the ``if`` is left out with the arm
@@ -1655,9 +1657,8 @@ the packer, the refusal and empty-read guards of the output buffer and
 packet ring, a default arm of the packetizer, the out-of-range arm of the
 weight CRC read), since the deposit tests run on the team's simulator, and
 in ``pag_enc`` and ``pag_dec`` the six lines of each hidden clamp function,
-whose arms end in a return and are never counted by the simulator (section
-9.2), though cover point ``cp_hidden_clamp`` shows the clamps at 0 and 255
-taken in both units. They are not excluded. The figures of the unit tests
+whose arms end in a return and are never counted by the simulator. They
+were excluded after this run (section 9.2). The figures of the unit tests
 alone were taken on release 1.0 and were not taken again.
 
 9.4 Cost
