@@ -366,8 +366,9 @@ products are given in the following table.
 ===================== ========================== ===== ========================
 Product               Rate                       MACs  Stages
 ===================== ========================== ===== ========================
-encoder layer 1       one residual line a cycle  256   slice, products in two
-                      into 32 accumulators              groups of four pixels,
+encoder layer 1       one residual line a cycle  256   slice, products summed
+                      into 32 accumulators              over the eight pixels
+                                                        of each unit,
                                                         accumulate, shift and
                                                         clamp
 encoder layer 2       one latent pair a cycle    64    slice, products in
@@ -377,14 +378,15 @@ decoder layer 1       one latent pair a cycle    64    slice, two products
                       into 32 accumulators              and accumulate, shift
                                                         and clamp
 decoder layer 2       one residual line a cycle  256   slice, products in
-                      from all 32 hidden values         groups of eight, sum,
-                                                        shift, saturate and
-                                                        reconstruct
+                      from all 32 hidden values         groups of four units,
+                                                        sum, shift, saturate
+                                                        and reconstruct
 ===================== ========================== ===== ========================
 
 The latents leave the encoder in pairs as they are computed, so the decoder's
-first layer runs one pair behind the encoder's second and the decoder adds
-about 20 cycles to release 1.0's block latency, not a whole slot per layer.
+first layer runs one pair behind the encoder's second. The hidden layer adds
+12 cycles to release 1.0's block latency (D = 43 against 31), not a whole
+slot per layer.
 The hidden values of each layer and the accumulators are reloaded exactly
 every 8 cycles, so a block's values stay until the next block's arrive.
 
