@@ -105,7 +105,7 @@ A+3+r                line r corrected and presented to ``pag_mode``
 A+3 to A+19          residuals, bit counts, decision steps 1 to 4
 A+4+r                line r sent to ``pag_enc`` and ``pag_dec``, and
                      its W1 slice requested by ``pag_enc``
-A+5+r to A+7+r       encoder layer 1: products, group sums, accumulators
+A+5+r to A+7+r       encoder layer 1: products, unit sums, accumulators
 A+15                 encoder hidden values registered
 A+14+m               W2 slice of latent pair m requested by ``pag_enc``
 A+18+m               latent pair m passed from ``pag_enc`` to ``pag_dec``,
