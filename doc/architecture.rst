@@ -87,9 +87,10 @@ is a bubble at admission.
 
 The five-slot window (HAZARD_SLOTS) is the read-to-write distance of a
 block: a block issued 48 cycles after another with the same coordinates reads
-each line five cycles after the earlier block wrote it. This replaces the in-flight limit of
-the plan, which let a block of the next frame overtake the write-back of a
-block of the same coordinates when most slices of a frame were missing.
+each line five cycles after the earlier block wrote it. A limit on the
+records in flight would not do, because it let a block of the next frame
+overtake the write-back of a block of the same coordinates when most slices
+of a frame were missing.
 
 3.2 Latencies
 -------------
