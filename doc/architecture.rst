@@ -87,9 +87,10 @@ is a bubble at admission.
 
 The five-slot window (HAZARD_SLOTS) is the read-to-write distance of a
 block: a block issued 48 cycles after another with the same coordinates reads
-each line five cycles after the earlier block wrote it. This replaces the in-flight limit of
-the plan, which let a block of the next frame overtake the write-back of a
-block of the same coordinates when most slices of a frame were missing.
+each line five cycles after the earlier block wrote it. A limit on the
+records in flight would not do, because it let a block of the next frame
+overtake the write-back of a block of the same coordinates when most slices
+of a frame were missing.
 
 3.2 Latencies
 -------------
@@ -105,7 +106,7 @@ A+3+r                line r corrected and presented to ``pag_mode``
 A+3 to A+19          residuals, bit counts, decision steps 1 to 4
 A+4+r                line r sent to ``pag_enc`` and ``pag_dec``, and
                      its W1 slice requested by ``pag_enc``
-A+5+r to A+7+r       encoder layer 1: products, group sums, accumulators
+A+5+r to A+7+r       encoder layer 1: products, unit sums, accumulators
 A+15                 encoder hidden values registered
 A+14+m               W2 slice of latent pair m requested by ``pag_enc``
 A+18+m               latent pair m passed from ``pag_enc`` to ``pag_dec``,
@@ -366,8 +367,9 @@ products are given in the following table.
 ===================== ========================== ===== ========================
 Product               Rate                       MACs  Stages
 ===================== ========================== ===== ========================
-encoder layer 1       one residual line a cycle  256   slice, products in two
-                      into 32 accumulators              groups of four pixels,
+encoder layer 1       one residual line a cycle  256   slice, products summed
+                      into 32 accumulators              over the eight pixels
+                                                        of each unit,
                                                         accumulate, shift and
                                                         clamp
 encoder layer 2       one latent pair a cycle    64    slice, products in
@@ -377,14 +379,15 @@ decoder layer 1       one latent pair a cycle    64    slice, two products
                       into 32 accumulators              and accumulate, shift
                                                         and clamp
 decoder layer 2       one residual line a cycle  256   slice, products in
-                      from all 32 hidden values         groups of eight, sum,
-                                                        shift, saturate and
-                                                        reconstruct
+                      from all 32 hidden values         groups of four units,
+                                                        sum, shift, saturate
+                                                        and reconstruct
 ===================== ========================== ===== ========================
 
 The latents leave the encoder in pairs as they are computed, so the decoder's
-first layer runs one pair behind the encoder's second and the decoder adds
-about 20 cycles to release 1.0's block latency, not a whole slot per layer.
+first layer runs one pair behind the encoder's second. The hidden layer adds
+12 cycles to release 1.0's block latency (D = 43 against 31), not a whole
+slot per layer.
 The hidden values of each layer and the accumulators are reloaded exactly
 every 8 cycles, so a block's values stay until the next block's arrive.
 
