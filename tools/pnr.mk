@@ -89,7 +89,17 @@ $(PNR_LAYOUT_RUNS): pnr-layout-%:
 comma      := ,
 pnr_eq_libs = $(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYNTH_LIBS)))
 
-$(PNR_EQ_RUNS): pnr-eq-%:
+# Units proved in two steps: the routed netlist against the netlist of
+# synthesis, then that netlist against the RTL with the stages of its own run.
+# Each step shows that every power-up of its candidate acts as one of its
+# reference, so the two together cover the RTL. Synthesis merges the top bits
+# of the coder arrays' group sums, which never differ, and the stages did not
+# lead the direct check of the routed netlist to them: it gave no answer in
+# 3,600 s.
+PNR_EQ_SPLIT  := pag_enc pag_dec
+PNR_EQ_DIRECT := $(filter-out $(addprefix pnr-eq-,$(PNR_EQ_SPLIT)),$(PNR_EQ_RUNS))
+
+$(PNR_EQ_DIRECT): pnr-eq-%:
 	@rm -f $(PNR_DIR)/$*/eq/status
 	@test -f $(call pnr_netlist,$*) || { echo "eqcheck $*: FAILED, no routed netlist"; exit 1; }
 	@cp $(call pnr_netlist,$*) $(PNR_DIR)/$*/eq/in/net.v
@@ -115,6 +125,48 @@ $(PNR_EQ_RUNS): pnr-eq-%:
 	  result=1; echo "FAILED eqcheck $* in $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/eq/eq.log"; \
 	fi; \
 	echo $$result > status; exit $$result
+
+# Both steps run, each in its folder below eq/, and the unit passes only when
+# both pass. Only the step against the RTL takes the stages.
+$(addprefix pnr-eq-,$(PNR_EQ_SPLIT)): pnr-eq-%:
+	@rm -rf $(PNR_DIR)/$*/eq/status $(PNR_DIR)/$*/eq/synth $(PNR_DIR)/$*/eq/routed
+	@test -f $(call pnr_netlist,$*) || { echo "eqcheck $*: FAILED, no routed netlist"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$*/eq/synth/in $(PNR_DIR)/$*/eq/routed/in
+	@cp -a $(PNR_DIR)/$*/eq/in/ref.v $(PNR_DIR)/$*/eq/in/ref.v.boxes $(PNR_DIR)/$*/eq/in/ref.v.findings \
+	  $(PNR_DIR)/$*/eq/in/stages $(PNR_DIR)/$*/eq/synth/in/
+	@cp $(PNR_DIR)/$*/synth/$*.v $(PNR_DIR)/$*/eq/synth/in/net.v
+	@$(EQ_REF) --top $* -o $(PNR_DIR)/$*/eq/routed/in/ref.v --findings $(PNR_DIR)/$*/eq/routed/in/ref.v.findings \
+	  $(PNR_DIR)/$*/synth/$*.v > $(PNR_DIR)/$*/eq/routed/ref.log 2>&1 \
+	  || { echo "eqcheck $*: FAILED, no reference from the netlist of synthesis"; exit 1; }
+	@cp $(call pnr_netlist,$*) $(PNR_DIR)/$*/eq/routed/in/net.v
+	@result=0; for step in routed synth; do \
+	  dir=$(PNR_DIR)/$*/eq/$$step; start=$$(date +%s); \
+	  if [ $$step = synth ]; then name="synthesis against RTL"; hints="hints: ['in/stages']"; \
+	  else name="routed against synthesis"; hints=; fi; \
+	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $$dir/in/ref.v.findings; \
+	  then golden_x=dont_care; else golden_x=free; fi; \
+	  printf '%s\n' \
+	    "input_paths:" \
+	    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	    "  - ['in/net.v', 'in/ref.v.boxes']" \
+	    "verilog_design1_top: '$*'" \
+	    "verilog_design2_top: '$*'" \
+	    "liberty_files: [$(pnr_eq_libs)]" \
+	    "mode: replace" \
+	    "golden_x: $$golden_x" \
+	    "coarse_cells: true" \
+	    "clock: ['clk']" \
+	    $${hints:+"$$hints"} \
+	    "budget_wall_s: $(EQ_TIMEOUT)" \
+	    "budget_rss_gb: $(EQ_RSS_GB)" \
+	    "threads: $(EQ_THREADS)" > $$dir/job.yaml; \
+	  if (cd $$dir && timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml > eq.log 2>&1); then \
+	    echo "PASS eqcheck $* $$name in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    result=1; echo "FAILED eqcheck $* $$name in $$(( $$(date +%s) - start )) s, see $$dir/eq.log"; \
+	  fi; \
+	done; \
+	echo $$result > $(PNR_DIR)/$*/eq/status; exit $$result
 
 # The count of synthesis again, on the routed netlist after the layout's
 # repairs, against the registers of the RTL that synthesis wrote
