@@ -7,12 +7,13 @@
 # alike. The cell of a register bit ends in a tag such as $_DFF_PN0_.
 set tmr_copy_name {^(.*)\.g_tmr\.copy([012])_q(?:\[([0-9]+)\])?(?:\$_.*)?$}
 
-# Cells walked back from a copy's D pin in search of its voter. The walk stops
-# at flops. In pag_tmr_reg the voter sits behind the write multiplexer, but in
-# pag_tmr_loop it sits behind the copy's own next-state logic, which in the
-# packer's write limit is more than six cells deep after synthesis of the
-# full build.
+# Cells between a feedback voter and the D pin of a copy that it loads. The
+# walk stops at flops. In pag_tmr_reg the voter sits behind the write
+# multiplexer, but in pag_tmr_loop it sits behind the copy's own next-state
+# logic, which in the packer's write limit is more than six cells deep after
+# synthesis of the full build.
 set tmr_voter_levels 24
+set tmr_voter_name {^(.*)\.g_tmr\.u_(feedback[012])}
 
 proc tmr_copies {cells} {
   set copies [dict create]
@@ -28,18 +29,48 @@ proc tmr_copies {cells} {
   return $copies
 }
 
-# Voters of the register behind a pin, such as {feedback1 vote}
-proc tmr_voters {pin register levels} {
-  set prefix "$register.g_tmr.u_"
-  set found {}
-  foreach cell [get_fanin -to $pin -only_cells -levels $levels] {
-    set name [get_full_name $cell]
-    if {[string first $prefix $name] == 0} {
-      regexp {^(vote|feedback[012])} [string range $name [string length $prefix] end] -> voter
-      lappend found $voter
+# A flat netlist read from its file names every level with a dot, where
+# synthesis parts kept modules with a slash, so names are compared in this form.
+proc tmr_key {name} {
+  return [string map {/ .} $name]
+}
+
+# Feedback voter cells of every register, such as {u_a.u_b feedback1} {cells}
+proc tmr_voter_cells {} {
+  set voters [dict create]
+  foreach cell [get_cells -quiet -filter {full_name =~ *.g_tmr.u_feedback*} *] {
+    if {[regexp $::tmr_voter_name [get_full_name $cell] -> register voter]} {
+      dict lappend voters "[tmr_key $register] $voter" $cell
     }
   }
-  return [lsort -unique $found]
+  return $voters
+}
+
+# Voters of the register that reach each of its copies' D pins, by copy
+# cell. The walk starts at the voters and goes forward, because the logic
+# in front of a copy can be thousands of cells wide within the walk's depth
+# (the bus write path of the weight words), and walking it back from every
+# copy ran the script out of its budget of steps.
+proc tmr_loaded_by {voters register levels} {
+  set loaded [dict create]
+  foreach voter {feedback0 feedback1 feedback2} {
+    if {![dict exists $voters "$register $voter"]} {
+      continue
+    }
+    set pins [get_pins -of_objects [dict get $voters "$register $voter"] -filter {direction == output}]
+    if {$pins eq {}} {
+      continue
+    }
+    foreach pin [get_fanout -from $pins -endpoints_only -levels $levels] {
+      set name [get_full_name $pin]
+      if {[regexp {^(.*)/D$} $name -> cell]
+          && [regexp $::tmr_copy_name $cell -> reached]
+          && [tmr_key $reached] eq $register} {
+        dict lappend loaded $cell $voter
+      }
+    }
+  }
+  return $loaded
 }
 
 # -----------------------------------------------------------------------------
@@ -100,7 +131,7 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
   foreach line [split [read $channel] "\n"] {
     set fields [split $line "\t"]
     if {[llength $fields] >= 6 && ![string match "#*" $line]} {
-      dict set fates [string map {/ .} [lindex $fields 0]] "[lindex $fields 1] ([lindex $fields 5])"
+      dict set fates [tmr_key [lindex $fields 0]] "[lindex $fields 1] ([lindex $fields 5])"
     }
   }
   close $channel
@@ -115,7 +146,12 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
   # Each protected bit must hold three distinct copy flops, each loaded
   # through a feedback voter of its own. The written value may read the
   # register's own output, so the output voter may stand behind any copy.
-  set copies [tmr_copies [all_registers -cells]]
+  set copies [dict create]
+  dict for {key found} [tmr_copies [all_registers -cells]] {
+    lassign $key register bit
+    dict lappend copies "[tmr_key $register] $bit" {*}$found
+  }
+  set voters [tmr_voter_cells]
   array set count {}
   set units {}
   set short {}
@@ -136,10 +172,14 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
     if {$written} {
       lappend always "  $register ($width bits)"
       incr always_bits $width
+      set loaded {}
+    } else {
+      set loaded [tmr_loaded_by $voters [tmr_key $register] $::tmr_voter_levels]
     }
     for {set bit 0} {$bit < $width} {incr bit} {
-      set found [expr {[dict exists $copies "$register $bit"] ? [dict get $copies "$register $bit"] : {}}]
-      dict unset copies "$register $bit"
+      set key "[tmr_key $register] $bit"
+      set found [expr {[dict exists $copies $key] ? [dict get $copies $key] : {}}]
+      dict unset copies $key
       incr count($unit,flops) [expr {[llength $found] / 2}]
       incr count(total,flops) [expr {[llength $found] / 2}]
       set numbers [lsort [dict keys $found]]
@@ -150,7 +190,7 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
             continue
           }
           set note "copy$number absent"
-          foreach source [list "$register.g_tmr.copy${number}_q\[$bit\]" "$register.g_tmr.copy${number}_q"] {
+          foreach source [list "[tmr_key $register].g_tmr.copy${number}_q\[$bit\]" "[tmr_key $register].g_tmr.copy${number}_q"] {
             if {[dict exists $fates $source]} {
               set note "copy$number [dict get $fates $source]"
             }
@@ -165,12 +205,12 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
       }
       set wrong {}
       dict for {number cell} $found {
-        set voters [lsearch -all -inline -not [tmr_voters [get_pins "$cell/D"] $register $::tmr_voter_levels] vote]
-        if {$voters eq "feedback$number"} {
+        set behind [expr {[dict exists $loaded $cell] ? [lsort -unique [dict get $loaded $cell]] : {}}]
+        if {$behind eq "feedback$number"} {
           incr count($unit,voters)
           incr count(total,voters)
         } else {
-          lappend wrong "copy$number behind [expr {$voters eq {} ? {no voter} : [join $voters {, }]}]"
+          lappend wrong "copy$number behind [expr {$behind eq {} ? {no voter} : [join $behind {, }]}]"
         }
       }
       if {$wrong ne {}} {
@@ -205,7 +245,8 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
   }
   set stray [dict keys $copies]
   if {$stray ne {}} {
-    lappend lines "[llength $stray] copy flops match no register of the RTL, such as [lindex $stray 0]"
+    regexp $::tmr_copy_name [lindex [dict get $copies [lindex $stray 0]] 1] -> register number bit
+    lappend lines "[llength $stray] copy flops match no register of the RTL, such as $register [expr {$bit eq {} ? 0 : $bit}]"
   }
 
   # Verdict
