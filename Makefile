@@ -117,8 +117,8 @@ TEST_FIRST := $(filter $(VL_TEST_IMAGES) $(TEST_RUNS), \
   vl-image-_top vl-image-_topLATENT0 vl-image-_topLATENT0_RAD_HARD0 \
   vl-image-_topRAD_HARD0 vl-image-wstore \
   $(addprefix run-,$(addsuffix .poppy,upset_campaign_0 upset_campaign_1 \
-    upset_campaign_2 upset_campaign_3 upset_unprotected workload_200 \
-    wdog_reset_recovery cf_credit_transient probe_backpressure_long \
+    upset_campaign_2 upset_campaign_3 upset_unprotected upset_unprotected_latent \
+    workload_200 wdog_reset_recovery cf_credit_transient probe_backpressure_long \
     probe_restart_phases upset_hang_recovery)))
 
 test: $(POPPY_MODEL_LIB) model-test $(TEST_FIRST) $(TEST_RUNS)

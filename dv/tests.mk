@@ -463,6 +463,13 @@ upset_unprotected.defines               := PAG_UPSET_INJECTORS
 upset_unprotected.timeout               := 900
 upset_unprotected.sims                  := poppy
 
+# the decoder's single-copy paths and the mode line ring, in a LATENT-rich
+# stream, on the same image
+TOP_TESTS                               += upset_unprotected_latent
+upset_unprotected_latent.defines        := PAG_UPSET_INJECTORS
+upset_unprotected_latent.timeout        := 900
+upset_unprotected_latent.sims           := poppy
+
 # -----------------------------------------------------------------------------
 # Error containment and monitor
 # -----------------------------------------------------------------------------

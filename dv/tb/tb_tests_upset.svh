@@ -949,6 +949,50 @@ task automatic soft_strike();
   void'(soft_target(soft_target_index, 1'b1, soft_bit, name));
 endtask
 
+// Reset and register writes of every run, with the link ready in 80 % of
+// cycles
+task automatic soft_start_run();
+  upset_reset();
+  u_sink.deliver       = 1'b1;
+  u_sink.model_rejects = 0;
+  u_sink.mode          = READY_RANDOM;
+  u_sink.ready_percent = UPSET_READY_PERCENT;
+  flush_cycles         = UPSET_FLUSH;
+  reg_write(A_FLUSH_TIMEOUT, 32'(UPSET_FLUSH));
+  set_roi(SOFT_ROI, SOFT_ROI);
+  upset_run_start   = cycle;
+  upset_sender_done = 1'b0;
+  soft_first_header = int'(headers_accepted);
+  soft_frame        = -1;
+endtask
+
+// Waits for the last frame or the run limit, then drains the link. Returns
+// whether the source had sent every frame by then.
+task automatic soft_finish_run(output bit input_done);
+  while (pm_frame_decoded(SOFT_FRAMES - 1) != 1 && cycle - upset_run_start < SOFT_RUN_LIMIT) next_cycle();
+  input_done     = upset_sender_done || pm_frame_decoded(SOFT_FRAMES - 1) == 1;
+  u_source.abort = 1'b1;
+  wait (upset_sender_done);
+  u_sink.mode = READY_ALWAYS;
+  drain(-1, 1'b1);
+endtask
+
+// Empty when no frame is wrong, "recovered" when the wrong frames lie within
+// the refresh period plus one frame and the last two are right
+function automatic string soft_verdict(input int upset_frame, input bit input_done);
+  int last_wrong;
+  soft_collect_wrong_frames(upset_frame);
+  last_wrong = soft_wrong_frames.size() > 0 ? soft_wrong_frames[soft_wrong_frames.size()-1] : -1;
+  if (!input_done) return $sformatf("input stalled, not every frame sent after %0d cycles", SOFT_RUN_LIMIT);
+  if (pm_errors() > 100) return $sformatf("%0d model mismatches, more than the model records", pm_errors());
+  if (soft_wrong_frames.size() == 0) return "";
+  if (last_wrong - soft_wrong_frames[0] + 1 > SOFT_REFRESH + 1)
+    return $sformatf("frames %0d to %0d wrong or lost, more than %0d", soft_wrong_frames[0], last_wrong,
+                     SOFT_REFRESH + 1);
+  if (last_wrong >= SOFT_FRAMES - 2) return $sformatf("frame %0d wrong or lost, too late to see recovery", last_wrong);
+  return "recovered";
+endfunction
+
 // ----------------------------------------------------------------------------
 // upset_unprotected
 // ----------------------------------------------------------------------------
@@ -997,6 +1041,7 @@ task automatic test_upset_unprotected();
     int     delay;
     int     upset_frame;
     int     last_wrong;
+    bit     input_done;
     longint struck;
     string  verdict;
     offset    = int'(upset_below(total_bits));
@@ -1009,21 +1054,10 @@ task automatic test_upset_unprotected();
     void'(soft_target(target, 1'b0, 0, name));
     delay     = int'(upset_below(3 * SOFT_ROI * SOFT_ROI / 8));
 
-    upset_reset();
-    u_sink.deliver       = 1'b1;
-    u_sink.model_rejects = 0;
-    u_sink.mode          = READY_RANDOM;
-    u_sink.ready_percent = UPSET_READY_PERCENT;
-    flush_cycles         = UPSET_FLUSH;
-    reg_write(A_FLUSH_TIMEOUT, 32'(UPSET_FLUSH));
-    set_roi(SOFT_ROI, SOFT_ROI);
-    upset_run_start   = cycle;
-    upset_sender_done = 1'b0;
+    soft_start_run();
     soft_target_index = target;
     soft_bit          = bit_index;
     soft_delay        = delay;
-    soft_first_header = int'(headers_accepted);
-    soft_frame        = -1;
     fork
       begin
         for (int f = 0; f < SOFT_FRAMES; f++)
@@ -1032,11 +1066,7 @@ task automatic test_upset_unprotected();
       end
       soft_strike();
     join_none
-    while (pm_frame_decoded(SOFT_FRAMES - 1) != 1 && cycle - upset_run_start < SOFT_RUN_LIMIT) next_cycle();
-    u_source.abort = 1'b1;
-    wait (upset_sender_done);
-    u_sink.mode = READY_ALWAYS;
-    drain(-1, 1'b1);
+    soft_finish_run(input_done);
     upset_frame = soft_frame;
     struck      = soft_struck;
     if (upset_frame < 0) begin
@@ -1044,20 +1074,8 @@ task automatic test_upset_unprotected();
       continue;
     end
 
-    soft_collect_wrong_frames(upset_frame);
+    verdict    = soft_verdict(upset_frame, input_done);
     last_wrong = soft_wrong_frames.size() > 0 ? soft_wrong_frames[soft_wrong_frames.size()-1] : -1;
-    if (pm_errors() > 100) begin
-      verdict = $sformatf("%0d model mismatches, more than the model records", pm_errors());
-    end else if (soft_wrong_frames.size() == 0) begin
-      verdict = "";
-    end else if (last_wrong - soft_wrong_frames[0] + 1 > SOFT_REFRESH + 1) begin
-      verdict = $sformatf("frames %0d to %0d wrong or lost, more than %0d", soft_wrong_frames[0], last_wrong,
-                          SOFT_REFRESH + 1);
-    end else if (last_wrong >= SOFT_FRAMES - 2) begin
-      verdict = $sformatf("frame %0d wrong or lost, too late to see recovery", last_wrong);
-    end else begin
-      verdict = "recovered";
-    end
 
     if (verdict == "") begin
       clean++;
@@ -1083,6 +1101,280 @@ task automatic test_upset_unprotected();
 endtask
 
 // ----------------------------------------------------------------------------
+// Single-copy paths of the decoder and the mode line ring
+// ----------------------------------------------------------------------------
+localparam int PATH_CLASSES    = 8;
+localparam int PATH_UPSETS     = 4;     // per class
+localparam int PATH_MASK_W     = 8192;
+localparam int PATH_LIVE_LIMIT = 2000;  // cycles to wait for the register to hold a block
+localparam int PATH_LEVEL      = 40;    // flat container level of frame 0
+localparam int PATH_STEP       = 7;     // coded exactly as LATENT by the default set
+
+localparam int PC_LATENTS = 0;
+localparam int PC_ACC     = 1;
+localparam int PC_HIDDEN  = 2;
+localparam int PC_SHIFT   = 3;
+localparam int PC_REQUEST = 4;
+localparam int PC_HELD    = 5;
+localparam int PC_RING    = 6;
+localparam int PC_VALID   = 7;
+
+localparam string PATH_CLASS_NAMES[PATH_CLASSES] = '{
+    "stream copy of the latents",
+    "decoder accumulators",
+    "decoder hidden values",
+    "decoder shift copies",
+    "decoder request fields",
+    "decoder held lines",
+    "mode line ring entries",
+    "mode line ring valid bits"
+};
+
+`define PATH_TARGET(N, CLASS, SIGNAL) \
+  N: begin \
+    name  = `"SIGNAL`"; \
+    klass = CLASS; \
+    if (flip) begin \
+      logic [PATH_MASK_W-1:0] mask; \
+      mask   = PATH_MASK_W'(1) << bit_index; \
+      SIGNAL = SIGNAL ^ mask[$bits(SIGNAL)-1:0]; \
+    end \
+    return $bits(SIGNAL); \
+  end
+
+// A register is live while it holds a value that a later stage still reads.
+// Striking it then, rather than at a free cycle, makes every upset count.
+if (LATENT) begin : g_path_latent
+  function automatic int target(input int index, input bit flip, input int bit_index, output string name,
+                                output int klass);
+    name  = "";
+    klass = 0;
+    case (index)
+      `PATH_TARGET(0, PC_LATENTS, u_dut.g_latent.u_dec.latent_p2)
+      `PATH_TARGET(1, PC_LATENTS, u_dut.g_latent.u_dec.latent_g)
+      `PATH_TARGET(2, PC_LATENTS, u_dut.g_latent.u_dec.latent_l2)
+      `PATH_TARGET(3, PC_ACC, u_dut.g_latent.u_dec.acc_p2)
+      `PATH_TARGET(4, PC_HIDDEN, u_dut.g_latent.u_dec.hidden_g)
+      `PATH_TARGET(5, PC_SHIFT, u_dut.g_latent.u_dec.shift_p2)
+      `PATH_TARGET(6, PC_SHIFT, u_dut.g_latent.u_dec.shift_l2)
+      `PATH_TARGET(7, PC_SHIFT, u_dut.g_latent.u_dec.shift_l3)
+      `PATH_TARGET(8, PC_REQUEST, u_dut.g_latent.u_dec.request_valid_q)
+      `PATH_TARGET(9, PC_REQUEST, u_dut.g_latent.u_dec.request_line_q)
+      `PATH_TARGET(10, PC_REQUEST, u_dut.g_latent.u_dec.request_bank_q)
+      `PATH_TARGET(11, PC_HELD, u_dut.g_latent.u_dec.u_held.data_q)
+      `PATH_TARGET(12, PC_RING, u_dut.u_mode.u_ring.data_q)
+      `PATH_TARGET(13, PC_VALID, u_dut.u_mode.u_ring.valid_q)
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit live(input int index, input int bit_index);
+    case (index)
+      0: return u_dut.g_latent.u_dec.hidden_load;
+      1, 4: return u_dut.g_latent.u_dec.valid_l1;
+      2:
+      return (u_dut.g_latent.u_dec.valid_l2 && u_dut.g_latent.u_dec.line_l2 == 3'd7) ||
+             (u_dut.g_latent.u_dec.valid_l3 && u_dut.g_latent.u_dec.line_l3 == 3'd7) ||
+             (u_dut.g_latent.u_dec.valid_l4 && u_dut.g_latent.u_dec.line_l4 == 3'd7);
+      3, 5:
+      return (u_dut.g_latent.u_dec.valid_p1 && !u_dut.g_latent.u_dec.first_p1) ||
+             u_dut.g_latent.u_dec.hidden_load;
+      6: return u_dut.g_latent.u_dec.valid_l2;
+      7: return u_dut.g_latent.u_dec.valid_l3;
+      8, 9, 10: return u_dut.g_latent.u_dec.request_valid_q;
+      11:
+      return u_dut.g_latent.u_dec.u_held.valid_q[bit_index / $bits(u_dut.g_latent.u_dec.u_held.data_q[0])];
+      12: return u_dut.u_mode.u_ring.valid_q[bit_index / $bits(u_dut.u_mode.u_ring.data_q[0])];
+      default: return 1'b1;
+    endcase
+  endfunction
+end else begin : g_path_latent
+  function automatic int target(input int index, input bit flip, input int bit_index, output string name,
+                                output int klass);
+    name  = "";
+    klass = 0;
+    return 0;
+  endfunction
+
+  function automatic bit live(input int index, input int bit_index);
+    return 1'b0;
+  endfunction
+end
+
+`undef PATH_TARGET
+
+localparam int PATH_TARGETS = 14;
+
+int path_target_index = 0;
+int path_bit          = 0;
+int path_delay        = 0;
+
+// Waits for a block to reach the register, then flips the bit. The window
+// opens at the third header, because the core is still coding the all-INTRA
+// first frame well after the second header.
+task automatic path_strike();
+  string name;
+  int    klass;
+  int    waited;
+  wait (headers_accepted >= soft_first_header + 3);
+  wait_cycles(path_delay);
+  waited = 0;
+  while (!g_path_latent.live(path_target_index, path_bit) && waited < PATH_LIVE_LIMIT) begin
+    next_cycle();
+    waited++;
+  end
+  if (waited >= PATH_LIVE_LIMIT) return;
+  soft_frame  = int'(headers_accepted) - soft_first_header - 1;
+  soft_struck = cycle - upset_run_start;
+  void'(g_path_latent.target(path_target_index, 1'b1, path_bit, name, klass));
+endtask
+
+// Model errors that found the on-chip reference different from the
+// receiver's, which only a wrong reconstruction or a wrong stream leaves
+function automatic int path_reference_errors();
+  int count;
+  count = 0;
+  for (int n = 0; n < pm_errors(); n++) count += int'(path_has(pm_error_text(n), "on-chip reference"));
+  return count;
+endfunction
+
+// Flat frames stepping by PATH_STEP up and down, so that every block of a
+// frame after the first is LATENT except in the refresh row
+function automatic int path_level(input int f);
+  case (f % 4)
+    0: return PATH_LEVEL;
+    2: return PATH_LEVEL + 2 * PATH_STEP;
+    default: return PATH_LEVEL + PATH_STEP;
+  endcase
+endfunction
+
+// ----------------------------------------------------------------------------
+// upset_unprotected_latent
+// ----------------------------------------------------------------------------
+// One upset per run, PATH_UPSETS in each class, drawn bit by bit over the
+// class's registers, in the three frames after the second and at a cycle in
+// which the register holds a block. Judged as upset_unprotected.
+task automatic test_upset_unprotected_latent();
+  int     widths[PATH_TARGETS];
+  int     target_class[PATH_TARGETS];
+  int     class_bits[PATH_CLASSES];
+  int     class_clean[PATH_CLASSES];
+  int     class_recovered[PATH_CLASSES];
+  int     class_failed[PATH_CLASSES];
+  int     class_span[PATH_CLASSES];
+  int     class_reference[PATH_CLASSES];
+  longint latent_blocks;
+  longint all_blocks;
+  string  name;
+
+  if (!RAD_HARD || !LATENT) begin
+    fail("the decoder upsets need the full build (LATENT=1, RAD_HARD=1)");
+    return;
+  end
+  foreach (class_bits[k]) begin
+    class_bits[k]      = 0;
+    class_clean[k]     = 0;
+    class_recovered[k] = 0;
+    class_failed[k]    = 0;
+    class_span[k]      = 0;
+    class_reference[k] = 0;
+  end
+  for (int t = 0; t < PATH_TARGETS; t++) begin
+    widths[t] = g_path_latent.target(t, 1'b0, 0, name, target_class[t]);
+    check(widths[t] > 0 && widths[t] <= PATH_MASK_W, $sformatf("register %s is %0d bits wide", name, widths[t]));
+    class_bits[target_class[t]] += widths[t];
+  end
+  foreach (class_bits[k]) $display("decoder upsets: class %-28s %6d bits", PATH_CLASS_NAMES[k], class_bits[k]);
+  upset_rng_state = upset_mix(64'(seed) ^ 64'h4445_4350_4154_4800);
+
+  $assertoff(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  g_soft_latent.checkers(1'b0);
+  max_cycles    = cycle + longint'(PATH_CLASSES * PATH_UPSETS + 1) * (SOFT_RUN_LIMIT + PATH_LIVE_LIMIT + 1000);
+  latent_blocks = 0;
+  all_blocks    = 0;
+
+  for (int n = 0; n < PATH_CLASSES * PATH_UPSETS; n++) begin
+    int     klass;
+    int     offset;
+    int     target;
+    int     bit_index;
+    int     upset_frame;
+    int     span;
+    int     reference_errors;
+    bit     input_done;
+    string  verdict;
+    klass  = n / PATH_UPSETS;
+    offset = int'(upset_below(class_bits[klass]));
+    target = 0;
+    while (target_class[target] != klass || offset >= widths[target]) begin
+      if (target_class[target] == klass) offset -= widths[target];
+      target++;
+    end
+    bit_index = offset;
+    void'(g_path_latent.target(target, 1'b0, 0, name, klass));
+
+    soft_start_run();
+    path_target_index = target;
+    path_bit          = bit_index;
+    path_delay        = int'(upset_below(3 * SOFT_ROI * SOFT_ROI / 8));
+    fork
+      begin
+        for (int f = 0; f < SOFT_FRAMES; f++) u_source.send_frame(flat_frame(path_level(f), SOFT_ROI, SOFT_ROI));
+        upset_sender_done = 1'b1;
+      end
+      path_strike();
+    join_none
+    soft_finish_run(input_done);
+    upset_frame    = soft_frame;
+    latent_blocks += model_stat(PM_STAT_BLK_LATENT);
+    all_blocks    += model_stat(PM_STAT_BLK_LATENT) + model_stat(PM_STAT_BLK_INTRA) +
+                     model_stat(PM_STAT_BLK_RAW) + model_stat(PM_STAT_BLK_SKIP);
+    if (upset_frame < 0) begin
+      class_failed[klass]++;
+      fail($sformatf("decoder upset %0d: %s bit %0d never held a block in %0d cycles", n, name, bit_index,
+                     PATH_LIVE_LIMIT));
+      continue;
+    end
+
+    verdict          = soft_verdict(upset_frame, input_done);
+    span             = 0;
+    if (soft_wrong_frames.size() > 0) span = soft_wrong_frames[soft_wrong_frames.size()-1] - soft_wrong_frames[0] + 1;
+    reference_errors = path_reference_errors();
+    if (span > class_span[klass]) class_span[klass] = span;
+    if (reference_errors > 0) class_reference[klass]++;
+    if (verdict == "") begin
+      class_clean[klass]++;
+      $display("decoder upset %0d: %s bit %0d at cycle %0d in frame %0d, every frame right", n, name, bit_index,
+               soft_struck, upset_frame);
+    end else if (verdict == "recovered") begin
+      class_recovered[klass]++;
+      $display("decoder upset %0d: %s bit %0d at cycle %0d in frame %0d, frames %0d to %0d wrong or lost (%0d decoded), %0d reference mismatches, first mismatch: %s",
+               n, name, bit_index, soft_struck, upset_frame, soft_wrong_frames[0],
+               soft_wrong_frames[soft_wrong_frames.size()-1], pm_frames_decoded(), reference_errors,
+               pm_error_text(0));
+    end else begin
+      class_failed[klass]++;
+      fail($sformatf("decoder upset %0d: %s bit %0d at cycle %0d in frame %0d: %s; first mismatch: %s", n, name,
+                     bit_index, soft_struck, upset_frame, verdict, pm_error_text(0)));
+    end
+  end
+
+  upset_reset();
+  $asserton(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  g_soft_latent.checkers(1'b1);
+  u_sink.model_rejects = 0;
+
+  // The stream must be LATENT-rich, or the decoder upsets prove nothing
+  $display("decoder upsets: %0d of %0d blocks LATENT", latent_blocks, all_blocks);
+  check(2 * latent_blocks >= all_blocks, "fewer than half the blocks of the runs were LATENT");
+  $display("decoder upsets by class (injected, no frame wrong, recovered, not recovered, reference differed, longest span):");
+  foreach (class_bits[k]) begin
+    $display("  %-28s %3d %3d %3d %3d %3d %3d", PATH_CLASS_NAMES[k], PATH_UPSETS, class_clean[k],
+             class_recovered[k], class_failed[k], class_reference[k], class_span[k]);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_upset(output bit found);
@@ -1093,6 +1385,7 @@ task automatic run_tests_upset(output bit found);
   end
   case (base_name)
     "upset_unprotected": fork test_upset_unprotected(); join
+    "upset_unprotected_latent": fork test_upset_unprotected_latent(); join
     default: found = 1'b0;
   endcase
 endtask
