@@ -231,6 +231,9 @@ upset_campaign_0 to _3         1,000 single upsets in four shares of 250 and
                                40 weight slice upsets, section 8
 upset_unprotected              50 upsets in unprotected pipeline registers,
                                section 8
+upset_unprotected_latent       32 upsets in the single-copy paths of the
+                               decoder and the line ring of ``pag_mode``
+                               during flat LATENT steps, section 8
 watchdog_restart               core stalled with input waiting and the link
                                ready: expiry after WDOG_LIMIT cycles, counter,
                                log and alarm, restart by the watchdog once the
@@ -941,7 +944,8 @@ run on the hidden-layer RTL (section 7). The netlist test is one test at a
 netlist upset run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
-``upset_unprotected``, on Verilator for the whole design, every assertion
+``upset_unprotected`` and ``upset_unprotected_latent``, on Verilator for the
+whole design, every assertion
 from each strike of ``upset_hang_recovery`` to the next reset, and those of
 ``pag_link`` during the campaign's control run, whose double upset breaks the
 sequence step on purpose. The voter checker ``pag_tmr_assert`` triples the run
@@ -1084,19 +1088,28 @@ within the requirement or which build it is confined to.
    * - Single-copy paths of the decoder
      - The latents that go to the stream are held in ``pag_dec`` apart
        from the copy that the decoder rebuilds the block from, and the
-       decoder's accumulators, hidden values, shift copies and request
-       fields are single copies too, as is the slice selection of
-       ``pag_wstore`` ahead of the parity bits (design review R3). An upset
-       there in a LATENT block leaves that block of the reference different
-       from the receiver's until the row's next refresh, so decoded output
-       is wrong for at most the refresh period plus one frame and nothing
-       hangs. ``upset_unprotected`` draws from the MAC units' output
-       registers but not from the stream copy of the latents.
+       decoder's accumulators, hidden values, shift copies, request fields
+       and held lines are single copies too, as are the entries of the
+       ``pag_mode`` line ring and the slice selection of ``pag_wstore``
+       ahead of the parity bits (design review R3 and R4). An upset there
+       in a LATENT block leaves that block of the reference different from
+       the receiver's until the row's next refresh.
+       ``upset_unprotected_latent`` strikes each of these registers in a
+       LATENT-rich stream (section 8.4). None of its 32 upsets hung the
+       block or left a frame wrong past the refresh period plus one frame,
+       and the six that left the reference different were repaired within
+       two frames. The slice selection is logic, not a register, so it is
+       not struck and the bound there still rests on the refresh. The flat
+       steps give every block the same two non-zero hidden units (0 and
+       16), so flips in the other units are measured only from a value
+       of 0.
    * - Two flop arrays above 4,096 bits
-     - The line ring of ``pag_mode`` (35 x 166 bits, triplicated) and the
-       held lines of ``pag_dec`` (26 x 167 bits) stay in flip-flops, with
-       the reason in microarchitecture section 4 (design review R4). They
-       cost area, not function.
+     - The line ring of ``pag_mode`` (35 x 166 bits) and the held lines of
+       ``pag_dec`` (26 x 167 bits) stay in flip-flops, with the reason in
+       microarchitecture section 4 (design review R4). The entries of both
+       are single copies, and only the ring pointer is triplicated.
+       ``upset_unprotected_latent`` measures their upsets within the
+       requirement's bound (section 8.4).
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
@@ -1378,10 +1391,52 @@ Registers inside the MAC arrays are not named, so that the list does not
 depend on their structure. The model decodes every frame, with no reset and no register write
 after the upset. A frame is wrong when the model reports a mismatch in it or
 never decodes it. The run passes when the wrong frames span at most the
-refresh period plus one frame and the last two frames are right. The
+refresh period plus one frame and the last two frames are right. It fails
+as a hang when the source has not sent every frame within 40,000 cycles. The
 checkers bound into the four struck units state fault-free behaviour and are
 switched off in this test. Verilator ignores the scope of
 ``$assertoff``, so there every checker is off.
+
+The test ``upset_unprotected_latent`` strikes the single-copy state of the
+block in flight that ``upset_unprotected`` leaves out (design review R3 and
+R4). It runs on the full build from the same testbench image, judges each
+run in the same way and switches off the same checkers. Its 12 frames of
+32 x 32 pixels are flat, at container levels 40, 47, 54 and 47 in turn, so
+every block after the first frame steps by 7 indices, which the default set
+codes exactly as LATENT, and only the refresh row is coded INTRA. The test
+fails when fewer than half the blocks of its runs are
+LATENT. Four upsets go to each class of the following table, each to a bit
+drawn uniformly over the class, in the three frames after the second, because
+the core is still coding the first frame well after the second header. The
+bit is inverted one time unit after an edge at which its register holds a
+value of a block that a later stage still reads, so no upset falls on a free
+register.
+
+========================== =============================================== =====
+Class                      Registers                                       Bits
+========================== =============================================== =====
+stream copy of the latents ``latent_p2``, ``latent_g`` and ``latent_l2``   384
+                           of ``pag_dec``
+decoder accumulators       ``acc_p2``                                      640
+decoder hidden values      ``hidden_g``                                    256
+decoder shift copies       ``shift_p2``, ``shift_l2`` and ``shift_l3``     136
+decoder request fields     ``request_valid_q``, ``request_line_q`` and     5
+                           ``request_bank_q``
+decoder held lines         the 26 stages of the held-line delay            4,342
+                           (167 bits each)
+mode line ring entries     the 35 entries of ``pag_mode_ring`` (166 bits   5,810
+                           each)
+mode line ring valid bits  the valid bit of each entry                     35
+========================== =============================================== =====
+
+The entries and valid bits of the line ring are single flip-flops. Only the
+ring pointer is triplicated, although microarchitecture section 4 lists the
+ring as triplicated. A flat step makes only hidden units 0 and 16 non-zero,
+so a flip in the accumulator, hidden value or shift of another unit changes
+the residual only when it makes that unit non-zero. The level and the two
+lines of a ring entry are used only in a block that is not LATENT, while its
+line index and valid bit steer the coder push and reference write of every
+block.
 
 8.5 Results
 -----------
@@ -1390,16 +1445,54 @@ The results at seed 1 on the team's simulator, in the clean-clone two-core
 run of release 1.0, are listed in the following table. That campaign also
 drew from the copies of every ``pag_tmr_loop`` register.
 
-================== ============================================== =========
-Test               Result on the full build                       Run time
-================== ============================================== =========
-upset_campaign_0   250 of 250 changed no output bit               166 s
-upset_campaign_1   250 of 250 changed no output bit               115 s
-upset_campaign_2   250 of 250 changed no output bit               135 s
-upset_campaign_3   250 of 250 changed no output bit               115 s
-upset_unprotected  46 runs left every frame right, 4 recovered    72 s
-                   within five frames, none failed
-================== ============================================== =========
+======================== ============================================== =========
+Test                     Result on the full build                       Run time
+======================== ============================================== =========
+upset_campaign_0         250 of 250 changed no output bit               166 s
+upset_campaign_1         250 of 250 changed no output bit               115 s
+upset_campaign_2         250 of 250 changed no output bit               135 s
+upset_campaign_3         250 of 250 changed no output bit               115 s
+upset_unprotected        46 runs left every frame right, 4 recovered    72 s
+                         within five frames, none failed
+upset_unprotected_latent 32 runs, 11 left every frame right, 21          97 s
+                         recovered within two frames, none failed
+======================== ============================================== =========
+
+The row of ``upset_unprotected_latent`` comes from the hidden-layer tree,
+on an eight-core machine shared with other jobs, where its run time ranged
+from 97 to 165 s with the load. Its CPU time there was 66 to 75 % of that of
+``upset_unprotected`` in the same conditions, which puts it near 50 s in the
+two-core run of the table. Its results by class are listed in the following
+table. A run counts under "Reference" when the model
+found the on-chip reference different from its own decoded picture, and
+"Span" is the longest run of wrong frames.
+
+========================== ===== ========= ========= ====
+Class                      Right Recovered Reference Span
+========================== ===== ========= ========= ====
+stream copy of the latents 1     3         2         2
+decoder accumulators       1     3         0         1
+decoder hidden values      1     3         0         1
+decoder shift copies       4     0         0         0
+decoder request fields     1     3         0         1
+decoder held lines         0     4         0         1
+mode line ring entries     3     1         0         1
+mode line ring valid bits  0     4         4         2
+========================== ===== ========= ========= ====
+
+No run hung or failed. In 13 of the 15 recovered runs without a reference
+difference, the flip failed the block's bound check, so the block was coded
+INTRA where the model codes it LATENT, and the receiver decodes it exactly.
+In the other two, the flip changed a coded latent by too little to change a
+pixel, or an INTRA value and its reconstruction alike, so the reference
+stayed equal to the receiver's copy. The model counts these frames wrong
+because the stream differs from its own coding. In the six runs with a
+reference difference, a flipped latent of the stream copy or a flipped valid
+bit of the ring, which adds or drops one line of the write-back pass, left
+eight to 64 pixels of one block wrong until the refresh of its row. With the refresh
+removed from a scratch copy of the RTL and of the model, the same seed left
+six runs wrong to the end of the run (three of the stream copy of the
+latents and three of the ring valid bits), and the test failed.
 
 The campaign is 1,000 of 1,000 upsets with no output bit changed, on the full
 build and on the LATENT=0 build alike. On the LATENT=0 build, 38 unprotected
@@ -1424,7 +1517,13 @@ Verilator draws the same upsets as the team's simulator, because the draw
 uses a generator of its own and the sites in path order. It ran both builds
 before the coder FIFO record headers were triplicated, and gave the same
 results as the team's simulator there, in 31 to 39 s a share and 17 to 20 s
-for ``upset_unprotected``.
+for ``upset_unprotected``. On the hidden-layer tree, ``upset_unprotected``
+and ``upset_unprotected_latent`` printed the same results on Verilator as on
+the team's simulator, run for run. The image with the injectors is compiled
+without optimization, like the reduced builds' images, and on the
+shared machine, at a load of about 30 on eight cores, it took 703 s to build
+and the two tests 808 s and 417 s to run. ``upset_unprotected`` came within
+92 s of its time-out of 900 s there.
 
 8.6 Hang Points
 ---------------
@@ -1699,8 +1798,8 @@ cores.
 Test                           Reason
 ============================== =================================================
 upset_campaign_0 to _3,        The injectors need a testbench image of their
-upset_unprotected              own, a fifth top-level image (section 8.5). Each
-                               run is compared with the run of the same
+upset_unprotected,             own, a fifth top-level image (section 8.5). Each
+upset_unprotected_latent       run is compared with the run of the same
                                stimulus without an upset on the same
                                simulator.
 smoke_voters,                  The voter checker triples the run time and
