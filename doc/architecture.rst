@@ -224,18 +224,21 @@ coder FIFO     128 x 96      two-port         SECDED 88 + 8 on value lines, pari
 poison map     1,024 bits    flops            TMR
 weights        2 x 652 words flops            TMR, parity in RAD_HARD=0
 weight slices  4 registers   flops            parity from the voted bits
-mode line ring 35 x 166      flops            TMR, parity in RAD_HARD=0
+mode line ring 35 x 166      flops            none (block in flight), pointer
+                                              TMR
 decoder lines  26 x 167      flops            none (block in flight)
 ============== ============= ================ ===================================
 
 Two arrays above 4,096 bits stay in flops. The line ring of ``pag_mode``
 holds every block line for the 35 cycles between its counting pass and its
-output pass, and is written and read at a fixed distance in every cycle. In
-an SRAM with SECDED, a double error found on the output pass would come after
-the mode decision and the reference write-back of a SKIP or RAW block could
-then differ from the receiver's, so the ring stays triplicated as in release
-1.0. The held lines of ``pag_dec`` (current line, reference and bound, 26
-cycles) are a plain delay line of the block in flight. Both are counted in
+output pass, and is written and read at a fixed distance in every cycle. Its
+entries are single copies, as in release 1.0, and only its pointer is
+triplicated. The held lines of ``pag_dec`` (current line, reference and
+bound, 26 cycles) are a plain delay line of the block in flight. An upset in
+either changes one block in flight, which the row's next refresh repairs
+(``upset_unprotected_latent``). A two-port SRAM with SECDED would correct a
+single flip in the ring but find a double error only on the output pass,
+after the mode decision. Both are counted in
 the flip-flops of ``make synth``.
 
 5. Flow Control

@@ -874,16 +874,19 @@ table.
        flight. The row's next refresh repairs the block, so decoded output
        is wrong for at most the refresh period plus one frame, and nothing
        hangs. No RTL change.
-     - ``upset_unprotected`` draws from the MAC units' output registers; the
-       stream copy of the latents is not among its targets.
+     - ``upset_unprotected_latent`` strikes the stream copy of the latents,
+       the accumulators, hidden values, shift copies and request fields in a
+       LATENT-rich stream; the slice selection is logic and is not struck.
    * - R4
      - Two flop arrays exceed the 4,096 bits above which the microarchitecture
        puts arrays in SRAM: the ``pag_mode`` line ring (35 x 166 bits) and
        the ``pag_dec`` held lines (26 x 167 bits).
      - low
-     - Both stay in flops, with the reason in microarchitecture section 4:
-       a double error in an SRAM ring would be found after the decision.
-     - ``make synth`` (flip-flop counts).
+     - Both stay in flops as single copies, with the reason in
+       microarchitecture section 4; an upset changes one block in flight,
+       which the row's refresh repairs.
+     - ``make synth`` (flip-flop counts), ``upset_unprotected_latent``
+       (strikes into both arrays and the ring's valid bits).
    * - R5
      - Interface section 6.2 said that both networks saturate where n + 1 is
        below -128; at n + 1 = -128 they also agree.
