@@ -733,6 +733,33 @@ probe_wdog_reset_restart.timeout        := 300
 probe_wdog_reset_restart.sims           := poppy
 
 # -----------------------------------------------------------------------------
+# Watchdog stall probes
+# -----------------------------------------------------------------------------
+TOP_TESTS                               += probe_stall_drain
+probe_stall_drain.timeout               := 180
+probe_stall_drain.sims                  := poppy
+
+TOP_TESTS                               += probe_stall_link_release
+probe_stall_link_release.timeout        := 300
+probe_stall_link_release.sims           := poppy
+
+TOP_TESTS                               += probe_stall_frame_tags
+probe_stall_frame_tags.timeout          := 180
+probe_stall_frame_tags.sims             := poppy
+
+TOP_TESTS                               += probe_stall_missing_end
+probe_stall_missing_end.timeout         := 240
+probe_stall_missing_end.sims            := poppy
+
+TOP_TESTS                               += probe_stall_roi_swap
+probe_stall_roi_swap.timeout            := 240
+probe_stall_roi_swap.sims               := poppy
+
+TOP_TESTS                               += probe_stall_flush_hold
+probe_stall_flush_hold.timeout          := 240
+probe_stall_flush_hold.sims             := poppy
+
+# -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
