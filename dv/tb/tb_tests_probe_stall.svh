@@ -293,8 +293,9 @@ task automatic test_probe_stall_link_release();
   for (int p = 0; p < 5; p++) begin
     frame_c list[$];
     if (p > 0) begin
+      legal_stall_input_done(400_000, "pattern");
       legal_stall_pattern_stop();
-      legal_stall_roi(widths[p], heights[p]);
+      set_roi(widths[p], heights[p]);
     end
     legal_stall_phase = $sformatf("%s, %0d x %0d", names[p], widths[p], heights[p]);
     legal_stall_pattern_start(p);
@@ -328,8 +329,9 @@ task automatic test_probe_stall_frame_tags();
     w = widths[s % 3];
     h = heights[s % 3];
     if (s > 0) begin
+      legal_stall_input_done(400_000, "segment");
       legal_stall_pattern_stop();
-      legal_stall_roi(w, h);
+      set_roi(w, h);
     end
     legal_stall_phase = $sformatf("%0d x %0d, link %s", w, h, (s < 3) ? "ready" : "one packet at a time");
     if (s >= 3) legal_stall_pattern_start(SP_PACKET);
@@ -524,6 +526,11 @@ task automatic test_probe_stall_flush_hold();
     int     payload;
     longint start;
     longint longest_before;
+    longint span_before;
+    longint start_before;
+    longint end_before;
+    int     kind_before;
+    string  phase_before;
     longint released_at;
 
     // 8 x 72 frames, the first of each round with r mod 10 slices of the
@@ -559,13 +566,25 @@ task automatic test_probe_stall_flush_hold();
     legal_stall_input_held(3000, 200_000, legal_stall_phase);
 
     longest_before      = legal_stall_longest;
+    span_before         = legal_stall_longest_span;
+    start_before        = legal_stall_longest_start;
+    end_before          = legal_stall_longest_end;
+    kind_before         = legal_stall_longest_kind;
+    phase_before        = legal_stall_longest_phase;
     legal_stall_longest = 0;
     u_sink.mode         = READY_ALWAYS;
     released_at         = cycle;
     legal_stall_input_done(400_000, legal_stall_phase);
     $display("%s: link held from word 2 of a partial packet of %0d payload words started at cycle %0d, released at cycle %0d, longest counted stall after the release %0d",
              legal_stall_phase, payload, start, released_at, legal_stall_longest);
-    if (longest_before > legal_stall_longest) legal_stall_longest = longest_before;
+    if (longest_before > legal_stall_longest) begin
+      legal_stall_longest       = longest_before;
+      legal_stall_longest_span  = span_before;
+      legal_stall_longest_start = start_before;
+      legal_stall_longest_end   = end_before;
+      legal_stall_longest_kind  = kind_before;
+      legal_stall_longest_phase = phase_before;
+    end
   end
   legal_stall_check("probe_stall_flush_hold", frames);
 endtask
