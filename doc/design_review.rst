@@ -839,7 +839,7 @@ table.
      - low
      - Every latency is derived from the stage counts of the RTL and stated
        in interface section 6.3 (D = 43, five hazard slots, credit of ten,
-       35 held lines, legal stall of 900 cycles).
+       35 held lines, legal stall of 900 cycles, corrected by R6).
      - ``make formal-refstore`` (bank schedule at D = 43, unbounded) with
        its SVA twin in the ``pag_refstore`` checker, unit test ``bcode``
        (credit closes at exactly ten records held), and ``workload_200``
@@ -893,3 +893,16 @@ table.
      - low
      - Text corrected to "at or below".
      - ``make model-test``.
+   * - R6
+     - The legal-stall derivation of interface section 11.1 took every cycle
+       with the link ready to free one payload word. A partial packet that
+       the flush timeout starts before the link is held keeps the link for
+       the rest of its 256 words once the output buffer is full, so a drain
+       can be held up to 255 counted cycles longer than derived (254 such
+       cycles measured in a stall of 684).
+     - low
+     - Section 11.1 counts the rest of one partial packet (255 cycles); the
+       bound is 1,100 cycles taken as 1,200, and the reset WDOG_LIMIT is 54
+       times that. No RTL change.
+     - ``probe_stall_flush_hold`` and the other ``probe_stall_`` tests
+       (WDOG_LIMIT at 1,200, no expiry), ``wdog_reset_noise_link``.

@@ -1047,7 +1047,11 @@ quiet time            101    DRAIN_QUIET (44 cycles) after the last
                              the packer, 2 flag registers, one 8-cycle slot
                              and 5 slots (40 cycles) of the same-block
                              hazard (section 6.3)
-total                 845    the legal bound is taken as 900 cycles
+partial packet        255    the rest of a packet started by the flush
+                             timeout (section 9.2) before the output buffer
+                             filled, which holds the link and frees no
+                             room
+total                 1,100  the legal bound is taken as 1,200 cycles
 ===================== ====== ===============================================
 
 The other waits are shorter. In ordinary flow, for example when the line
@@ -1056,16 +1060,18 @@ of one record (at most 51 words) and the next slot between two admissions.
 A restart issues the SKIP blocks, missing slices and end record of the
 aborted frame as admissions. The input idle timeout counts only cycles in
 which ``s_axis_tvalid`` is low, which clear the count, and the flush timeout
-delays only words that are already in the output buffer, for which no
-admission waits, so neither register lengthens a counted stall at any
-value. An ROI change codes its frame all INTRA, which the 1,556-bit block
-above already assumes. The bound holds at every ROI, E, link rate and
+starts a partial packet only while the output buffer holds at most 252
+unsent words. The coder then has room for every word it holds, so only a
+partial packet started before the link was held and the buffer filled can
+delay a drain, once, which the table counts. Neither register lengthens a
+counted stall further at any value. An ROI change codes its frame all INTRA,
+which the 1,556-bit block above already assumes. The bound holds at every ROI, E, link rate and
 register setting.
 
-WDOG_LIMIT resets to 0x0001_0000 (65,536 cycles), 72 times the bound of 900
-cycles, so no legal stall reaches it. With the link ready, a hang is
+WDOG_LIMIT resets to 0x0001_0000 (65,536 cycles), 54 times the bound of
+1,200 cycles, so no legal stall reaches it. With the link ready, a hang is
 detected 65,536 cycles after it starts, 1.02 ms at 64 MHz or eight
-full-ROI frame times. A value written below 900 can restart the block in
+full-ROI frame times. A value written below 1,200 can restart the block in
 legal operation.
 
 11.2 Weight slices

@@ -49,7 +49,7 @@
 #define PAG_WDOG_LIMIT_RESET      0x00010000u
 
 /* a lower limit can restart the block in legal operation */
-#define PAG_WDOG_LIMIT_MIN        900u
+#define PAG_WDOG_LIMIT_MIN        1200u
 
 /* ---------------------------------------------------------------------------
  * Frame configuration, shadow and active

@@ -117,7 +117,7 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("IDLE_TIMEOUT_MASK", 32'h00FF_FFFF);
   header_expect("FLUSH_TIMEOUT_MASK", 32'h0000_FFFF);
   header_expect("WDOG_LIMIT_MASK", 32'h00FF_FFFF);
-  header_expect("WDOG_LIMIT_MIN", 900);
+  header_expect("WDOG_LIMIT_MIN", 1200);
   header_expect("CODING_E", 32'h3);
   header_expect("W_SHIFT(0x87654321,2)", 32'h3);
   header_expect("W_SHIFT(0x87654321,15)", 32'h8);
