@@ -254,7 +254,8 @@ wdog_reset_recovery            no register write after reset, 36 full-ROI
                                stall, restart, next header within 1,800
                                cycles, every frame exact from the restart
                                and from the refresh period plus one frame
-                               after the upset on, no legal stall above 900
+                               after the upset on, no legal stall above
+                               1,200
 wdog_reset_pausing_link        the same upset with the link ready in 75 % of
                                cycles at random: expiry after WDOG_LIMIT
                                cycles with the link ready, frames exact from
@@ -266,7 +267,7 @@ wdog_reset_link_held           no register write after reset, the link held
 wdog_reset_noise_link          no register write after reset, three noise
                                frames coded all INTRA with the link ready in
                                half the cycles: no expiry, no restart, every
-                               frame exact, no counted stall above 900
+                               frame exact, no counted stall above 1,200
 cf_timer_zero                  design review finding 37 at 128 x 128 with
                                the link held: the three admission timer
                                copies set to 0 one cycle after an admission.
@@ -482,7 +483,37 @@ probe_wdog_reset_restart       no register written after reset: a core stall
                                expires the reset WDOG_LIMIT, the watchdog
                                restarts the block, and the next frame is all
                                INTRA with cause bit 9 and exact
+probe_stall_drain              back-to-back INTRA checkerboard frames under
+                               ten block rows at six ROIs, each frame start
+                               waiting for the coder drain with the output
+                               buffer full: no expiry of a WDOG_LIMIT of
+                               1,200 with restart off, stream exact
+probe_stall_link_release       the same drains under link holds of 3,000 and
+                               20,000 cycles and ready 7 of 64 cycles, one
+                               packet at a time and every other cycle
+probe_stall_frame_tags         180 frames of one or two blocks, headers
+                               waiting for a free frame tag
+probe_stall_missing_end        frames missing their last slices, closed by
+                               trailer or next header, at 64 x 72, 16 x 72
+                               and 256 x 256, with truncation, missing-slice
+                               counts and log code 0x04
+probe_stall_roi_swap           a bank swap at every header, most with a new
+                               ROI and E, LATENT steps in between
+probe_stall_flush_hold         the link held from word 2 of a partial packet
+                               started by the flush timeout until the output
+                               buffer is full, then released, in 12 rounds
 ============================== =================================================
+
+The ``probe_stall_`` tests set WDOG_LIMIT to the legal-stall bound of 1,200
+(interface section 11.1) with the restart off, so an expiry is counted,
+logged and raised on ``irq`` without disturbing the stream, and each fails
+on any expiry. Run by hand at lower limits (``+legal_stall_limit=N``), the
+longest count of the watchdog was 455 cycles in a drain, 439 with missing
+slices, 447 with swaps and 103 waiting for a frame tag, and 684 after a
+partial packet (``probe_stall_flush_hold``, seed 1). Before this probe the
+derivation of the bound left out the partial packet, whose rest held the
+link for 254 counted cycles without freeing room, and it gave 845 cycles
+taken as 900 (design review R6).
 
 Every ``probe_`` test is checked by the model word for word. Those that name
 levels, ROIs, E or causes read them from the recorded packets with a stream
@@ -1221,13 +1252,15 @@ within the requirement or which build it is confined to.
        the refresh period plus one frame and are recovered without
        software. No test strikes the queue count.
    * - Legal stall bound of the watchdog by derivation
-     - The longest legal stall of 845 counted cycles, taken as a bound of
-       900 (interface section 11.1), is derived from the specification and
-       the microarchitecture and was recomputed by the review of the hidden
-       layer, not proved. The most that any test measured is 19 counted
-       cycles. A legal stall would have to be 72 times longer than the bound
-       to reach the reset WDOG_LIMIT, so a spurious restart is not expected. A spurious
-       restart would lose the frames in flight and recover on the next frame.
+     - The longest legal stall of 1,100 counted cycles, taken as a bound of
+       1,200 (interface section 11.1), is derived from the specification and
+       the microarchitecture, not proved. The derivation was corrected after
+       ``probe_stall_flush_hold`` showed a term it had left out (design
+       review R6). The most that any test measured is 684 counted cycles.
+       A legal stall would have to be 54 times longer than the bound to
+       reach the reset WDOG_LIMIT, so a spurious restart is not expected. A
+       spurious restart would lose the frames in flight and recover on the
+       next frame.
    * - Packetizer read-enable transient
      - A transient on the packetizer's read enable, one net shared by the
        read pointer and occupancy copies, moves both together, so the

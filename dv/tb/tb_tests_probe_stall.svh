@@ -9,11 +9,11 @@
 // with the input waiting counts with the link ready and holds with it held,
 // and any other cycle clears. Admissions are not visible here, so the run is
 // an upper bound of the watchdog's count. The watchdog itself is set to the
-// specification's bound of 900 with its restart off, so that an expiry is
+// specification's bound of 1,200 with its restart off, so that an expiry is
 // counted and logged without disturbing the stream. The plusarg
 // +legal_stall_limit=N sets another limit, and the stimulus does not depend
 // on it, so runs at several limits bisect the watchdog's longest count.
-localparam int STALL_BOUND = 900;
+localparam int STALL_BOUND = 1200;
 
 bit     legal_stall_watch         = 1'b0;
 bit     legal_stall_in_run        = 1'b0;

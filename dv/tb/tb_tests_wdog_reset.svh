@@ -7,12 +7,12 @@
 // full-ROI frame takes at least 8,192 cycles at the input.
 localparam int WRESET_LIMIT     = 32'h0001_0000;
 localparam int WRESET_FLUSH     = 32'h0000_0800;
-localparam int WRESET_BOUND     = 900;
+localparam int WRESET_BOUND     = 1200;
 localparam int WRESET_ROI       = 256;
 localparam int WRESET_REFRESH   = WRESET_ROI / 8;
 localparam int WRESET_FRAME     = 8192;
 localparam int WRESET_EXPIRY    = 8;  // last counted cycle to the input held
-localparam int WRESET_RESUME    = 2 * WRESET_BOUND;  // restart and sweep
+localparam int WRESET_RESUME    = 1800;  // restart and sweep
 localparam int WRESET_LINK_HOLD = 3 * WRESET_LIMIT;
 
 typedef enum int {

@@ -65,7 +65,8 @@ copy's next state on its own, and every queue refuses a write while it is
 full. A flip in a weight slice register takes LATENT off its block, which is
 counted and logged (`latent_slice_parity`). The watchdog restart is armed
 from reset (CTRL.WDOG_RESTART_EN resets to 1 and WDOG_LIMIT to 65,536
-cycles, 72 times the longest legal stall that it counts), and output
+cycles, 54 times the bound of 1,200 on the longest legal stall that it
+counts), and output
 backpressure holds its count, so an upset that loses a frame end or a
 column release is recovered with no register write (`upset_hang_recovery`,
 `wdog_reset_recovery`).
