@@ -479,6 +479,26 @@ probe_wdog_reset_restart       no register written after reset: a core stall
                                expires the reset WDOG_LIMIT, the watchdog
                                restarts the block, and the next frame is all
                                INTRA with cause bit 9 and exact
+probe_hidden_random_sets       seven random weight sets (W1 and W2 over the
+                               full INT8 range, shifts 0 to 15 with 0 and 15
+                               in every kind, t 0 and 15 in two sets, two
+                               perturbed default sets), each with its own
+                               ROI and E: an INTRA frame of random indices,
+                               two frames of blocks shaped to fixed points
+                               of the set's network, a beamline frame;
+                               LATENT blocks per frame, saturated and
+                               clipped counts
+probe_hidden_clip_extremes     sets with shifts of 0 to 3 and sets of
+                               full-scale Walsh rows: hidden values clipped
+                               at 0 and 255, latents at -128 and +127,
+                               residuals at both limits, encoder sums near
+                               64 x 128 x 767
+probe_hidden_swap_in_flight    four sets swapped at given headers with a new
+                               E, each loaded while frames of the set before
+                               it are in flight, frames back to back at a
+                               narrow ROI of ten or more block rows under
+                               link backpressure, shaped frames on both
+                               sides of every swap
 ============================== =================================================
 
 Every ``probe_`` test is checked by the model word for word. Those that name

@@ -733,6 +733,21 @@ probe_wdog_reset_restart.timeout        := 300
 probe_wdog_reset_restart.sims           := poppy
 
 # -----------------------------------------------------------------------------
+# Hidden-layer probes
+# -----------------------------------------------------------------------------
+TOP_TESTS                               += probe_hidden_random_sets
+probe_hidden_random_sets.timeout        := 120
+probe_hidden_random_sets.sims           := poppy
+
+TOP_TESTS                               += probe_hidden_clip_extremes
+probe_hidden_clip_extremes.timeout      := 120
+probe_hidden_clip_extremes.sims         := poppy
+
+TOP_TESTS                               += probe_hidden_swap_in_flight
+probe_hidden_swap_in_flight.timeout     := 120
+probe_hidden_swap_in_flight.sims        := poppy
+
+# -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
