@@ -479,8 +479,8 @@ probe_wdog_reset_restart       no register written after reset: a core stall
                                expires the reset WDOG_LIMIT, the watchdog
                                restarts the block, and the next frame is all
                                INTRA with cause bit 9 and exact
-probe_hidden_random_sets       seven random weight sets (W1 and W2 over the
-                               full INT8 range, shifts 0 to 15 with 0 and 15
+probe_hidden_random_sets,      seven random weight sets (W1 and W2 over the
+probe_hidden_random_sets_rh0   full INT8 range, shifts 0 to 15 with 0 and 15
                                in every kind, t 0 and 15 in two sets, two
                                perturbed default sets), each with its own
                                ROI and E: an INTRA frame of random indices,
@@ -493,12 +493,17 @@ probe_hidden_clip_extremes     sets with shifts of 0 to 3 and sets of
                                at 0 and 255, latents at -128 and +127,
                                residuals at both limits, encoder sums near
                                64 x 128 x 767
+probe_hidden_levels            random sets with every slice at a level from 1
+                               to 7 (thresholds at 0 and 4,095): LATENT
+                               judged against max(E, 2^(L-1)), blocks shaped
+                               against the model's decoder reference
 probe_hidden_swap_in_flight    four sets swapped at given headers with a new
                                E, each loaded while frames of the set before
                                it are in flight, frames back to back at a
                                narrow ROI of ten or more block rows under
                                link backpressure, shaped frames on both
-                               sides of every swap
+                               sides of every swap; also on the RAD_HARD=0
+                               build as probe_hidden_swap_in_flight_rh0
 ============================== =================================================
 
 Every ``probe_`` test is checked by the model word for word. Those that name
@@ -509,6 +514,12 @@ block codes without the model. Except for ``probe_swap_header_cycle``,
 ``probe_extreme_blocks``, they also fail when ``m_axis_tvalid`` is low in a
 cycle after the ports open, because the link then sends idle words
 (section 9.2 of the specification).
+
+The ``probe_hidden_`` tests take the set ID, E and LATENT counts of every
+frame from the model's frame notes, and check the level of
+``probe_hidden_levels`` only through the count of degraded slices. They
+shape their blocks with a copy of the network in the testbench, which
+steers the stimulus and checks nothing.
 
 4. Cover Points
 ===============

@@ -736,16 +736,30 @@ probe_wdog_reset_restart.sims           := poppy
 # Hidden-layer probes
 # -----------------------------------------------------------------------------
 TOP_TESTS                               += probe_hidden_random_sets
-probe_hidden_random_sets.timeout        := 120
+probe_hidden_random_sets.timeout        := 180
 probe_hidden_random_sets.sims           := poppy
 
 TOP_TESTS                               += probe_hidden_clip_extremes
-probe_hidden_clip_extremes.timeout      := 120
+probe_hidden_clip_extremes.timeout      := 180
 probe_hidden_clip_extremes.sims         := poppy
 
 TOP_TESTS                               += probe_hidden_swap_in_flight
-probe_hidden_swap_in_flight.timeout     := 120
+probe_hidden_swap_in_flight.timeout     := 180
 probe_hidden_swap_in_flight.sims        := poppy
+
+TOP_TESTS                               += probe_hidden_levels
+probe_hidden_levels.timeout             := 180
+probe_hidden_levels.sims                := poppy
+
+TOP_TESTS                               += probe_hidden_random_sets_rh0
+probe_hidden_random_sets_rh0.params     := RAD_HARD=0
+probe_hidden_random_sets_rh0.timeout    := 180
+probe_hidden_random_sets_rh0.sims       := poppy
+
+TOP_TESTS                               += probe_hidden_swap_in_flight_rh0
+probe_hidden_swap_in_flight_rh0.params  := RAD_HARD=0
+probe_hidden_swap_in_flight_rh0.timeout := 180
+probe_hidden_swap_in_flight_rh0.sims    := poppy
 
 # -----------------------------------------------------------------------------
 # Known failures

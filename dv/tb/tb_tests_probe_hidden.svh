@@ -556,6 +556,24 @@ task automatic probe_level_zero();
   reg_write(A_SH_RC_T7, 32'h0000_0FFF);
 endtask
 
+// Thresholds T1 to T(level) at 0 and the rest above any occupancy put
+// every slice at the level
+task automatic probe_level(input int level);
+  bit [11:0] t[8];
+  for (int n = 1; n <= 7; n++) t[n] = (n <= level) ? 12'h000 : 12'hFFF;
+  reg_write(A_SH_RC_T12, {4'h0, t[2], 4'h0, t[1]});
+  reg_write(A_SH_RC_T34, {4'h0, t[4], 4'h0, t[3]});
+  reg_write(A_SH_RC_T56, {4'h0, t[6], 4'h0, t[5]});
+  reg_write(A_SH_RC_T7, {20'h0, t[7]});
+endtask
+
+// Tracked reference taken from the model's decoder
+function automatic void probe_track_from_model(input int width, input int height);
+  for (int y = 0; y < height; y++) begin
+    for (int x = 0; x < width; x++) probe_track[y * 256 + x] = pm_ref_pixel(y, x);
+  end
+endfunction
+
 // Waits until no swap is pending and no frame holds the shadow bank
 task automatic probe_shadow_free(input string what);
   bit [31:0] command;
@@ -634,6 +652,7 @@ typedef struct {
   int         height;
   int         e;
   int         t;
+  int         level;
 } probe_plan_t;
 
 task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frames, input int workload_frames,
@@ -645,6 +664,8 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
   int          latent_shaped;
   int          shaped_blocks;
   int          unsure_total;
+  int          degraded;
+  longint      pixels;
   frame_note_t total;
   longint      clipped;
 
@@ -657,11 +678,14 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
   latent_shaped = 0;
   shaped_blocks = 0;
   unsure_total  = 0;
+  degraded      = 0;
+  pixels        = 0;
   foreach (plan[i]) begin
     wset_t      words;
     int         set_id;
     int         first;
     int         differ;
+    int         bound;
     set_id = 16 * (i + 1) + $urandom_range(15);
     probe_draw_set(plan[i].kind, set_id, plan[i].t, words);
     probe_net_from_set(words, probe_nets[0]);
@@ -669,7 +693,11 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
     probe_load_set(words, $sformatf("random set %0d", i));
     reg_write(A_SH_ROI, (32'(plan[i].height) << 16) | 32'(plan[i].width));
     reg_write(A_SH_CODING, 32'(plan[i].e));
+    probe_level(plan[i].level);
     request_swap();
+    bound = plan[i].e;
+    if (plan[i].level > 0 && (1 << (plan[i].level - 1)) > bound) bound = 1 << (plan[i].level - 1);
+    degraded += (plan[i].level > 0) ? (1 + shaped_frames + workload_frames) * plan[i].height / 8 : 0;
 
     first = frames;
     if (plan[i].kind == PROBE_SET_WIDE) u_source.send_frame(probe_pattern_frame(0, plan[i].width, plan[i].height));
@@ -680,7 +708,12 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
     blocks += (1 + shaped_frames) * plan[i].width * plan[i].height / 64;
     for (int n = 0; n < shaped_frames; n++) begin
       int unsure;
-      u_source.send_frame(probe_shaped_frame(0, plan[i].width, plan[i].height, plan[i].e, unsure));
+      // above level 0 RAW and INTRA are not exact, so the model gives the reference
+      if (plan[i].level > 0) begin
+        drain(frames);
+        probe_track_from_model(plan[i].width, plan[i].height);
+      end
+      u_source.send_frame(probe_shaped_frame(0, plan[i].width, plan[i].height, bound, unsure));
       unsure_total += unsure;
       set_ids.push_back(set_id);
       es.push_back(plan[i].e);
@@ -699,13 +732,14 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
       frames++;
     end
     blocks += workload_frames * plan[i].width * plan[i].height / 64;
+    pixels += (1 + shaped_frames + workload_frames) * plan[i].width * plan[i].height;
     drain(frames);
     probe_check_active(words, $sformatf("random set %0d", i));
-    if (workload_frames == 0) differ = probe_track_compare(plan[i].width, plan[i].height);
+    if (workload_frames == 0 && plan[i].level == 0) differ = probe_track_compare(plan[i].width, plan[i].height);
     if (differ != 0) $display("note: %0d tracked reference pixels differ from the model after set %0d", differ, i);
     latent_shaped += notes_check(first + 1, frames - 1, set_id, plan[i].e);
-    $display("set %0d (%02h, kind %0d, %0dx%0d, E %0d, t %0d): LATENT blocks in its frames after the first %0d", i,
-             set_id, plan[i].kind, plan[i].width, plan[i].height, plan[i].e, plan[i].t,
+    $display("set %0d (%02h, kind %0d, %0dx%0d, E %0d, t %0d, level %0d): LATENT blocks in its frames after the first %0d",
+             i, set_id, plan[i].kind, plan[i].width, plan[i].height, plan[i].e, plan[i].t, plan[i].level,
              notes_total(first + 1, frames - 1).latent);
   end
   latent_report();
@@ -713,6 +747,7 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
 
   check_clean_run(frames);
   model_coverage_check(blocks);
+  check_value("reference pixels compared", model_stat(PM_STAT_REF_PIXELS), pixels);
   check_value("frame headers decoded", model_stat(PM_STAT_FRAME_HEADERS), frames);
   total = notes_total(0, frames - 1);
   check_value("LATENT blocks in the stream against the frame notes", model_stat(PM_STAT_BLK_LATENT),
@@ -725,7 +760,9 @@ task automatic probe_sets_run(input probe_plan_t plan[$], input int shaped_frame
            what, latent_shaped, shaped_blocks, total.saturated, clipped, unsure_total);
   check(latent_shaped * 4 >= shaped_blocks, "LATENT won fewer than a quarter of the shaped blocks");
   check(clipped > 0, "the model counted no clipped hidden value");
-  check_value("degraded slices in the stream", model_stat(PM_STAT_DEGRADED), 0);
+  check_value("degraded slices in the stream", model_stat(PM_STAT_DEGRADED), degraded);
+  check_value("LATENT blocks above level 0 against the frame notes", model_stat(PM_STAT_LATENT_DEGRADED),
+              total.latent_degraded);
   error_counters_zero();
   probe_valid_check();
 endtask
@@ -734,13 +771,13 @@ task automatic test_probe_hidden_random_sets();
   probe_plan_t plan[$];
   frame_note_t total;
   max_cycles = 400_000;
-  plan.push_back('{PROBE_SET_UNIFORM, 64, 64, 0, 0});
-  plan.push_back('{PROBE_SET_UNIFORM, 96, 32, 1, 15});
-  plan.push_back('{PROBE_SET_SPARSE, 40, 88, 2, $urandom_range(15)});
-  plan.push_back('{PROBE_SET_UNIFORM, 256, 16, 3, $urandom_range(15)});
-  plan.push_back('{PROBE_SET_CARRIED, 128, 48, 1, 9});
-  plan.push_back('{PROBE_SET_SPARSE, 8, 8, $urandom_range(3), $urandom_range(15)});
-  plan.push_back('{PROBE_SET_CARRIED, 64, 40, 2, 9});
+  plan.push_back('{PROBE_SET_UNIFORM, 64, 64, 0, 0, 0});
+  plan.push_back('{PROBE_SET_UNIFORM, 96, 32, 1, 15, 0});
+  plan.push_back('{PROBE_SET_SPARSE, 40, 88, 2, $urandom_range(15), 0});
+  plan.push_back('{PROBE_SET_UNIFORM, 256, 16, 3, $urandom_range(15), 0});
+  plan.push_back('{PROBE_SET_CARRIED, 128, 48, 1, 9, 0});
+  plan.push_back('{PROBE_SET_SPARSE, 8, 8, $urandom_range(3), $urandom_range(15), 0});
+  plan.push_back('{PROBE_SET_CARRIED, 64, 40, 2, 9, 0});
   probe_sets_run(plan, 2, 1, "random sets");
   total = notes_total(0, model_stat(PM_STAT_FRAME_HEADERS) - 1);
   check(total.latent > total.saturated, "every LATENT block had a saturated latent");
@@ -758,18 +795,38 @@ task automatic test_probe_hidden_clip_extremes();
   probe_plan_t plan[$];
   frame_note_t total;
   max_cycles = 400_000;
-  plan.push_back('{PROBE_SET_CLIPPING, 64, 64, 1, 15});
-  plan.push_back('{PROBE_SET_CLIPPING, 128, 32, 3, 0});
-  plan.push_back('{PROBE_SET_CLIPPING, 48, 48, 0, $urandom_range(15)});
-  plan.push_back('{PROBE_SET_CLIPPING, 32, 96, 2, $urandom_range(15)});
-  plan.push_back('{PROBE_SET_WIDE, 64, 32, 1, 2});
-  plan.push_back('{PROBE_SET_WIDE, 96, 40, 3, 4 + $urandom_range(2)});
+  plan.push_back('{PROBE_SET_CLIPPING, 64, 64, 1, 15, 0});
+  plan.push_back('{PROBE_SET_CLIPPING, 128, 32, 3, 0, 0});
+  plan.push_back('{PROBE_SET_CLIPPING, 48, 48, 0, $urandom_range(15), 0});
+  plan.push_back('{PROBE_SET_CLIPPING, 32, 96, 2, $urandom_range(15), 0});
+  plan.push_back('{PROBE_SET_WIDE, 64, 32, 1, 2, 0});
+  plan.push_back('{PROBE_SET_WIDE, 96, 40, 3, 4 + $urandom_range(2), 0});
   probe_sets_run(plan, 2, 0, "clipping sets");
   total = notes_total(0, model_stat(PM_STAT_FRAME_HEADERS) - 1);
   check(probe_tally.enc_low > 0 && probe_tally.enc_high > 0, "the shaped blocks missed an encoder clamp");
   check(probe_tally.dec_low > 0 && probe_tally.dec_high > 0, "the shaped blocks missed a decoder clamp");
   check(probe_tally.latent_low > 0 && probe_tally.latent_high > 0, "the shaped blocks missed a latent limit");
   check(total.saturated > 0, "no LATENT block with a saturated latent");
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_hidden_levels
+// ----------------------------------------------------------------------------
+// Random sets with every slice at a level from 1 to 7, set by thresholds at
+// 0 and 4,095, so LATENT is judged against max(E, 2^(L-1)). The shaped
+// frames are built against the model's decoder reference.
+task automatic test_probe_hidden_levels();
+  probe_plan_t plan[$];
+  frame_note_t total;
+  max_cycles = 400_000;
+  plan.push_back('{PROBE_SET_CLIPPING, 64, 64, 0, $urandom_range(15), 1});
+  plan.push_back('{PROBE_SET_UNIFORM, 96, 32, 1, 0, 2 + $urandom_range(1)});
+  plan.push_back('{PROBE_SET_CARRIED, 64, 48, 2, 9, 1 + $urandom_range(2)});
+  plan.push_back('{PROBE_SET_WIDE, 48, 40, 3, 3, 4 + $urandom_range(2)});
+  plan.push_back('{PROBE_SET_CLIPPING, 32, 88, $urandom_range(3), $urandom_range(15), 7});
+  probe_sets_run(plan, 2, 0, "sets above level 0");
+  total = notes_total(0, model_stat(PM_STAT_FRAME_HEADERS) - 1);
+  check(total.latent_degraded > 0, "no LATENT block above level 0");
 endtask
 
 // ----------------------------------------------------------------------------
@@ -877,6 +934,7 @@ task automatic test_probe_hidden_swap_in_flight();
   $display("LATENT blocks per frame %p, %0d with a saturated latent, unsure blocks %0d", latent_per_frame,
            total.saturated, unsure_total);
   model_coverage_check(frames * width * height / 64);
+  check_value("reference pixels compared", model_stat(PM_STAT_REF_PIXELS), frames * width * height);
   for (int i = 1; i < SETS; i++) begin
     check(latent_per_frame[i * PER_SET - 1] > 0, $sformatf("no LATENT block in frame %0d, the last on set %0d",
                                                           i * PER_SET - 1, i - 1));
@@ -900,6 +958,7 @@ task automatic run_tests_probe_hidden(output bit found);
     "probe_hidden_random_sets":    fork test_probe_hidden_random_sets(); join
     "probe_hidden_clip_extremes":  fork test_probe_hidden_clip_extremes(); join
     "probe_hidden_swap_in_flight": fork test_probe_hidden_swap_in_flight(); join
+    "probe_hidden_levels":         fork test_probe_hidden_levels(); join
     default: found = 1'b0;
   endcase
 endtask
