@@ -733,6 +733,112 @@ probe_wdog_reset_restart.timeout        := 300
 probe_wdog_reset_restart.sims           := poppy
 
 # -----------------------------------------------------------------------------
+# Weight-set window, CRC and lock probes
+# -----------------------------------------------------------------------------
+TOP_TESTS                               += probe_wset_strobes
+probe_wset_strobes.timeout              := 120
+probe_wset_strobes.sims                 := poppy
+
+TOP_TESTS                               += probe_wset_strobes_rh0
+probe_wset_strobes_rh0.params           := RAD_HARD=0
+probe_wset_strobes_rh0.timeout          := 120
+probe_wset_strobes_rh0.sims             := poppy
+
+TOP_TESTS                               += probe_wset_strobes_lite
+probe_wset_strobes_lite.params          := LATENT=0
+probe_wset_strobes_lite.timeout         := 120
+probe_wset_strobes_lite.sims            := poppy
+
+TOP_TESTS                               += probe_wset_unmapped
+probe_wset_unmapped.timeout             := 120
+probe_wset_unmapped.sims                := poppy
+
+TOP_TESTS                               += probe_wset_unmapped_rh0
+probe_wset_unmapped_rh0.params          := RAD_HARD=0
+probe_wset_unmapped_rh0.timeout         := 120
+probe_wset_unmapped_rh0.sims            := poppy
+
+TOP_TESTS                               += probe_wset_unmapped_lite
+probe_wset_unmapped_lite.params         := LATENT=0
+probe_wset_unmapped_lite.timeout        := 120
+probe_wset_unmapped_lite.sims           := poppy
+
+TOP_TESTS                               += probe_wset_crc
+probe_wset_crc.timeout                  := 180
+probe_wset_crc.sims                     := poppy
+
+TOP_TESTS                               += probe_wset_crc_rh0
+probe_wset_crc_rh0.params               := RAD_HARD=0
+probe_wset_crc_rh0.timeout              := 180
+probe_wset_crc_rh0.sims                 := poppy
+
+TOP_TESTS                               += probe_wset_crc_lite
+probe_wset_crc_lite.params              := LATENT=0
+probe_wset_crc_lite.timeout             := 180
+probe_wset_crc_lite.sims                := poppy
+
+TOP_TESTS                               += probe_wset_lock
+probe_wset_lock.timeout                 := 180
+probe_wset_lock.sims                    := poppy
+
+TOP_TESTS                               += probe_wset_lock_rh0
+probe_wset_lock_rh0.params              := RAD_HARD=0
+probe_wset_lock_rh0.timeout             := 180
+probe_wset_lock_rh0.sims                := poppy
+
+TOP_TESTS                               += probe_wset_lock_lite
+probe_wset_lock_lite.params             := LATENT=0
+probe_wset_lock_lite.timeout            := 180
+probe_wset_lock_lite.sims               := poppy
+
+TOP_TESTS                               += probe_wset_swap_consecutive
+probe_wset_swap_consecutive.timeout     := 120
+probe_wset_swap_consecutive.sims        := poppy
+
+TOP_TESTS                               += probe_wset_swap_consecutive_rh0
+probe_wset_swap_consecutive_rh0.params  := RAD_HARD=0
+probe_wset_swap_consecutive_rh0.timeout := 120
+probe_wset_swap_consecutive_rh0.sims    := poppy
+
+TOP_TESTS                               += probe_wset_swap_consecutive_lite
+probe_wset_swap_consecutive_lite.params := LATENT=0
+probe_wset_swap_consecutive_lite.timeout:= 120
+probe_wset_swap_consecutive_lite.sims   := poppy
+
+TOP_TESTS                               += probe_wset_reset_load
+probe_wset_reset_load.timeout           := 120
+probe_wset_reset_load.sims              := poppy
+
+TOP_TESTS                               += probe_wset_reset_load_rh0
+probe_wset_reset_load_rh0.params        := RAD_HARD=0
+probe_wset_reset_load_rh0.timeout       := 120
+probe_wset_reset_load_rh0.sims          := poppy
+
+TOP_TESTS                               += probe_wset_reset_load_lite
+probe_wset_reset_load_lite.params       := LATENT=0
+probe_wset_reset_load_lite.timeout      := 120
+probe_wset_reset_load_lite.sims         := poppy
+
+TOP_TESTS                               += probe_wset_version
+probe_wset_version.timeout              := 60
+probe_wset_version.sims                 := poppy
+
+TOP_TESTS                               += probe_wset_version_rh0
+probe_wset_version_rh0.params           := RAD_HARD=0
+probe_wset_version_rh0.timeout          := 60
+probe_wset_version_rh0.sims             := poppy
+
+TOP_TESTS                               += probe_wset_version_lite
+probe_wset_version_lite.params          := LATENT=0
+probe_wset_version_lite.timeout         := 60
+probe_wset_version_lite.sims            := poppy
+
+TOP_TESTS                               += probe_wset_version_lite_rh0
+probe_wset_version_lite_rh0.params      := LATENT=0 RAD_HARD=0
+probe_wset_version_lite_rh0.timeout     := 60
+probe_wset_version_lite_rh0.sims        := poppy
+
+# -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=

@@ -774,6 +774,7 @@ module tb_top
   `include "tb_tests_probe_stream.svh"
   `include "tb_tests_probe_regs.svh"
   `include "tb_tests_probe_release.svh"
+  `include "tb_tests_probe_wset.svh"
 `endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
@@ -833,6 +834,7 @@ module tb_top
         if (!found) run_tests_probe_stream(found);
         if (!found) run_tests_probe_regs(found);
         if (!found) run_tests_probe_release(found);
+        if (!found) run_tests_probe_wset(found);
         if (!found) run_tests_slice(found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));

@@ -1,0 +1,799 @@
+// ============================================================================
+// tb_tests_probe_wset.svh : weight-set window, CRC and lock probes
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Shared pieces
+// ----------------------------------------------------------------------------
+// Bits that a set word holds: SH_W_SHIFT[10] keeps t alone and SET_ID its
+// low byte
+function automatic bit [31:0] wset_word_mask(input int n);
+  if (n == IDX_SHIFT + SHIFT_WORDS - 1) return 32'h0000_000F;
+  if (n == IDX_SET_ID) return 32'h0000_00FF;
+  return 32'hFFFF_FFFF;
+endfunction
+
+function automatic bit [31:0] wset_strobe_mask(input bit [3:0] strb);
+  bit [31:0] mask;
+  for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+  return mask;
+endfunction
+
+function automatic bit [31:0] wset_merge(input int n, input bit [31:0] old_value, input bit [31:0] data,
+                                         input bit [3:0] strb);
+  bit [31:0] mask;
+  mask = wset_strobe_mask(strb);
+  return ((old_value & ~mask) | (data & mask)) & wset_word_mask(n);
+endfunction
+
+// CRC-32 of IEEE 802.3 bit by bit, least significant byte of each word first
+function automatic bit [31:0] wset_crc_bytes(input bit [31:0] crc, input bit [7:0] value);
+  bit [31:0] c;
+  c = crc ^ 32'(value);
+  for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+  return c;
+endfunction
+
+function automatic bit [31:0] wset_crc(const ref wset_t words);
+  bit [31:0] c;
+  c = 32'hFFFF_FFFF;
+  for (int n = 0; n < SET_WORDS; n++) begin
+    for (int b = 0; b < 4; b++) c = wset_crc_bytes(c, words[n][8*b+:8]);
+  end
+  return ~c;
+endfunction
+
+function automatic void wset_crc_self_check();
+  bit [31:0] c;
+  string     digits;
+  digits = "123456789";
+  c = 32'hFFFF_FFFF;
+  for (int i = 0; i < digits.len(); i++) c = wset_crc_bytes(c, digits[i]);
+  if (~c != 32'hCBF4_3926) fail($sformatf("the test's CRC-32 of 123456789 is %08h", ~c));
+endfunction
+
+// A set of random bytes, shifts and ID
+function automatic void wset_random(input int set_id, output wset_t words);
+  for (int n = 0; n < SET_WORDS; n++) words[n] = $urandom() & wset_word_mask(n);
+  words[IDX_SET_ID] = 32'(set_id & 8'hFF);
+endfunction
+
+function automatic int wset_frame_id(input int n);
+  frame_note_t note;
+  note = frame_note(n);
+  return note.set_id;
+endfunction
+
+// Every word of one bank, failing at most ten times
+task automatic wset_bank_compare(const ref wset_t words, input bit active, input string when);
+  bit [31:0] value;
+  int        bad;
+  bad = 0;
+  for (int n = 0; n < SET_WORDS; n++) begin
+    reg_read(set_word_addr(n, active), value);
+    if (value != words[n]) begin
+      if (bad < 10)
+        fail($sformatf("%s (%04h) reads %08h %s, expected %08h", set_word_name(n, active),
+                       set_word_addr(n, active), value, when, words[n]));
+      bad++;
+    end
+  end
+  if (bad > 10) fail($sformatf("%0d words of the %s bank differ %s", bad, active ? "active" : "shadow", when));
+endtask
+
+task automatic wset_load(const ref wset_t words);
+  for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), words[n]);
+  model_set(words);
+endtask
+
+task automatic wset_crc_check(const ref wset_t shadow, const ref wset_t active, input string when);
+  reg_check(A_SH_W_CRC, wset_crc(shadow), {"SH_W_CRC ", when});
+  reg_check(A_ACT_W_CRC, wset_crc(active), {"ACT_W_CRC ", when});
+endtask
+
+// A shadow write that the lock or a pending swap refuses, with its word read
+// back
+task automatic wset_refused(input int n, input bit [31:0] old_value, input bit [3:0] strb, input string when);
+  reg_write(set_word_addr(n) | addr_t'($urandom_range(3)), ~old_value, 1'b1, strb);
+  reg_check(set_word_addr(n), old_value, {set_word_name(n), " after a write refused ", when});
+endtask
+
+// Word indices of every window: both ends and a few inside
+function automatic void wset_sample_words(output int words[$]);
+  words = '{0, 1, 15, 16, 255, 256, 510, 511, IDX_W2, IDX_W2 + 1, IDX_W2 + 63, IDX_W2 + 64, IDX_SHIFT - 1};
+  for (int i = 0; i < 4; i++) words.push_back($urandom_range(IDX_W2 - 1));
+  for (int i = 0; i < 2; i++) words.push_back(IDX_W2 + $urandom_range(W2_WORDS - 1));
+  for (int n = IDX_SHIFT; n <= IDX_SET_ID; n++) words.push_back(n);
+endfunction
+
+// ----------------------------------------------------------------------------
+// probe_wset_strobes
+// ----------------------------------------------------------------------------
+// Every pstrb pattern on words of SH_W1, SH_W2, every SH_W_SHIFT word and
+// SH_W_SET_ID. Each write merges the strobed bytes, the unused bits of
+// SH_W_SHIFT[10] and SH_W_SET_ID read 0, and the active bank does not move
+// (interface specification, sections 12.1 and 12.5). The written set is then
+// swapped in and coded, and both windows read back whole.
+task automatic test_probe_wset_strobes();
+  wset_t     shadow;
+  wset_t     active;
+  int        words[$];
+  bit [31:0] data;
+  bit [3:0]  strb;
+  frame_c    f;
+
+  max_cycles = 300_000;
+  wset_crc_self_check();
+  reset_dut();
+  default_set(shadow);
+  default_set(active);
+  wset_bank_compare(shadow, 1'b0, "after reset");
+  wset_bank_compare(active, 1'b1, "after reset");
+  wait_cycles(1400);
+  wset_crc_check(shadow, active, "after reset");
+
+  wset_sample_words(words);
+  foreach (words[i]) begin
+    int n;
+    n = words[i];
+    for (int s = 0; s < 16; s++) begin
+      strb = 4'(s);
+      data = $urandom();
+      reg_write(set_word_addr(n) | addr_t'($urandom_range(3)), data, 1'b0, strb);
+      shadow[n] = wset_merge(n, shadow[n], data, strb);
+      reg_check(set_word_addr(n), shadow[n],
+                $sformatf("%s after %08h with strobes %04b", set_word_name(n), data, strb));
+    end
+    reg_check(set_word_addr(n, 1'b1), active[n], {set_word_name(n, 1'b1), " after shadow writes"});
+  end
+
+  // unused bits of the last shift word and of the set ID
+  for (int s = 1; s < 16; s++) begin
+    strb = 4'(s);
+    reg_write(set_word_addr(IDX_SHIFT + 10), 32'hFFFF_FFFF, 1'b0, strb);
+    shadow[IDX_SHIFT + 10] = wset_merge(IDX_SHIFT + 10, shadow[IDX_SHIFT + 10], 32'hFFFF_FFFF, strb);
+    reg_check(set_word_addr(IDX_SHIFT + 10), shadow[IDX_SHIFT + 10],
+              $sformatf("SH_W_SHIFT[10] after all ones with strobes %04b", strb));
+    reg_write(set_word_addr(IDX_SHIFT + 10), 32'hFFFF_FFF0, 1'b0, strb);
+    shadow[IDX_SHIFT + 10] = wset_merge(IDX_SHIFT + 10, shadow[IDX_SHIFT + 10], 32'hFFFF_FFF0, strb);
+    reg_check(set_word_addr(IDX_SHIFT + 10), shadow[IDX_SHIFT + 10],
+              $sformatf("SH_W_SHIFT[10] after 0xFFFF_FFF0 with strobes %04b", strb));
+    reg_write(A_SH_W_SET_ID, 32'hFFFF_FF00 | 32'(s), 1'b0, strb);
+    shadow[IDX_SET_ID] = wset_merge(IDX_SET_ID, shadow[IDX_SET_ID], 32'hFFFF_FF00 | 32'(s), strb);
+    reg_check(A_SH_W_SET_ID, shadow[IDX_SET_ID], $sformatf("SH_W_SET_ID with strobes %04b", strb));
+  end
+  reg_write(set_word_addr(IDX_SHIFT + 10), 32'hA5A5_A5A7);
+  shadow[IDX_SHIFT + 10] = 32'h7;
+  reg_write(A_SH_W_SET_ID, 32'h1234_5673);
+  shadow[IDX_SET_ID] = 32'h73;
+
+  wset_bank_compare(shadow, 1'b0, "after the strobe walk");
+  wset_bank_compare(active, 1'b1, "after the strobe walk");
+  wait_cycles(1400);
+  wset_crc_check(shadow, active, "1,400 cycles after the strobe walk");
+
+  // swapped in and coded
+  model_set(shadow);
+  set_roi(32, 32);
+  f = workload_frame(PM_WL_BEAMLINE, 0, 32, 32);
+  u_source.send_frame(f);
+  send_workload(PM_WL_BEAMLINE, 1, 1, 32, 32);
+  drain(2);
+  wset_bank_compare(shadow, 1'b1, "after the swap");
+  wset_bank_compare(active, 1'b0, "after the swap");
+  wset_crc_check(active, shadow, "after the swap");
+  reg_check(A_STATUS, 32'h1, "STATUS after the swap", 32'h3F);
+  report_stats();
+  check_clean_run(2);
+  for (int n = 0; n < 2; n++) check_value($sformatf("weight-set ID of frame %0d", n), wset_frame_id(n), 8'h73);
+  error_counters_zero();
+  log_count_check(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_unmapped
+// ----------------------------------------------------------------------------
+// Writes of every strobe pattern to the active windows and the CRC words
+// return pslverr, and every word of every gap of the 8 KB map returns
+// pslverr on read and write and reads 0 (section 12.1). Neither bank, no
+// CRC and no listed register moves.
+typedef struct {
+  addr_t first;
+  addr_t last;
+} wset_gap_t;
+
+task automatic test_probe_wset_unmapped();
+  wset_t       shadow;
+  wset_t       active;
+  reg_desc_t   table_rows[$];
+  wset_gap_t   gaps[$];
+  bit [31:0]   value;
+  bit          err;
+  int          bad;
+  int          tried;
+
+  max_cycles = 300_000;
+  reset_dut();
+  default_set(active);
+  wset_random(8'hC3, shadow);
+  wset_load(shadow);
+  register_table(LATENT, RAD_HARD, table_rows);
+
+  // active windows and the CRC words, every strobe pattern
+  bad = 0;
+  for (int n = 0; n < SET_WORDS; n++) begin
+    bit [3:0] strb;
+    strb = 4'(n % 16);
+    u_apb.write(set_word_addr(n, 1'b1) | addr_t'($urandom_range(3)), shadow[n] ^ 32'h5A5A_5A5A, err, strb);
+    if (!err) begin
+      if (bad < 10) fail($sformatf("write of %s with strobes %04b returned no pslverr", set_word_name(n, 1'b1), strb));
+      bad++;
+    end
+  end
+  for (int s = 0; s < 16; s++) begin
+    reg_write(A_SH_W_CRC, 32'hFFFF_FFFF, 1'b1, 4'(s));
+    reg_write(A_ACT_W_CRC, 32'hFFFF_FFFF, 1'b1, 4'(s));
+    reg_write(A_ACT_W1, 32'h0, 1'b1, 4'(s));
+    reg_write(A_ACT_W2 + addr_t'(4 * 127), 32'h0, 1'b1, 4'(s));
+    reg_write(A_ACT_W_SHIFT + addr_t'(40), 32'hFFFF_FFFF, 1'b1, 4'(s));
+    reg_write(A_ACT_W_SET_ID, 32'hFFFF_FFFF, 1'b1, 4'(s));
+  end
+  wset_bank_compare(shadow, 1'b0, "after writes to the active windows");
+  wset_bank_compare(active, 1'b1, "after writes to the active windows");
+  wait_cycles(1400);
+  wset_crc_check(shadow, active, "after writes to the active windows");
+
+  // every gap of the map
+  gaps = '{'{13'h0024, 13'h003C}, '{13'h0058, 13'h005C}, '{13'h0078, 13'h00FC},
+           '{13'h0134, 13'h013C}, '{13'h0174, 13'h017C}, '{13'h0188, 13'h01FC},
+           '{13'h027C, 13'h027C}, '{13'h0284, 13'h02FC}, '{13'h0388, 13'h07FC},
+           '{13'h1C00, 13'h1FFC}};
+  bad   = 0;
+  tried = 0;
+  foreach (gaps[g]) begin
+    for (int a = int'(gaps[g].first); a <= int'(gaps[g].last); a += 4) begin
+      addr_t addr;
+      addr = addr_t'(a);
+      if (is_mapped(addr)) fail($sformatf("gap word %04h is in the testbench's map", addr));
+      u_apb.read(addr | addr_t'($urandom_range(3)), value, err);
+      if (!err || value != 32'h0) begin
+        if (bad < 10) fail($sformatf("read of unmapped %04h: pslverr %0b, data %08h", addr, err, value));
+        bad++;
+      end
+      u_apb.write(addr | addr_t'($urandom_range(3)), $urandom(), err, 4'($urandom_range(1, 15)));
+      if (!err) begin
+        if (bad < 10) fail($sformatf("write of unmapped %04h returned no pslverr", addr));
+        bad++;
+      end
+      tried++;
+      if (a == int'(gaps[g].first) || a == int'(gaps[g].last)) begin
+        for (int s = 0; s < 16; s++) begin
+          u_apb.write(addr, 32'hFFFF_FFFF, err, 4'(s));
+          if (!err) begin
+            if (bad < 10) fail($sformatf("write of unmapped %04h with strobes %04b returned no pslverr", addr, 4'(s)));
+            bad++;
+          end
+        end
+      end
+    end
+  end
+  $display("gaps: %0d unmapped words tried, %0d faults", tried, bad);
+  foreach (table_rows[i]) begin
+    if (table_rows[i].addr == A_STATUS) continue;
+    if (table_rows[i].addr >= A_SH_W_SHIFT && table_rows[i].addr <= A_ACT_W_SET_ID) continue;
+    reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after writes to the gaps"});
+  end
+  reg_check(A_STATUS, 32'h0, "STATUS after writes to the gaps");
+  wset_bank_compare(shadow, 1'b0, "after writes to the gaps");
+  wset_bank_compare(active, 1'b1, "after writes to the gaps");
+  wait_cycles(1400);
+  wset_crc_check(shadow, active, "after writes to the gaps");
+  error_counters_zero();
+  log_count_check(0);
+  reg_check(A_IRQ_STATUS, 32'h0, "IRQ_STATUS after the probe");
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_crc
+// ----------------------------------------------------------------------------
+// SH_W_CRC against a CRC-32 computed here from section 12.5, and the time
+// from a shadow write to the first read of the new CRC, which must be at
+// most 1,400 cycles (section 12.5). Writes land at random delays so that
+// they meet every phase of the CRC pass. A value that is neither the old
+// nor the new CRC is counted and reported. After a swap both CRC registers
+// must name the swapped sets within 1,400 cycles.
+task automatic wset_crc_wait(const ref wset_t words, input bit [31:0] old_crc, input longint write_edge,
+                             output longint latency, output int others);
+  bit [31:0] expected;
+  bit [31:0] value;
+  expected = wset_crc(words);
+  others   = 0;
+  latency  = -1;
+  while (cycle - write_edge < 1600) begin
+    reg_read(A_SH_W_CRC, value);
+    if (value == expected) begin
+      latency = u_apb.done_cycle - write_edge;
+      break;
+    end
+    if (value != old_crc) others++;
+  end
+endtask
+
+task automatic test_probe_wset_crc();
+  wset_t     shadow;
+  wset_t     active;
+  wset_t     next_set;
+  bit [31:0] value;
+  bit [31:0] old_crc;
+  longint    write_edge;
+  longint    latency;
+  longint    worst;
+  longint    header_edge;
+  int        others;
+  int        others_total;
+  int        late;
+  int        first_crc_ok;
+  frame_c    f;
+
+  max_cycles = 400_000;
+  wset_crc_self_check();
+  reset_dut();
+  default_set(shadow);
+  default_set(active);
+
+  // first access after reset: the specification gives no reset value
+  reg_read(A_SH_W_CRC, value);
+  first_crc_ok = (value == wset_crc(shadow));
+  $display("SH_W_CRC at the first access after reset: %08h, default set %08h", value, wset_crc(shadow));
+  wait_cycles(1400);
+  wset_crc_check(shadow, active, "1,400 cycles after reset");
+  check_value("default set CRC of the testbench package against this test's", set_crc(shadow), wset_crc(shadow));
+
+  // single writes at random phases
+  worst        = 0;
+  others_total = 0;
+  late         = 0;
+  for (int trial = 0; trial < 48; trial++) begin
+    int        n;
+    bit [31:0] data;
+    wait_cycles($urandom_range(1500));
+    n = (trial < 3) ? ((trial == 0) ? 0 : (trial == 1) ? IDX_SET_ID : IDX_SHIFT + 10)
+                    : $urandom_range(SET_WORDS - 1);
+    old_crc = wset_crc(shadow);
+    data    = $urandom();
+    if (wset_merge(n, shadow[n], data, 4'hF) == shadow[n]) data = ~data;
+    reg_write(set_word_addr(n), data);
+    write_edge = u_apb.done_cycle;
+    shadow[n]  = wset_merge(n, shadow[n], data, 4'hF);
+    wset_crc_wait(shadow, old_crc, write_edge, latency, others);
+    others_total += others;
+    if (latency < 0 || latency > 1400) begin
+      late++;
+      if (late <= 5)
+        fail($sformatf("SH_W_CRC shows the CRC after a write of %s at cycle %0d only %s",
+                       set_word_name(n), write_edge,
+                       (latency < 0) ? "after more than 1,600 cycles" : $sformatf("after %0d cycles", latency)));
+    end
+    if (latency > worst) worst = latency;
+    reg_check(A_SH_W_CRC, wset_crc(shadow), $sformatf("SH_W_CRC after the write of %s", set_word_name(n)));
+  end
+  $display("single writes: longest time to the new CRC %0d cycles, %0d late, %0d reads of other values",
+           worst, late, others_total);
+
+  // a burst of every word, timed from its last write
+  wset_random(8'h3C, next_set);
+  old_crc = wset_crc(shadow);
+  for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), next_set[n]);
+  write_edge = u_apb.done_cycle;
+  shadow     = next_set;
+  wset_crc_wait(shadow, old_crc, write_edge, latency, others);
+  $display("burst of 652 words: new CRC after %0d cycles, %0d reads of other values", latency, others);
+  if (latency < 0 || latency > 1400)
+    fail($sformatf("SH_W_CRC shows the CRC after a burst ending at cycle %0d only after %0d cycles",
+                   write_edge, latency));
+  reg_check(A_ACT_W_CRC, wset_crc(active), "ACT_W_CRC after the shadow writes");
+
+  // the swap: both registers name the other set within 1,400 cycles
+  model_set(shadow);
+  set_roi(16, 16);
+  f = workload_frame(PM_WL_BEAMLINE, 0, 16, 16);
+  header_edge = -1;
+  fork
+    u_source.send_frame(f);
+    begin
+      longint base;
+      bit     sh_done;
+      bit     act_done;
+      base     = headers_accepted;
+      sh_done  = 1'b0;
+      act_done = 1'b0;
+      wait (headers_accepted > base);
+      header_edge = cycle;
+      while ((!sh_done || !act_done) && cycle - header_edge < 1600) begin
+        if (!act_done) begin
+          reg_read(A_ACT_W_CRC, value);
+          if (value == wset_crc(shadow)) begin
+            act_done = 1'b1;
+            $display("ACT_W_CRC names the swapped-in set %0d cycles after the header", u_apb.done_cycle - header_edge);
+            check(u_apb.done_cycle - header_edge <= 1400, "ACT_W_CRC late after the swap");
+          end
+        end
+        if (!sh_done) begin
+          reg_read(A_SH_W_CRC, value);
+          if (value == wset_crc(active)) begin
+            sh_done = 1'b1;
+            $display("SH_W_CRC names the swapped-out set %0d cycles after the header", u_apb.done_cycle - header_edge);
+            check(u_apb.done_cycle - header_edge <= 1400, "SH_W_CRC late after the swap");
+          end
+        end
+      end
+      check(sh_done && act_done, "the CRC registers did not follow the swap within 1,600 cycles");
+    end
+  join
+  drain(1);
+  wset_crc_check(active, shadow, "after the swap");
+  report_stats();
+  check_clean_run(1);
+  check_value("weight-set ID of frame 0", wset_frame_id(0), 8'h3C);
+  error_counters_zero();
+  if (!first_crc_ok) $display("note: SH_W_CRC did not hold the default set's CRC at the first access after reset");
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_lock
+// ----------------------------------------------------------------------------
+// Frames are held in the block by the link alone. With four frames on the
+// active bank a swap is requested, and once the waiting header takes it the
+// link is held again, so the swapped-out bank keeps frames in flight. Its
+// weight writes are refused in every window while its count is not zero,
+// shadow configuration writes are taken, and as the frames drain each write
+// is refused exactly while BANK_COUNT shows the bank in use (sections 12.1
+// and 12.5).
+task automatic test_probe_wset_lock();
+  wset_t     set_default;
+  wset_t     set_new;
+  int        words[$];
+  bit [31:0] value;
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit        err;
+  bit        stop;
+  int        still;
+  int        polls;
+  int        refused;
+  longint    headers_before;
+  longint    swap_header;
+  int        held;
+
+  max_cycles = 400_000;
+  setup(8, 8);
+  default_set(set_default);
+  wset_random(8'h5A, set_new);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 8));
+  drain(1);
+  reg_check(A_STATUS, 32'h1, "STATUS after the ROI swap", 32'h3F);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after frame 0");
+
+  // bank 0 is the shadow bank and free
+  wset_load(set_new);
+
+  // four frames on bank 1 behind the held link
+  u_sink.mode = READY_HOLD;
+  stop        = 1'b0;
+  fork
+    for (int n = 1; n < 200 && !stop; n++) u_source.send_frame(workload_frame(PM_WL_NOISE, n, 8, 8));
+  join_none
+  still = 0;
+  polls = 0;
+  while (still < 200 && polls < 20_000) begin
+    longint seen;
+    seen = headers_accepted;
+    reg_read(A_BANK_COUNT, value);
+    polls++;
+    if (headers_accepted == seen && s_axis_tvalid === 1'b1 && s_axis_tuser === 2'd1 && s_axis_tready === 1'b0)
+      still++;
+    else still = 0;
+  end
+  stop = 1'b1;
+  check(still >= 200, "no header waited behind the held link");
+  reg_check(A_BANK_COUNT, 32'h0000_0400, "BANK_COUNT with four frames on bank 1");
+  reg_write(set_word_addr(7), set_new[7] ^ 32'h0101_0101);
+  reg_check(set_word_addr(7), set_new[7] ^ 32'h0101_0101, "SH_W1[7] written while bank 1 holds four frames");
+  reg_write(set_word_addr(7), set_new[7]);
+
+  // swap pending: every shadow write refused
+  reg_write(A_COMMAND, 32'h2);
+  reg_check(A_STATUS, 32'h9, "STATUS with the swap pending", 32'h3F);
+  wset_sample_words(words);
+  foreach (words[i]) wset_refused(words[i], set_new[words[i]], 4'($urandom_range(15)), "with the swap pending");
+  for (int s = 0; s < 16; s++) wset_refused(IDX_SET_ID, set_new[IDX_SET_ID], 4'(s), "with the swap pending");
+  reg_write(A_SH_RC_T7, 32'h0000_07CF, 1'b1);
+  reg_write(A_SH_CODING, 32'h0000_0002, 1'b1);
+  reg_check(A_SH_RC_T7, 32'h0000_07D0, "SH_RC_T7 after a write refused with the swap pending");
+  reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending");
+
+  // the waiting header takes the swap, then the link is held again
+  headers_before = headers_accepted;
+  u_sink.mode    = READY_ALWAYS;
+  wait (headers_accepted > headers_before);
+  u_sink.mode = READY_HOLD;
+  swap_header = headers_accepted - 1;
+  next_cycle();
+  reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP once a header took the swap");
+  reg_check(A_STATUS, 32'h0, "STATUS once a header took the swap, frame-open bit aside", 32'h3D);
+  reg_read(A_BANK_COUNT, value);
+  $display("BANK_COUNT %08h after the swap with the link held again, header %0d took it", value, swap_header);
+  check(value[3:0] == 4'd1, $sformatf("BANK_COUNT %08h: bank 0 does not hold the swapping frame alone", value));
+  held = int'(value[11:8]);
+  check(held > 0, $sformatf("BANK_COUNT %08h: no frame holds bank 1, so the lock is not probed", value));
+
+  // bank 1 is the shadow bank and locked
+  foreach (words[i]) begin
+    for (int s = 0; s < 16; s += 5) wset_refused(words[i], set_default[words[i]], 4'(s), "while bank 1 holds frames");
+  end
+  for (int s = 1; s < 16; s++) wset_refused(IDX_SHIFT + 10, set_default[IDX_SHIFT + 10], 4'(s), "while bank 1 holds frames");
+  reg_write(A_SH_RC_T7, 32'h0000_07CF);
+  reg_check(A_SH_RC_T7, 32'h0000_07CF, "SH_RC_T7 written while bank 1 holds frames");
+  reg_write(A_SH_RC_T7, 32'h0000_07D0);
+  wset_bank_compare(set_default, 1'b0, "after writes refused by the lock");
+  wset_bank_compare(set_new, 1'b1, "after writes refused by the lock");
+  wait_cycles(1400);
+  wset_crc_check(set_default, set_new, "after writes refused by the lock");
+  reg_read(A_BANK_COUNT, value);
+  check(value[11:8] != 0, $sformatf("BANK_COUNT %08h: bank 1 freed with the link held", value));
+
+  // release: a write is refused only while the count read before it is not
+  // zero, and a write taken leaves a zero count behind it
+  u_sink.mode = READY_ALWAYS;
+  refused = 0;
+  polls   = 0;
+  reg_read(A_BANK_COUNT, count_before);
+  do begin
+    u_apb.write(A_SH_W_SET_ID, 32'h0000_0077, err);
+    reg_read(A_BANK_COUNT, count_after);
+    if (err) begin
+      refused++;
+      if (count_before[11:8] == 0)
+        fail($sformatf("SH_W_SET_ID write refused at cycle %0d with BANK_COUNT %08h before it", cycle, count_before));
+      if (count_after[11:8] > count_before[11:8])
+        fail($sformatf("BANK_COUNT of the shadow bank rose from %08h to %08h", count_before, count_after));
+    end else if (count_after[11:8] != 0) begin
+      fail($sformatf("SH_W_SET_ID write taken at cycle %0d with BANK_COUNT %08h after it", cycle, count_after));
+    end
+    count_before = count_after;
+    polls++;
+  end while (err && polls < 20_000);
+  $display("lock: %0d writes refused while the frames drained", refused);
+  check(!err, "the shadow bank stayed locked after the link was released");
+  reg_check(A_SH_W_SET_ID, 32'h77, "SH_W_SET_ID once bank 1 is free");
+  reg_write(A_SH_W_SET_ID, 32'h0);
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT of bank 1 once it is free", 32'h0000_0F00);
+
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(int'(headers_accepted));
+  report_stats();
+  check_clean_run(int'(headers_accepted));
+  for (int n = 0; n < int'(headers_accepted); n++) begin
+    int expected;
+    expected = (n < swap_header) ? 0 : 8'h5A;
+    check_value($sformatf("weight-set ID of frame %0d", n), wset_frame_id(n), expected);
+  end
+  reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
+  error_counters_zero();
+  log_count_check(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_swap_consecutive
+// ----------------------------------------------------------------------------
+// A swap is requested right after each header of back-to-back frames, so
+// every frame takes one and the banks alternate. The set IDs in the frame
+// headers follow, shadow writes are refused while each request is pending,
+// and both windows end as the last swap left them.
+task automatic test_probe_wset_swap_consecutive();
+  localparam int FRAMES = 8;
+  wset_t     set_default;
+  wset_t     set_a;
+  bit [31:0] value;
+  longint    seen;
+  int        most;
+  int        taken;
+
+  max_cycles = 300_000;
+  setup(16, 16);
+  default_set(set_default);
+  wset_random(8'hA1, set_a);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 16, 16));
+  drain(1);
+  wset_load(set_a);
+  reg_write(A_COMMAND, 32'h2);
+
+  fork
+    send_workload(PM_WL_BEAMLINE, 1, FRAMES - 1, 16, 16);
+  join_none
+  seen  = headers_accepted;
+  most  = 0;
+  taken = 0;
+  for (int n = 1; n < FRAMES; n++) begin
+    wait (headers_accepted > seen);
+    seen = headers_accepted;
+    next_cycle();
+    reg_read(A_COMMAND, value);
+    if (value[1]) fail($sformatf("COMMAND.SWAP reads 1 after frame %0d's header, which should have taken it", n));
+    else taken++;
+    if (n < FRAMES - 1) begin
+      reg_write(A_COMMAND, 32'h2);
+      reg_write(A_SH_W_SET_ID, 32'hEE, 1'b1);
+    end
+    reg_read(A_BANK_COUNT, value);
+    if (int'(value[3:0]) + int'(value[11:8]) > most) most = int'(value[3:0]) + int'(value[11:8]);
+    check(headers_accepted == seen, $sformatf("frame %0d's header came before the probe of frame %0d finished",
+                                              n + 1, n));
+  end
+  drain(FRAMES);
+  check_value("swaps taken by consecutive headers", taken, FRAMES - 1);
+  $display("consecutive swaps: at most %0d frames counted", most);
+  report_stats();
+  check_clean_run(FRAMES);
+  for (int n = 0; n < FRAMES; n++)
+    check_value($sformatf("weight-set ID of frame %0d", n), wset_frame_id(n), (n % 2 == 1) ? 8'hA1 : 0);
+  // frame 7 took the last swap, onto set A in bank 0
+  reg_check(A_STATUS, 32'h0, "STATUS after the last swap", 32'h3F);
+  wset_bank_compare(set_a, 1'b1, "after the last swap");
+  wset_bank_compare(set_default, 1'b0, "after the last swap");
+  wait_cycles(1400);
+  wset_crc_check(set_default, set_a, "after the last swap");
+  error_counters_zero();
+  log_count_check(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_reset_load
+// ----------------------------------------------------------------------------
+// rst_n falls in the middle of a shadow load, first between two transfers,
+// then while a write waits in its access phase. Both banks return to the
+// default set and their CRCs to its CRC. The write held through reset
+// completes at edge 4 (section 10.1), so its word alone holds the new
+// value. A set loaded after the reset is swapped in and coded.
+task automatic wset_reset_during_load(input bit in_transfer, input wset_t load, output int held_word,
+                                      output bit [31:0] held_value);
+  bit     err;
+  bit     stop;
+  bit     busy;
+  int     written;
+  int     reset_at;
+
+  reset_at  = $urandom_range(100, SET_WORDS - 100);
+  stop      = 1'b0;
+  busy      = 1'b0;
+  written   = 0;
+  held_word = -1;
+  fork
+    begin
+      for (int n = 0; n < SET_WORDS && !stop; n++) begin
+        busy = 1'b1;
+        u_apb.write(set_word_addr(n), load[n], err);
+        busy = 1'b0;
+        written = n + 1;
+      end
+    end
+  join_none
+  wait (written >= reset_at);
+  if (in_transfer) begin
+    // the setup phase of the next word has been driven; wait for its access
+    // phase and drop rst_n before pready can complete it
+    wait (psel === 1'b1 && penable === 1'b1);
+    #3000;
+    held_word  = written;
+    held_value = load[held_word];
+    rst_n = 1'b0;
+    stop  = 1'b1;
+    snapshot_enable = 1'b0;
+    snapshots_taken = 0;
+    header_beats.delete();
+    base_from_totals();
+    pm_init(int'(LATENT), int'(RAD_HARD));
+  end else begin
+    stop = 1'b1;
+    wait (!busy);
+    assert_reset();
+  end
+  u_sink.clear_stats();
+  repeat (6) @(posedge clk);
+  release_reset();
+  wait (!busy);
+  wait_cycles(4);
+  next_number = 0;
+  $display("reset during the load after %0d words, %s", written,
+           in_transfer ? $sformatf("SH word %0d held through it", held_word) : "between transfers");
+  if (in_transfer) check(!err, "the write held through reset returned pslverr");
+endtask
+
+task automatic test_probe_wset_reset_load();
+  wset_t     set_default;
+  wset_t     load;
+  wset_t     expected;
+  wset_t     set_c;
+  int        held_word;
+  bit [31:0] held_value;
+  frame_c    f;
+
+  max_cycles = 300_000;
+  reset_dut();
+  default_set(set_default);
+  for (int round = 0; round < 2; round++) begin
+    wset_random(8'h90 + round, load);
+    reg_write(A_SH_ROI, 32'h0010_0010);
+    wset_reset_during_load(round == 1, load, held_word, held_value);
+    expected = set_default;
+    if (held_word >= 0) expected[held_word] = held_value;
+    wset_bank_compare(expected, 1'b0, $sformatf("after reset %0d during a shadow load", round));
+    wset_bank_compare(set_default, 1'b1, $sformatf("after reset %0d during a shadow load", round));
+    reg_check(A_SH_ROI, 32'h0100_0100, "SH_ROI after the reset");
+    reg_check(A_STATUS, 32'h0, "STATUS after the reset");
+    reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the reset");
+    reg_check(A_COMMAND, 32'h0, "COMMAND after the reset");
+    wait_cycles(1400);
+    wset_crc_check(expected, set_default, $sformatf("1,400 cycles after reset %0d", round));
+  end
+
+  // a full load after the reset is swapped in and coded
+  wset_random(8'hC5, set_c);
+  wset_load(set_c);
+  flush_cycles = 64;
+  reg_write(A_FLUSH_TIMEOUT, 32'd64);
+  set_roi(16, 16);
+  f = workload_frame(PM_WL_BEAMLINE, 0, 16, 16);
+  u_source.send_frame(f);
+  drain(1);
+  wset_bank_compare(set_c, 1'b1, "after the load that followed the reset");
+  reg_check(A_ACT_W_CRC, wset_crc(set_c), "ACT_W_CRC of the set loaded after the reset");
+  report_stats();
+  check_clean_run(1);
+  check_value("weight-set ID of frame 0", wset_frame_id(0), 8'hC5);
+  error_counters_zero();
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_version
+// ----------------------------------------------------------------------------
+// VERSION reads version 2 with this build's RAD_HARD and LATENT bits and
+// nothing else, at every low address, and refuses writes (section 12.2).
+task automatic test_probe_wset_version();
+  bit [31:0] expected;
+  bit [31:0] value;
+  bit        err;
+
+  reset_dut();
+  expected = 32'h0002_0000 | (32'(RAD_HARD) << 1) | 32'(LATENT);
+  for (int low = 0; low < 4; low++) begin
+    u_apb.read(A_VERSION | addr_t'(low), value, err);
+    check(!err && value == expected,
+          $sformatf("VERSION at %04h: pslverr %0b, %08h, expected %08h", A_VERSION | addr_t'(low), err, value, expected));
+  end
+  for (int s = 0; s < 16; s++) reg_write(A_VERSION, 32'hFFFF_FFFF, 1'b1, 4'(s));
+  reg_check(A_VERSION, expected, "VERSION after refused writes");
+  reg_check(A_ID, 32'h5041_4145, "ID");
+  reg_check(A_SH_CODING, LATENT ? 32'h1 : 32'h0, "SH_CODING of this build");
+  reg_check(A_ACT_CODING, LATENT ? 32'h1 : 32'h0, "ACT_CODING of this build");
+  reg_check(A_STATUS, 32'h0, "STATUS of this build");
+  reg_check(A_COUNTER + addr_t'(4 * C_SLICE_PARITY), 32'h0, "SLICE_PARITY of this build");
+  if (LATENT && RAD_HARD) check_value("VERSION of the default build", expected, 32'h0002_0003);
+endtask
+
+// ----------------------------------------------------------------------------
+// Dispatch
+// ----------------------------------------------------------------------------
+task automatic run_tests_probe_wset(output bit found);
+  found = 1'b1;
+  case (base_name)
+    "probe_wset_strobes":          fork test_probe_wset_strobes(); join
+    "probe_wset_unmapped":         fork test_probe_wset_unmapped(); join
+    "probe_wset_crc":              fork test_probe_wset_crc(); join
+    "probe_wset_lock":             fork test_probe_wset_lock(); join
+    "probe_wset_swap_consecutive": fork test_probe_wset_swap_consecutive(); join
+    "probe_wset_reset_load":       fork test_probe_wset_reset_load(); join
+    "probe_wset_version":          fork test_probe_wset_version(); join
+    default:                       found = 1'b0;
+  endcase
+endtask
