@@ -838,6 +838,48 @@ probe_wset_version_lite_rh0.params      := LATENT=0 RAD_HARD=0
 probe_wset_version_lite_rh0.timeout     := 60
 probe_wset_version_lite_rh0.sims        := poppy
 
+TOP_TESTS                               += probe_wset_swap_edge
+probe_wset_swap_edge.timeout            := 120
+probe_wset_swap_edge.sims               := poppy
+
+TOP_TESTS                               += probe_wset_swap_edge_rh0
+probe_wset_swap_edge_rh0.params         := RAD_HARD=0
+probe_wset_swap_edge_rh0.timeout        := 120
+probe_wset_swap_edge_rh0.sims           := poppy
+
+TOP_TESTS                               += probe_wset_swap_edge_lite
+probe_wset_swap_edge_lite.params        := LATENT=0
+probe_wset_swap_edge_lite.timeout       := 120
+probe_wset_swap_edge_lite.sims          := poppy
+
+TOP_TESTS                               += probe_wset_crc_swap
+probe_wset_crc_swap.timeout             := 180
+probe_wset_crc_swap.sims                := poppy
+
+TOP_TESTS                               += probe_wset_crc_swap_rh0
+probe_wset_crc_swap_rh0.params          := RAD_HARD=0
+probe_wset_crc_swap_rh0.timeout         := 180
+probe_wset_crc_swap_rh0.sims            := poppy
+
+TOP_TESTS                               += probe_wset_crc_swap_lite
+probe_wset_crc_swap_lite.params         := LATENT=0
+probe_wset_crc_swap_lite.timeout        := 180
+probe_wset_crc_swap_lite.sims           := poppy
+
+TOP_TESTS                               += probe_wset_crc_both
+probe_wset_crc_both.timeout             := 180
+probe_wset_crc_both.sims                := poppy
+
+TOP_TESTS                               += probe_wset_crc_both_rh0
+probe_wset_crc_both_rh0.params          := RAD_HARD=0
+probe_wset_crc_both_rh0.timeout         := 180
+probe_wset_crc_both_rh0.sims            := poppy
+
+TOP_TESTS                               += probe_wset_crc_both_lite
+probe_wset_crc_both_lite.params         := LATENT=0
+probe_wset_crc_both_lite.timeout        := 180
+probe_wset_crc_both_lite.sims           := poppy
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

@@ -755,6 +755,343 @@ task automatic test_probe_wset_reset_load();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_wset_swap_edge
+// ----------------------------------------------------------------------------
+// Shadow writes timed against the header that takes a pending swap, from two
+// cycles before it to three after. Before the header the pending swap
+// refuses them (section 12.5). After it the new shadow bank, whose frames
+// have all ended, takes them, and the new active bank never moves. The
+// header's own cycle is not listed among the meeting requests of section
+// 12.6, so there either outcome is accepted but the active bank must still
+// not move. A read of ACT_W_SET_ID in the header's cycle is reported.
+task automatic wset_header_against_write(input frame_c f, input int offset, input bit write, input addr_t addr,
+                                         input bit [31:0] data, output bit err, output bit [31:0] rdata,
+                                         output longint apb_edge, output longint beat_edge);
+  fork
+    begin
+      if (offset > 0) wait_cycles(offset);
+      u_apb.transfer(write, addr, data, 4'hF, rdata, err);
+      apb_edge = u_apb.done_cycle;
+    end
+    begin
+      wait_cycles(1 + ((offset < 0) ? -offset : 0));
+      u_source.send_header(f);
+      beat_edge = u_source.last_accept_cycle;
+    end
+  join
+endtask
+
+task automatic test_probe_wset_swap_edge();
+  wset_t     sets[2];
+  wset_t     set_default;
+  bit [31:0] rdata;
+  bit        err;
+  longint    apb_edge;
+  longint    beat_edge;
+  int        active_bank;
+  int        trial;
+  int        frames;
+  frame_c    f;
+
+  max_cycles = 300_000;
+  setup(8, 8);
+  default_set(set_default);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 8));
+  drain(1);
+  frames      = 1;
+  active_bank = 1;
+  sets[1]     = set_default;
+  wset_random(8'h61, sets[0]);
+  wset_load(sets[0]);
+
+  trial = 0;
+  for (int offset = -2; offset <= 3; offset++) begin
+    for (int kind = 0; kind < 2; kind++) begin
+      int        n;
+      int        shadow_bank;
+      bit [31:0] marker;
+      wait_cycles(1400);
+      reg_write(A_COMMAND, 32'h2);
+      n      = (kind == 0) ? $urandom_range(SET_WORDS - 1) : IDX_SET_ID;
+      marker = ~sets[1 - active_bank][n] & wset_word_mask(n);
+      if (marker == sets[active_bank][n]) marker = marker ^ 32'h1;
+      f = workload_frame(PM_WL_BEAMLINE, frames, 8, 8);
+      wset_header_against_write(f, offset, 1'b1, set_word_addr(n), marker, err, rdata, apb_edge, beat_edge);
+      check_value($sformatf("trial %0d: write edge less header edge", trial), apb_edge - beat_edge, offset);
+      shadow_bank = active_bank;
+      active_bank = 1 - active_bank;
+      u_source.send_rows(f, 0, 7);
+      u_source.send_trailer(f);
+      frames++;
+      drain(frames);
+
+      // outcome
+      if (offset < 0) begin
+        if (!err) fail($sformatf("write of %s %0d cycles before the header that took the swap was not refused",
+                                 set_word_name(n), -offset));
+      end else if (offset > 0) begin
+        if (err) fail($sformatf("write of %s %0d cycles after the header that took the swap was refused",
+                                set_word_name(n), offset));
+      end else begin
+        $display("write of %s in the cycle of the header that took the swap: %s", set_word_name(n),
+                 err ? "refused" : "taken");
+      end
+      if (!err) begin
+        sets[shadow_bank][n] = marker;
+        model_set(sets[shadow_bank]);
+      end
+      reg_check(set_word_addr(n), sets[shadow_bank][n],
+                $sformatf("%s after a write %0d cycles from the swapping header", set_word_name(n), offset));
+      reg_check(set_word_addr(n, 1'b1), sets[active_bank][n],
+                $sformatf("%s after a shadow write %0d cycles from the swapping header", set_word_name(n, 1'b1), offset));
+      trial++;
+    end
+  end
+
+  // a read of the active set ID in the header's cycle
+  wait_cycles(1400);
+  reg_write(A_COMMAND, 32'h2);
+  f = workload_frame(PM_WL_BEAMLINE, frames, 8, 8);
+  wset_header_against_write(f, 0, 1'b0, A_ACT_W_SET_ID, 32'h0, err, rdata, apb_edge, beat_edge);
+  check_value("read edge less header edge", apb_edge - beat_edge, 0);
+  $display("ACT_W_SET_ID read in the cycle of the swapping header: %02h (old %02h, new %02h)", rdata,
+           sets[active_bank][IDX_SET_ID], sets[1 - active_bank][IDX_SET_ID]);
+  check(rdata == sets[active_bank][IDX_SET_ID] || rdata == sets[1 - active_bank][IDX_SET_ID],
+        $sformatf("ACT_W_SET_ID read %08h in the cycle of the swapping header", rdata));
+  active_bank = 1 - active_bank;
+  u_source.send_rows(f, 0, 7);
+  u_source.send_trailer(f);
+  frames++;
+  drain(frames);
+
+  wset_bank_compare(sets[active_bank], 1'b1, "at the end");
+  wset_bank_compare(sets[1 - active_bank], 1'b0, "at the end");
+  wait_cycles(1400);
+  wset_crc_check(sets[1 - active_bank], sets[active_bank], "at the end");
+  reg_check(A_STATUS, 32'(active_bank), "STATUS at the end", 32'h3F);
+  report_stats();
+  check_clean_run(frames);
+  error_counters_zero();
+  log_count_check(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_crc_swap
+// ----------------------------------------------------------------------------
+// A shadow word is written, the swap requested and the header sent k cycles
+// after the write, so that the swap meets the CRC pass of the written set at
+// many phases. From 1,400 cycles after the write, ACT_W_CRC must hold the
+// CRC of the written set and SH_W_CRC that of the set swapped out (section
+// 12.5). The time to each is reported, with every other value read.
+task automatic test_probe_wset_crc_swap();
+  wset_t     sets[2];
+  wset_t     set_default;
+  bit [31:0] value;
+  longint    write_edge;
+  longint    act_time;
+  longint    sh_time;
+  longint    act_worst;
+  longint    sh_worst;
+  int        others;
+  int        active_bank;
+  int        frames;
+  int        delays[$] = '{8, 40, 120, 300, 500, 600, 640, 650, 652, 654, 656, 660, 700, 900, 1300};
+  frame_c    f;
+
+  max_cycles = 400_000;
+  setup(8, 8);
+  default_set(set_default);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 8));
+  drain(1);
+  frames      = 1;
+  active_bank = 1;
+  sets[1]     = set_default;
+  wset_random(8'h6F, sets[0]);
+  wset_load(sets[0]);
+  act_worst   = 0;
+  sh_worst    = 0;
+  others      = 0;
+
+  foreach (delays[i]) begin
+    int        n;
+    int        shadow_bank;
+    bit [31:0] act_expected;
+    bit [31:0] sh_expected;
+    bit [31:0] sh_before;
+    longint    header_edge;
+    shadow_bank = 1 - active_bank;
+    wait_cycles(1500);
+    sh_before = wset_crc(sets[shadow_bank]);
+    n = $urandom_range(SET_WORDS - 2);
+    sets[shadow_bank][n] = (sets[shadow_bank][n] ^ $urandom_range(1, 255)) & wset_word_mask(n);
+    sets[shadow_bank][IDX_SET_ID] = 32'(8'h70 + i);
+    reg_write(set_word_addr(n), sets[shadow_bank][n]);
+    reg_write(A_SH_W_SET_ID, sets[shadow_bank][IDX_SET_ID]);
+    write_edge = u_apb.done_cycle;
+    model_set(sets[shadow_bank]);
+    reg_write(A_COMMAND, 32'h2);
+    act_expected = wset_crc(sets[shadow_bank]);
+    sh_expected  = wset_crc(sets[active_bank]);
+    f = workload_frame(PM_WL_BEAMLINE, frames, 8, 8);
+    header_edge = -1;
+    fork
+      begin
+        if (cycle < write_edge + delays[i]) wait_cycles(int'(write_edge + delays[i] - cycle));
+        u_source.send_header(f);
+        header_edge = u_source.last_accept_cycle;
+        u_source.send_rows(f, 0, 7);
+        u_source.send_trailer(f);
+      end
+      begin
+        act_time = -1;
+        sh_time  = -1;
+        while (cycle < write_edge + 1600) begin
+          // ACT_W_CRC: the set that was active, then the written set
+          reg_read(A_ACT_W_CRC, value);
+          if (value == act_expected) begin
+            if (act_time < 0) act_time = u_apb.done_cycle - write_edge;
+          end else begin
+            if (act_time >= 0 || u_apb.done_cycle - write_edge > 1400)
+              fail($sformatf("header %0d cycles after the write: ACT_W_CRC reads %08h %0d cycles after the write, expected %08h",
+                             delays[i], value, u_apb.done_cycle - write_edge, act_expected));
+            if (value != sh_expected && value != sh_before) others++;
+          end
+          // SH_W_CRC: the set before the write, the written set until the
+          // swap, then the set swapped out
+          reg_read(A_SH_W_CRC, value);
+          if (value == sh_expected && header_edge >= 0) begin
+            if (sh_time < 0) sh_time = u_apb.done_cycle - write_edge;
+          end else begin
+            if (sh_time >= 0 || u_apb.done_cycle - write_edge > 1400)
+              fail($sformatf("header %0d cycles after the write: SH_W_CRC reads %08h %0d cycles after the write, expected %08h",
+                             delays[i], value, u_apb.done_cycle - write_edge, sh_expected));
+            if (value != sh_before && value != act_expected) others++;
+          end
+        end
+      end
+    join
+    $display("header %0d cycles after the write (at %0d): ACT_W_CRC new after %0d cycles, SH_W_CRC after %0d",
+             delays[i], header_edge - write_edge, act_time, sh_time);
+    if (act_time > act_worst) act_worst = act_time;
+    if (sh_time > sh_worst) sh_worst = sh_time;
+    active_bank = shadow_bank;
+    frames++;
+    drain(frames);
+    reg_check(A_STATUS, 32'(active_bank), "STATUS after the swap", 32'h3F);
+  end
+  $display("CRC after swaps: longest %0d cycles for ACT_W_CRC, %0d for SH_W_CRC, %0d reads of values of neither set",
+           act_worst, sh_worst, others);
+  report_stats();
+  check_clean_run(frames);
+  for (int n = 1; n < frames; n++) check_value($sformatf("weight-set ID of frame %0d", n), wset_frame_id(n), 8'h70 + n - 1);
+  error_counters_zero();
+  log_count_check(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// probe_wset_crc_both
+// ----------------------------------------------------------------------------
+// The written set is swapped in k cycles after its write, and the set
+// swapped out is then written every 250 cycles. Both sets have their own
+// last write, so ACT_W_CRC must hold the CRC of the active set from 1,400
+// cycles after its write whatever the shadow writes do, and SH_W_CRC that
+// of the shadow set 1,400 cycles after the last of them (section 12.5).
+task automatic test_probe_wset_crc_both();
+  wset_t     sets[2];
+  bit [31:0] value;
+  int        active_bank;
+  int        frames;
+  int        late_reads;
+  int        delays[$] = '{8, 300, 640, 700, 1000};
+  frame_c    f;
+
+  max_cycles = 400_000;
+  setup(8, 8);
+  default_set(sets[1]);
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 8, 8));
+  drain(1);
+  frames      = 1;
+  active_bank = 1;
+  wset_random(8'h40, sets[0]);
+  wset_load(sets[0]);
+  late_reads  = 0;
+
+  foreach (delays[i]) begin
+    int        n;
+    int        shadow_bank;
+    longint    write_edge;
+    longint    header_edge;
+    longint    last_shadow_write;
+    longint    next_write;
+    longint    active_time;
+    bit [31:0] active_crc;
+    shadow_bank = 1 - active_bank;
+    wait_cycles(1500);
+    n = $urandom_range(SET_WORDS - 2);
+    sets[shadow_bank][n] = (sets[shadow_bank][n] ^ $urandom_range(1, 255)) & wset_word_mask(n);
+    sets[shadow_bank][IDX_SET_ID] = 32'(8'h40 + i + 1);
+    reg_write(set_word_addr(n), sets[shadow_bank][n]);
+    reg_write(A_SH_W_SET_ID, sets[shadow_bank][IDX_SET_ID]);
+    write_edge = u_apb.done_cycle;
+    model_set(sets[shadow_bank]);
+    reg_write(A_COMMAND, 32'h2);
+    active_crc = wset_crc(sets[shadow_bank]);
+    f = workload_frame(PM_WL_BEAMLINE, frames, 8, 8);
+    if (cycle < write_edge + delays[i]) wait_cycles(int'(write_edge + delays[i] - cycle));
+    u_source.send_header(f);
+    header_edge = u_source.last_accept_cycle;
+    fork
+      begin
+        u_source.send_rows(f, 0, 7);
+        u_source.send_trailer(f);
+      end
+    join_none
+    active_bank = shadow_bank;
+    shadow_bank = 1 - active_bank;
+
+    // shadow writes every 250 cycles, ACT_W_CRC read in between
+    next_write        = cycle + 10;
+    last_shadow_write = -1;
+    active_time       = -1;
+    while (cycle < header_edge + 1700) begin
+      if (cycle >= next_write && cycle < header_edge + 1300) begin
+        int m;
+        m = $urandom_range(IDX_SET_ID - 1);
+        sets[shadow_bank][m] = (sets[shadow_bank][m] ^ $urandom_range(1, 255)) & wset_word_mask(m);
+        reg_write(set_word_addr(m), sets[shadow_bank][m]);
+        last_shadow_write = u_apb.done_cycle;
+        next_write = cycle + 250;
+      end else begin
+        reg_read(A_ACT_W_CRC, value);
+        if (value == active_crc) begin
+          if (active_time < 0) active_time = u_apb.done_cycle - write_edge;
+        end else if (u_apb.done_cycle - write_edge > 1400 || active_time >= 0) begin
+          late_reads++;
+          if (late_reads <= 5)
+            fail($sformatf("header %0d cycles after the write: ACT_W_CRC reads %08h %0d cycles after the active set's last write, expected %08h",
+                           delays[i], value, u_apb.done_cycle - write_edge, active_crc));
+        end
+      end
+    end
+    $display("header %0d cycles after the write: ACT_W_CRC new after %0d cycles with shadow writes every 250 cycles",
+             delays[i], active_time);
+    frames++;
+    drain(frames);
+    model_set(sets[shadow_bank]);
+    if (cycle < last_shadow_write + 1400) wait_cycles(int'(last_shadow_write + 1400 - cycle));
+    wset_crc_check(sets[shadow_bank], sets[active_bank], "1,400 cycles after the last shadow write");
+  end
+  check_value("late reads of ACT_W_CRC", late_reads, 0);
+  wset_bank_compare(sets[active_bank], 1'b1, "at the end");
+  wset_bank_compare(sets[1 - active_bank], 1'b0, "at the end");
+  report_stats();
+  check_clean_run(frames);
+  for (int n = 1; n < frames; n++) check_value($sformatf("weight-set ID of frame %0d", n), wset_frame_id(n), 8'h40 + n);
+  error_counters_zero();
+  log_count_check(0);
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_wset_version
 // ----------------------------------------------------------------------------
 // VERSION reads version 2 with this build's RAD_HARD and LATENT bits and
@@ -794,6 +1131,9 @@ task automatic run_tests_probe_wset(output bit found);
     "probe_wset_swap_consecutive": fork test_probe_wset_swap_consecutive(); join
     "probe_wset_reset_load":       fork test_probe_wset_reset_load(); join
     "probe_wset_version":          fork test_probe_wset_version(); join
+    "probe_wset_swap_edge":        fork test_probe_wset_swap_edge(); join
+    "probe_wset_crc_swap":         fork test_probe_wset_crc_swap(); join
+    "probe_wset_crc_both":         fork test_probe_wset_crc_both(); join
     default:                       found = 1'b0;
   endcase
 endtask
