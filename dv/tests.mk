@@ -880,6 +880,15 @@ probe_wset_crc_both_lite.params         := LATENT=0
 probe_wset_crc_both_lite.timeout        := 180
 probe_wset_crc_both_lite.sims           := poppy
 
+TOP_TESTS                               += probe_wset_crc_race
+probe_wset_crc_race.timeout             := 180
+probe_wset_crc_race.sims                := poppy
+
+TOP_TESTS                               += probe_wset_crc_race_rh0
+probe_wset_crc_race_rh0.params          := RAD_HARD=0
+probe_wset_crc_race_rh0.timeout         := 180
+probe_wset_crc_race_rh0.sims            := poppy
+
 # -----------------------------------------------------------------------------
 # Known failures
 # -----------------------------------------------------------------------------

@@ -70,7 +70,7 @@ task automatic wset_bank_compare(const ref wset_t words, input bit active, input
   int        bad;
   bad = 0;
   for (int n = 0; n < SET_WORDS; n++) begin
-    reg_read(set_word_addr(n, active), value);
+    reg_read(set_word_addr(n, active) | addr_t'($urandom_range(3)), value);
     if (value != words[n]) begin
       if (bad < 10)
         fail($sformatf("%s (%04h) reads %08h %s, expected %08h", set_word_name(n, active),
@@ -105,6 +105,38 @@ function automatic void wset_sample_words(output int words[$]);
   for (int i = 0; i < 2; i++) words.push_back(IDX_W2 + $urandom_range(W2_WORDS - 1));
   for (int n = IDX_SHIFT; n <= IDX_SET_ID; n++) words.push_back(n);
 endfunction
+
+// As the frames of the shadow bank drain, a weight write is refused only
+// while BANK_COUNT read before it shows the bank in use, and a write taken
+// leaves a count of zero behind it. Returns the writes refused.
+task automatic wset_lock_drain(input int shadow_bank, input int n, input bit [31:0] data, output int refused);
+  bit [31:0] count_before;
+  bit [31:0] count_after;
+  bit        err;
+  int        polls;
+  refused = 0;
+  polls   = 0;
+  reg_read(A_BANK_COUNT, count_before);
+  do begin
+    u_apb.write(set_word_addr(n), data, err);
+    reg_read(A_BANK_COUNT, count_after);
+    if (err) begin
+      refused++;
+      if (count_before[8*shadow_bank+:4] == 0)
+        fail($sformatf("%s write refused at cycle %0d with BANK_COUNT %08h before it", set_word_name(n), cycle,
+                       count_before));
+      if (count_after[8*shadow_bank+:4] > count_before[8*shadow_bank+:4])
+        fail($sformatf("BANK_COUNT of the shadow bank rose from %08h to %08h", count_before, count_after));
+    end else if (count_after[8*shadow_bank+:4] != 0) begin
+      fail($sformatf("%s write taken at cycle %0d with BANK_COUNT %08h after it", set_word_name(n), cycle,
+                     count_after));
+    end
+    count_before = count_after;
+    polls++;
+  end while (err && polls < 20_000);
+  check(!err, $sformatf("bank %0d stayed locked", shadow_bank));
+  reg_check(set_word_addr(n), data, {set_word_name(n), " once the shadow bank is free"});
+endtask
 
 // ----------------------------------------------------------------------------
 // probe_wset_strobes
@@ -162,6 +194,18 @@ task automatic test_probe_wset_strobes();
     shadow[IDX_SET_ID] = wset_merge(IDX_SET_ID, shadow[IDX_SET_ID], 32'hFFFF_FF00 | 32'(s), strb);
     reg_check(A_SH_W_SET_ID, shadow[IDX_SET_ID], $sformatf("SH_W_SET_ID with strobes %04b", strb));
   end
+  // every word of the set with two random patterns
+  for (int n = 0; n < SET_WORDS; n++) begin
+    for (int k = 0; k < 2; k++) begin
+      strb = 4'($urandom_range(15));
+      data = $urandom();
+      reg_write(set_word_addr(n) | addr_t'($urandom_range(3)), data, 1'b0, strb);
+      shadow[n] = wset_merge(n, shadow[n], data, strb);
+    end
+  end
+  wset_bank_compare(shadow, 1'b0, "after random strobes on every word");
+  wset_bank_compare(active, 1'b1, "after random strobes on every word");
+
   reg_write(set_word_addr(IDX_SHIFT + 10), 32'hA5A5_A5A7);
   shadow[IDX_SHIFT + 10] = 32'h7;
   reg_write(A_SH_W_SET_ID, 32'h1234_5673);
@@ -454,9 +498,6 @@ task automatic test_probe_wset_lock();
   wset_t     set_new;
   int        words[$];
   bit [31:0] value;
-  bit [31:0] count_before;
-  bit [31:0] count_after;
-  bit        err;
   bit        stop;
   int        still;
   int        polls;
@@ -542,30 +583,10 @@ task automatic test_probe_wset_lock();
   reg_read(A_BANK_COUNT, value);
   check(value[11:8] != 0, $sformatf("BANK_COUNT %08h: bank 1 freed with the link held", value));
 
-  // release: a write is refused only while the count read before it is not
-  // zero, and a write taken leaves a zero count behind it
+  // release
   u_sink.mode = READY_ALWAYS;
-  refused = 0;
-  polls   = 0;
-  reg_read(A_BANK_COUNT, count_before);
-  do begin
-    u_apb.write(A_SH_W_SET_ID, 32'h0000_0077, err);
-    reg_read(A_BANK_COUNT, count_after);
-    if (err) begin
-      refused++;
-      if (count_before[11:8] == 0)
-        fail($sformatf("SH_W_SET_ID write refused at cycle %0d with BANK_COUNT %08h before it", cycle, count_before));
-      if (count_after[11:8] > count_before[11:8])
-        fail($sformatf("BANK_COUNT of the shadow bank rose from %08h to %08h", count_before, count_after));
-    end else if (count_after[11:8] != 0) begin
-      fail($sformatf("SH_W_SET_ID write taken at cycle %0d with BANK_COUNT %08h after it", cycle, count_after));
-    end
-    count_before = count_after;
-    polls++;
-  end while (err && polls < 20_000);
+  wset_lock_drain(1, IDX_SET_ID, 32'h0000_0077, refused);
   $display("lock: %0d writes refused while the frames drained", refused);
-  check(!err, "the shadow bank stayed locked after the link was released");
-  reg_check(A_SH_W_SET_ID, 32'h77, "SH_W_SET_ID once bank 1 is free");
   reg_write(A_SH_W_SET_ID, 32'h0);
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT of bank 1 once it is free", 32'h0000_0F00);
 
@@ -598,6 +619,7 @@ task automatic test_probe_wset_swap_consecutive();
   longint    seen;
   int        most;
   int        taken;
+  int        refused;
 
   max_cycles = 300_000;
   setup(16, 16);
@@ -630,6 +652,10 @@ task automatic test_probe_wset_swap_consecutive();
     check(headers_accepted == seen, $sformatf("frame %0d's header came before the probe of frame %0d finished",
                                               n + 1, n));
   end
+  // frame 6 holds bank 1, now the shadow bank, as frame 7 starts on bank 0
+  wset_lock_drain(1, IDX_SET_ID, 32'h0000_00EE, refused);
+  $display("consecutive swaps: %0d writes refused while bank 1 drained", refused);
+  reg_write(A_SH_W_SET_ID, 32'h0);
   drain(FRAMES);
   check_value("swaps taken by consecutive headers", taken, FRAMES - 1);
   $display("consecutive swaps: at most %0d frames counted", most);
@@ -1092,6 +1118,57 @@ task automatic test_probe_wset_crc_both();
 endtask
 
 // ----------------------------------------------------------------------------
+// probe_wset_crc_race
+// ----------------------------------------------------------------------------
+// A second shadow write k cycles after a first, for every k around the
+// length of a CRC pass, so that one of them lands in the cycle in which the
+// pass started by the first write ends. SH_W_CRC must hold the CRC of both
+// writes 1,400 cycles after the second and keep it (section 12.5).
+task automatic test_probe_wset_crc_race();
+  wset_t     shadow;
+  wset_t     active;
+  bit [31:0] value;
+  longint    first_edge;
+  longint    second_edge;
+  int        wrong;
+
+  max_cycles = 400_000;
+  reset_dut();
+  default_set(shadow);
+  default_set(active);
+  wrong = 0;
+  for (int k = 640; k <= 670; k++) begin
+    int n;
+    int m;
+    wait_cycles(20);
+    n = $urandom_range(SET_WORDS - 1);
+    m = $urandom_range(SET_WORDS - 1);
+    shadow[n] = (shadow[n] ^ $urandom_range(1, 255)) & wset_word_mask(n);
+    reg_write(set_word_addr(n), shadow[n]);
+    first_edge = u_apb.done_cycle;
+    wait_cycles(k - 2);
+    shadow[m] = (shadow[m] ^ 32'h0000_0001) & wset_word_mask(m);
+    reg_write(set_word_addr(m), shadow[m]);
+    second_edge = u_apb.done_cycle;
+    wait_cycles(1400);
+    for (int r = 0; r < 2; r++) begin
+      reg_read(A_SH_W_CRC, value);
+      if (value != wset_crc(shadow)) begin
+        wrong++;
+        if (wrong <= 5)
+          fail($sformatf("second write %0d cycles after the first (at cycle %0d): SH_W_CRC reads %08h %0d cycles later, expected %08h",
+                         second_edge - first_edge, second_edge, value, u_apb.done_cycle - second_edge,
+                         wset_crc(shadow)));
+      end
+      wait_cycles(100);
+    end
+  end
+  check_value("reads of a stale SH_W_CRC", wrong, 0);
+  reg_check(A_ACT_W_CRC, wset_crc(active), "ACT_W_CRC after the shadow writes");
+  wset_bank_compare(shadow, 1'b0, "at the end");
+endtask
+
+// ----------------------------------------------------------------------------
 // probe_wset_version
 // ----------------------------------------------------------------------------
 // VERSION reads version 2 with this build's RAD_HARD and LATENT bits and
@@ -1134,6 +1211,7 @@ task automatic run_tests_probe_wset(output bit found);
     "probe_wset_swap_edge":        fork test_probe_wset_swap_edge(); join
     "probe_wset_crc_swap":         fork test_probe_wset_crc_swap(); join
     "probe_wset_crc_both":         fork test_probe_wset_crc_both(); join
+    "probe_wset_crc_race":         fork test_probe_wset_crc_race(); join
     default:                       found = 1'b0;
   endcase
 endtask
