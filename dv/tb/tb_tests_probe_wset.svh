@@ -216,6 +216,15 @@ task automatic test_probe_wset_strobes();
   wait_cycles(1400);
   wset_crc_check(shadow, active, "1,400 cycles after the strobe walk");
 
+  // COMMAND.SWAP and RESTART sit in byte 0, so without its strobe nothing
+  // is requested
+  reg_write(A_COMMAND, 32'hFFFF_FFFF, 1'b0, 4'b1110);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after a write without the strobe of byte 0");
+  reg_check(A_STATUS, 32'h0, "STATUS after a COMMAND write without the strobe of byte 0", 32'h3F);
+  reg_write(A_SH_W_SET_ID, 32'h73);
+  reg_check(A_SH_W_SET_ID, 32'h73, "SH_W_SET_ID after a COMMAND write without the strobe of byte 0");
+  counter_check(C_RESTARTS, 0);
+
   // swapped in and coded
   model_set(shadow);
   set_roi(32, 32);
@@ -763,9 +772,22 @@ task automatic test_probe_wset_reset_load();
     wset_crc_check(expected, set_default, $sformatf("1,400 cycles after reset %0d", round));
   end
 
-  // a full load after the reset is swapped in and coded
+  // a restart in the middle of a load keeps every word, and the words
+  // written while it is in progress are taken
   wset_random(8'hC5, set_c);
-  wset_load(set_c);
+  for (int n = 0; n < 300; n++) reg_write(set_word_addr(n), set_c[n]);
+  reg_write(A_COMMAND, 32'h1);
+  for (int n = 300; n < SET_WORDS; n++) reg_write(set_word_addr(n), set_c[n]);
+  model_set(set_c);
+  wait_cycles(100);
+  reg_check(A_COMMAND, 32'h0, "COMMAND after the restart");
+  counter_check(C_RESTARTS, 1);
+  wset_bank_compare(set_c, 1'b0, "after a restart in the middle of a load");
+  wset_bank_compare(set_default, 1'b1, "after a restart in the middle of a load");
+  wait_cycles(1400);
+  wset_crc_check(set_c, set_default, "after a restart in the middle of a load");
+
+  // the load is swapped in and coded
   flush_cycles = 64;
   reg_write(A_FLUSH_TIMEOUT, 32'd64);
   set_roi(16, 16);
@@ -777,7 +799,7 @@ task automatic test_probe_wset_reset_load();
   report_stats();
   check_clean_run(1);
   check_value("weight-set ID of frame 0", wset_frame_id(0), 8'hC5);
-  error_counters_zero();
+  error_counters_zero(32'(1) << C_RESTARTS);
 endtask
 
 // ----------------------------------------------------------------------------
