@@ -5,6 +5,17 @@
 // ----------------------------------------------------------------------------
 // Shared pieces
 // ----------------------------------------------------------------------------
+// State shared with forked processes. Verilator aborted on a wait for an
+// automatic variable that a join_none process writes, so such state is
+// kept in the module.
+bit     wset_stop     = 1'b0;
+bit     wset_busy     = 1'b0;
+bit     wset_err      = 1'b0;
+int     wset_written  = 0;
+int     wset_reset_at = 0;
+longint wset_base     = 0;
+wset_t  wset_words;
+
 // Bits that a set word holds: SH_W_SHIFT[10] keeps t alone and SET_ID its
 // low byte
 function automatic bit [31:0] wset_word_mask(input int n);
@@ -65,7 +76,7 @@ function automatic int wset_frame_id(input int n);
 endfunction
 
 // Every word of one bank, failing at most ten times
-task automatic wset_bank_compare(const ref wset_t words, input bit active, input string when);
+task automatic wset_bank_compare(input wset_t words, input bit active, input string when);
   bit [31:0] value;
   int        bad;
   bad = 0;
@@ -81,12 +92,12 @@ task automatic wset_bank_compare(const ref wset_t words, input bit active, input
   if (bad > 10) fail($sformatf("%0d words of the %s bank differ %s", bad, active ? "active" : "shadow", when));
 endtask
 
-task automatic wset_load(const ref wset_t words);
+task automatic wset_load(input wset_t words);
   for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), words[n]);
   model_set(words);
 endtask
 
-task automatic wset_crc_check(const ref wset_t shadow, const ref wset_t active, input string when);
+task automatic wset_crc_check(input wset_t shadow, input wset_t active, input string when);
   reg_check(A_SH_W_CRC, wset_crc(shadow), {"SH_W_CRC ", when});
   reg_check(A_ACT_W_CRC, wset_crc(active), {"ACT_W_CRC ", when});
 endtask
@@ -355,7 +366,7 @@ endtask
 // they meet every phase of the CRC pass. A value that is neither the old
 // nor the new CRC is counted and reported. After a swap both CRC registers
 // must name the swapped sets within 1,400 cycles.
-task automatic wset_crc_wait(const ref wset_t words, input bit [31:0] old_crc, input longint write_edge,
+task automatic wset_crc_wait(input wset_t words, input bit [31:0] old_crc, input longint write_edge,
                              output longint latency, output int others);
   bit [31:0] expected;
   bit [31:0] value;
@@ -451,16 +462,15 @@ task automatic test_probe_wset_crc();
   set_roi(16, 16);
   f = workload_frame(PM_WL_BEAMLINE, 0, 16, 16);
   header_edge = -1;
+  wset_base   = headers_accepted;
   fork
     u_source.send_frame(f);
     begin
-      longint base;
-      bit     sh_done;
-      bit     act_done;
-      base     = headers_accepted;
+      bit sh_done;
+      bit act_done;
       sh_done  = 1'b0;
       act_done = 1'b0;
-      wait (headers_accepted > base);
+      wait (headers_accepted > wset_base);
       header_edge = cycle;
       while ((!sh_done || !act_done) && cycle - header_edge < 1600) begin
         if (!act_done) begin
@@ -507,7 +517,6 @@ task automatic test_probe_wset_lock();
   wset_t     set_new;
   int        words[$];
   bit [31:0] value;
-  bit        stop;
   int        still;
   int        polls;
   int        refused;
@@ -529,9 +538,9 @@ task automatic test_probe_wset_lock();
 
   // four frames on bank 1 behind the held link
   u_sink.mode = READY_HOLD;
-  stop        = 1'b0;
+  wset_stop   = 1'b0;
   fork
-    for (int n = 1; n < 200 && !stop; n++) u_source.send_frame(workload_frame(PM_WL_NOISE, n, 8, 8));
+    for (int n = 1; n < 200 && !wset_stop; n++) u_source.send_frame(workload_frame(PM_WL_NOISE, n, 8, 8));
   join_none
   still = 0;
   polls = 0;
@@ -544,7 +553,7 @@ task automatic test_probe_wset_lock();
       still++;
     else still = 0;
   end
-  stop = 1'b1;
+  wset_stop = 1'b1;
   check(still >= 200, "no header waited behind the held link");
   reg_check(A_BANK_COUNT, 32'h0000_0400, "BANK_COUNT with four frames on bank 1");
   reg_write(set_word_addr(7), set_new[7] ^ 32'h0101_0101);
@@ -692,56 +701,51 @@ endtask
 // value. A set loaded after the reset is swapped in and coded.
 task automatic wset_reset_during_load(input bit in_transfer, input wset_t load, output int held_word,
                                       output bit [31:0] held_value);
-  bit     err;
-  bit     stop;
-  bit     busy;
-  int     written;
-  int     reset_at;
-
-  reset_at  = $urandom_range(100, SET_WORDS - 100);
-  stop      = 1'b0;
-  busy      = 1'b0;
-  written   = 0;
-  held_word = -1;
+  wset_words    = load;
+  wset_reset_at = $urandom_range(100, SET_WORDS - 100);
+  wset_stop     = 1'b0;
+  wset_busy     = 1'b0;
+  wset_written  = 0;
+  held_word     = -1;
   fork
     begin
-      for (int n = 0; n < SET_WORDS && !stop; n++) begin
-        busy = 1'b1;
-        u_apb.write(set_word_addr(n), load[n], err);
-        busy = 1'b0;
-        written = n + 1;
+      for (int n = 0; n < SET_WORDS && !wset_stop; n++) begin
+        wset_busy = 1'b1;
+        u_apb.write(set_word_addr(n), wset_words[n], wset_err);
+        wset_busy    = 1'b0;
+        wset_written = n + 1;
       end
     end
   join_none
-  wait (written >= reset_at);
+  wait (wset_written >= wset_reset_at);
   if (in_transfer) begin
     // the setup phase of the next word has been driven; wait for its access
     // phase and drop rst_n before pready can complete it
     wait (psel === 1'b1 && penable === 1'b1);
     #3000;
-    held_word  = written;
-    held_value = load[held_word];
-    rst_n = 1'b0;
-    stop  = 1'b1;
+    held_word  = wset_written;
+    held_value = wset_words[held_word];
+    rst_n      = 1'b0;
+    wset_stop  = 1'b1;
     snapshot_enable = 1'b0;
     snapshots_taken = 0;
     header_beats.delete();
     base_from_totals();
     pm_init(int'(LATENT), int'(RAD_HARD));
   end else begin
-    stop = 1'b1;
-    wait (!busy);
+    wset_stop = 1'b1;
+    wait (!wset_busy);
     assert_reset();
   end
   u_sink.clear_stats();
   repeat (6) @(posedge clk);
   release_reset();
-  wait (!busy);
+  wait (!wset_busy);
   wait_cycles(4);
   next_number = 0;
-  $display("reset during the load after %0d words, %s", written,
+  $display("reset during the load after %0d words, %s", wset_written,
            in_transfer ? $sformatf("SH word %0d held through it", held_word) : "between transfers");
-  if (in_transfer) check(!err, "the write held through reset returned pslverr");
+  if (in_transfer) check(!wset_err, "the write held through reset returned pslverr");
 endtask
 
 task automatic test_probe_wset_reset_load();
