@@ -479,16 +479,64 @@ probe_wdog_reset_restart       no register written after reset: a core stall
                                expires the reset WDOG_LIMIT, the watchdog
                                restarts the block, and the next frame is all
                                INTRA with cause bit 9 and exact
+probe_wset_strobes,            every pstrb pattern on sampled words of SH_W1,
+probe_wset_strobes_rh0,        SH_W2, every SH_W_SHIFT word and SH_W_SET_ID,
+probe_wset_strobes_lite        two random patterns on every word: bytes merged,
+                               unused bits of SH_W_SHIFT[10] and SET_ID read 0,
+                               active bank unmoved, CRCs from a CRC-32
+                               computed in the test; COMMAND without the
+                               strobe of byte 0 requests nothing; the set
+                               swapped in, coded and read back whole
+probe_wset_unmapped,           every strobe pattern on the active windows and
+probe_wset_unmapped_rh0,       the CRC words, every word of every gap of the
+probe_wset_unmapped_lite       8 KB map read and written: pslverr, reads 0,
+                               neither bank, CRC or register moved
+probe_wset_crc,                SH_W_CRC against the test's CRC-32, 48 writes
+probe_wset_crc_rh0,            at random phases and a 652-word burst each
+probe_wset_crc_lite            followed by the new CRC within 1,400 cycles,
+                               both CRCs following a swap
+probe_wset_crc_race,           a second write 640 to 670 cycles after a first,
+probe_wset_crc_race_rh0        so one meets the end of the CRC pass: the CRC
+                               of both writes 1,400 cycles after the second
+probe_wset_crc_swap,           the written set swapped in 8 to 1,300 cycles
+probe_wset_crc_swap_rh0,       after its write: ACT_W_CRC and SH_W_CRC name
+probe_wset_crc_swap_lite       the right sets from 1,400 cycles after it
+probe_wset_crc_both,           the set swapped out written every 250 cycles
+probe_wset_crc_both_rh0,       after the swap: ACT_W_CRC holds the active set
+probe_wset_crc_both_lite       from 1,400 cycles after its own write
+probe_wset_lock,               four frames on the active bank behind the held
+probe_wset_lock_rh0,           link, a swap pending (every shadow write
+probe_wset_lock_lite           refused), the link held again once a header
+                               takes it: the shadow bank refuses weight
+                               writes while BANK_COUNT shows it in use and
+                               takes them after, configuration writable
+probe_wset_swap_consecutive    a swap requested after every header of eight
+                               back-to-back frames: set IDs alternate, shadow
+                               writes refused while pending, the lock held
+                               until the previous frame ends (also _rh0 and
+                               _lite)
+probe_wset_swap_edge,          shadow weight writes two cycles before to three
+probe_wset_swap_edge_rh0,      after the header that takes a swap: refused
+probe_wset_swap_edge_lite      before, taken after, the active bank never
+                               written
+probe_wset_reset_load,         rst_n between two writes of a shadow load and
+probe_wset_reset_load_rh0,     during one held in its access phase: both banks
+probe_wset_reset_load_lite     default, the held write taken at edge 4, CRCs;
+                               a restart in mid-load keeps every word
+probe_wset_version,            VERSION 2 with the build's RAD_HARD and LATENT
+probe_wset_version_rh0,        bits at every low address, writes refused
+probe_wset_version_lite,
+probe_wset_version_lite_rh0
 ============================== =================================================
 
 Every ``probe_`` test is checked by the model word for word. Those that name
 levels, ROIs, E or causes read them from the recorded packets with a stream
 walker of the testbench, which parses packets, frame and slice headers and
 block codes without the model. Except for ``probe_swap_header_cycle``,
-``probe_frame_numbers``, ``probe_idle_edge``, ``probe_partial_slices`` and
-``probe_extreme_blocks``, they also fail when ``m_axis_tvalid`` is low in a
-cycle after the ports open, because the link then sends idle words
-(section 9.2 of the specification).
+``probe_frame_numbers``, ``probe_idle_edge``, ``probe_partial_slices``,
+``probe_extreme_blocks`` and the ``probe_wset_`` tests, they also fail when
+``m_axis_tvalid`` is low in a cycle after the ports open, because the link
+then sends idle words (section 9.2 of the specification).
 
 4. Cover Points
 ===============
