@@ -491,7 +491,7 @@ probe_wset_unmapped,           every strobe pattern on the active windows and
 probe_wset_unmapped_rh0,       the CRC words, every word of every gap of the
 probe_wset_unmapped_lite       8 KB map read and written: pslverr, reads 0,
                                neither bank, CRC or register moved
-probe_wset_crc,                SH_W_CRC against the test's CRC-32, 48 writes
+probe_wset_crc,                SH_W_CRC against the test's CRC-32, 32 writes
 probe_wset_crc_rh0,            at random phases and a 652-word burst each
 probe_wset_crc_lite            followed by the new CRC within 1,400 cycles,
                                both CRCs following a swap

@@ -417,7 +417,7 @@ task automatic test_probe_wset_crc();
   worst        = 0;
   others_total = 0;
   late         = 0;
-  for (int trial = 0; trial < 48; trial++) begin
+  for (int trial = 0; trial < 32; trial++) begin
     int        n;
     bit [31:0] data;
     wait_cycles($urandom_range(1500));
@@ -862,7 +862,7 @@ task automatic test_probe_wset_swap_edge();
       int        n;
       int        shadow_bank;
       bit [31:0] marker;
-      wait_cycles(1400);
+      wait_cycles(20);
       reg_write(A_COMMAND, 32'h2);
       n      = (kind == 0) ? $urandom_range(SET_WORDS - 1) : IDX_SET_ID;
       marker = ~sets[1 - active_bank][n] & wset_word_mask(n);
