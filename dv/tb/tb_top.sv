@@ -776,6 +776,7 @@ module tb_top
   `include "tb_tests_probe_release.svh"
   `include "tb_tests_probe_stall.svh"
   `include "tb_tests_probe_hidden.svh"
+  `include "tb_tests_probe_wset.svh"
 `endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
@@ -837,6 +838,7 @@ module tb_top
         if (!found) run_tests_probe_release(found);
         if (!found) run_tests_probe_stall(found);
         if (!found) run_tests_probe_hidden(found);
+        if (!found) run_tests_probe_wset(found);
         if (!found) run_tests_slice(found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
