@@ -1104,7 +1104,8 @@ SLICE_PARITY reads 0.
 -----------
 
 Every register is 32 bits wide and completes with zero wait states. Byte
-strobes are honoured on every writable register. The access types used are
+strobes are honoured on every writable register, and a write with no strobe
+set completes without pslverr and changes nothing. The access types used are
 listed in the following table.
 
 ====== =====================================================================
@@ -1343,9 +1344,17 @@ one is pending has no further effect, and neither has a request written in the
 cycle in which a header takes the pending one.
 
 The CRC registers hold CRC-32 (section 3.2) of the set's 652 register words
-in bank index order, each word taken least significant byte first. They are
-recomputed continuously and show the result of a pass that completed at most
-1,400 cycles after the last write to the set.
+in bank index order, each word taken least significant byte first. Each bank
+has its own pass over its words, and a write to the bank starts its pass
+again, so writes closer together than one pass delay the result. SH_W_CRC
+and ACT_W_CRC show the last completed pass of the bank that is shadow or
+active at the time of the read, which is the CRC of the set as written at
+most 1,400 cycles after the last write to it. A swap taken before the
+written bank's pass completes therefore shows, in ACT_W_CRC, the CRC of that
+bank's earlier content until the pass completes, and software that checks
+ACT_W_CRC waits 1,400 cycles after its last shadow write. After reset both
+banks hold the default set and both registers read its CRC (0x4A2F_3E55)
+from the first access.
 
 12.6 Meeting requests
 ---------------------
@@ -1359,6 +1368,10 @@ Requests in one cycle                  Outcome
 APB write to COMMAND.SWAP and header   header uses the old set, a later header
                                        takes the swap
 shadow write and pending swap          write refused, section 12.5
+shadow write and the header that       write refused, no bank changed
+takes the pending swap
+active-window read and the header      read returns the word of the bank
+that takes a swap                      active before the header
 shadow weight write and bank lock      refused when the count before the cycle
                                        is not zero
 counter read and increment             read returns the value before
