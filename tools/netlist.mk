@@ -111,7 +111,9 @@ EQ_NAMES     := $(foreach j,$(EQ_JOBS),$(call eq_name,$j)) $(addsuffix _unit,$(E
 # port for the zeroed-line flag. Driven from the event bit in the reference,
 # the flag differed from the candidate's added port on mode_latent_line, so it
 # stays free on both sides, and the wiring check leaves its equality to the
-# event bit to the job of pag_blockscan.
+# event bit to the job of pag_blockscan. pag_mode logs code 0x0E alone, with
+# the block row, column and slice kind in detail bits 11:0, and with the
+# block's slice parity count, so its valid bit is that event bit.
 EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
              blockscan_mon_log[23:18]=0 blockscan_mon_log[31:27]=0 \
              blockscan_mon_log[25]=blockscan_mon_log[24] blockscan_mon_log[26]=blockscan_mon_log[24] \
@@ -122,6 +124,8 @@ EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
              seq_mon_log[31:28]=0 seq_mon_log[32]=seq_mon_evt[1] \
              bcode_mon_log[23:18]=0 bcode_mon_log[25]=0 bcode_mon_log[27]=bcode_mon_log[24] \
              bcode_mon_log[31:28]=0 \
+             mode_mon_log[23:12]=0 mode_mon_log[24]=0 mode_mon_log[26]=mode_mon_log[25] \
+             mode_mon_log[27]=mode_mon_log[25] mode_mon_log[31:28]=0 mode_mon_log[32]=mode_mon_evt[1] \
              seq_wstore_bank_count[3]=0 seq_wstore_bank_count[7]=0 \
              rst_tmr_n[2:0]=rst_sync_n[0]
 
