@@ -95,8 +95,9 @@ pnr_eq_libs = $(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYNTH_LIBS)))
 # reference, so the two together cover the RTL. Synthesis merges the top bits
 # of the coder arrays' group sums, which never differ, and the stages did not
 # lead the direct check of the routed netlist to them: it gave no answer in
-# 3,600 s.
-PNR_EQ_SPLIT  := pag_enc pag_dec
+# 3,600 s. The direct check of pag_wstore (1.35 million cells routed) passed
+# 17 GB within four minutes, where the two steps stay under 4 GB.
+PNR_EQ_SPLIT  := pag_enc pag_dec pag_wstore
 PNR_EQ_DIRECT := $(filter-out $(addprefix pnr-eq-,$(PNR_EQ_SPLIT)),$(PNR_EQ_RUNS))
 
 $(PNR_EQ_DIRECT): pnr-eq-%:
