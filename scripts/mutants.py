@@ -293,9 +293,14 @@ def run(args):
     # Each test must pass on the design before it can kill a mutant.
     tests = sorted({row["test"] for row in rows} - {"", "waived"})
     tests = [test for test in tests if not test.startswith("eqy:")]
+    # The proofs take a minute each and need no baseline, so they start first
+    # and do not leave one of them running alone at the end.
+    proofs = [row for row in rows if row["test"].startswith("eqy:")]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        early = {row["id"]: pool.submit(mutant, row) for row in proofs}
         base = dict(zip(tests, pool.map(baseline, tests)))
-        results = list(pool.map(mutant, rows))
+        later = {row["id"]: pool.submit(mutant, row) for row in rows if row["id"] not in early}
+        results = [(early.get(row["id"]) or later[row["id"]]).result() for row in rows]
 
     labels = {"fail": "killed", "equivalent": "equal", "waived": "waived", "pass": "survived"}
     lines = [f"{labels.get(word, 'error'):<9} {row['id']}  {row['test']:<20} {row['file']}:{row['line']}"
