@@ -333,9 +333,11 @@ DPI_CFLAGS         = -O2 -fPIC -std=gnu11 -I$(VERILATOR_ROOT_DIR)/include/vltstd
 
 # A C++ build of the top-level testbench peaks at several GB, and make -j with
 # one build per core ran the compiler out of memory. Builds take one of a few
-# slots, one per 6 GB of memory, and wait for a free one. A failed build
+# slots, one per 6 GB of memory available when make starts, and wait for a
+# free one. On a shared machine a slot per 6 GB of installed memory let two
+# builds start at once and the kernel killed one of them. A failed build
 # leaves its reason in build.status, which each run of the image reports.
-VL_BUILD_SLOTS := $(shell awk '/^MemTotal/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
+VL_BUILD_SLOTS := $(shell awk '/^MemAvailable/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
 
 $(VL_IMAGES): vl-image-%:
 	@mkdir -p $(VL_DIR)/$*/c
