@@ -242,6 +242,11 @@ VL_COVERAGE_REDUCED_FLAGS ?= --coverage-user
 # Without it the C++ of the image is the same, byte for byte.
 VL_TOP_FLAGS ?= -fno-dedup
 
+# The unit testbenches loop over their cases, and Verilator unrolled those
+# loops with every task inlined in each pass. Kept as loops, the C++ of the
+# unit images is about half as large, with the same coverage data.
+VL_UNIT_FLAGS ?= --unroll-count 1
+
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
 VL_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
@@ -284,7 +289,7 @@ image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdi
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
 image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
-image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS))
+image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS),$(VL_UNIT_FLAGS))
 image_vlt      = $(if $(filter dv/unit/common/%,$(call image_files,$1)),$(VL_COVERAGE_UNIT_VLT),$(VL_COVERAGE_TOP_VLT))
 image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(call image_vlt,$1)))
 
