@@ -242,15 +242,15 @@ VL_COVERAGE_REDUCED_FLAGS ?= --coverage-user
 # Without it the C++ of the image is the same, byte for byte.
 VL_TOP_FLAGS ?= -fno-dedup
 
-# The unit testbenches loop over their cases, and Verilator unrolled those
-# loops with every task inlined in each pass. Kept as loops, the C++ of the
-# other unit images fell from 60 MB to 20 MB, with the same line and branch
-# figures. The images in VL_UNROLLED_IMAGES keep the default, because there
-# loops in the RTL or the package hold coverage points that an unrolled build
-# never counted, and kept as loops they changed the figures.
-VL_UNIT_FLAGS      ?= --unroll-count 1
-VL_UNROLLED_IMAGES ?= bcode bcode_rh0 mode mode_rh0 mode_latent mode_latent_rh0 \
-  wstore wstore_rh0 wstore_latent wstore_latent_rh0
+# The refstore testbench loops over its cases, and Verilator unrolled those
+# loops with every task inlined in each pass, into 11 MB of C++. Kept as
+# loops, the image holds 0.6 MB with the same coverage data, and the builds
+# and runs of both refstore images took 92 CPU seconds against 152. The other
+# unit images keep the default. Kept as loops, their RTL ran up to twice as
+# slow, and in bcode, mode and wstore the loops hold coverage points that an
+# unrolled build never counted, which changed the figures.
+VL_LOOP_FLAGS  ?= --unroll-count 1
+VL_LOOP_IMAGES ?= refstore refstore_rh0
 
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
@@ -294,7 +294,7 @@ image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdi
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
 image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
-image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS),$(if $(filter $(VL_UNROLLED_IMAGES),$1),,$(VL_UNIT_FLAGS)))
+image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS),$(if $(filter $(VL_LOOP_IMAGES),$1),$(VL_LOOP_FLAGS)))
 image_vlt      = $(if $(filter dv/unit/common/%,$(call image_files,$1)),$(VL_COVERAGE_UNIT_VLT),$(VL_COVERAGE_TOP_VLT))
 image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(call image_vlt,$1)))
 
