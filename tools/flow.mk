@@ -242,6 +242,16 @@ VL_COVERAGE_REDUCED_FLAGS ?= --coverage-user
 # Without it the C++ of the image is the same, byte for byte.
 VL_TOP_FLAGS ?= -fno-dedup
 
+# The refstore testbench loops over its cases, and Verilator unrolled those
+# loops with every task inlined in each pass, into 11 MB of C++. Kept as
+# loops, the image holds 0.6 MB with the same coverage data, and the builds
+# and runs of both refstore images took 92 CPU seconds against 152. The other
+# unit images keep the default. Kept as loops, their RTL ran up to twice as
+# slow, and in bcode, mode and wstore the loops hold coverage points that an
+# unrolled build never counted, which changed the figures.
+VL_LOOP_FLAGS  ?= --unroll-count 1
+VL_LOOP_IMAGES ?= refstore refstore_rh0
+
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
 VL_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
@@ -284,7 +294,7 @@ image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdi
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
 image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
-image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS))
+image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS),$(if $(filter $(VL_LOOP_IMAGES),$1),$(VL_LOOP_FLAGS)))
 image_vlt      = $(if $(filter dv/unit/common/%,$(call image_files,$1)),$(VL_COVERAGE_UNIT_VLT),$(VL_COVERAGE_TOP_VLT))
 image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(call image_vlt,$1)))
 
@@ -333,9 +343,11 @@ DPI_CFLAGS         = -O2 -fPIC -std=gnu11 -I$(VERILATOR_ROOT_DIR)/include/vltstd
 
 # A C++ build of the top-level testbench peaks at several GB, and make -j with
 # one build per core ran the compiler out of memory. Builds take one of a few
-# slots, one per 6 GB of memory, and wait for a free one. A failed build
+# slots, one per 6 GB of memory available when make starts, and wait for a
+# free one. On a shared machine a slot per 6 GB of installed memory let two
+# builds start at once and the kernel killed one of them. A failed build
 # leaves its reason in build.status, which each run of the image reports.
-VL_BUILD_SLOTS := $(shell awk '/^MemTotal/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
+VL_BUILD_SLOTS := $(shell awk '/^MemAvailable/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
 
 $(VL_IMAGES): vl-image-%:
 	@mkdir -p $(VL_DIR)/$*/c
