@@ -419,13 +419,30 @@ module pag_wstore
 
   typedef logic [ShiftEntries-1:0][SHIFT_W-1:0] shift_list_t;
 
-  if (LATENT) begin : g_slices
-    shift_list_t [   NumBanks-1:0]              bank_shifts;
-    logic        [NUM_LATENTS-1:0][SHIFT_W-1:0] latent_shifts;
-    logic                                       unused_shift_pad;
+  localparam int SliceIndexes = 2 ** LINE_IDX_W;
 
-    for (genvar index = 0; index < NumBanks; index++) begin : g_shifts
+  if (LATENT) begin : g_slices
+    shift_list_t [   NumBanks-1:0]                   bank_shifts;
+    logic        [   NumBanks-1:0][ShiftEntries-1:0] bank_shift_parity;
+    w1_slice_t   [   NumBanks-1:0][SliceIndexes-1:0] bank_w1_slices;
+    w2_slice_t   [   NumBanks-1:0][SliceIndexes-1:0] bank_w2_slices;
+    logic        [NUM_LATENTS-1:0][     SHIFT_W-1:0] latent_shifts;
+    logic        [NUM_LATENTS-1:0]                   latent_shift_parity;
+    logic                                            unused_shift_pad;
+
+    // Every slice of each bank with its parity, ahead of the request mux, so
+    // that the parity trees stay off the paths from the request ports
+    for (genvar index = 0; index < NumBanks; index++) begin : g_bank_slices
       assign bank_shifts[index] = shift_list_t'(bank_words[index][INDEX_SHIFT+:SHIFT_WORDS]);
+
+      for (genvar entry = 0; entry < ShiftEntries; entry++) begin : g_shift_parity
+        assign bank_shift_parity[index][entry] = ^bank_shifts[index][entry];
+      end
+
+      for (genvar slice = 0; slice < SliceIndexes; slice++) begin : g_slice
+        assign bank_w1_slices[index][slice] = w1_slice(bank_words[index], LINE_IDX_W'(slice));
+        assign bank_w2_slices[index][slice] = w2_slice(bank_words[index], LINE_IDX_W'(slice));
+      end
     end
 
     // entries past t are the unused bits 31:4 of SH_W_SHIFT[10]
@@ -434,34 +451,31 @@ module pag_wstore
 
     // Read from the voted words, parity included, before the register
     always_comb begin
-      slice_enc_l1_d.w1 = w1_slice(bank_words[enc_wstore_l1_req.bank], enc_wstore_l1_req.index);
-      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-        slice_enc_l1_d.shift[unit] = bank_shifts[enc_wstore_l1_req.bank][SHIFT_S1+unit];
-        slice_enc_l1_d.shift_parity[unit] = ^slice_enc_l1_d.shift[unit];
-      end
+      slice_enc_l1_d.w1 = bank_w1_slices[enc_wstore_l1_req.bank][enc_wstore_l1_req.index];
+      slice_enc_l1_d.shift = bank_shifts[enc_wstore_l1_req.bank][SHIFT_S1+:NUM_HIDDEN];
+      slice_enc_l1_d.shift_parity = bank_shift_parity[enc_wstore_l1_req.bank][SHIFT_S1+:NUM_HIDDEN];
     end
 
     always_comb begin
-      slice_enc_l2_d.w2 = w2_slice(bank_words[enc_wstore_l2_req.bank], enc_wstore_l2_req.index);
+      slice_enc_l2_d.w2 = bank_w2_slices[enc_wstore_l2_req.bank][enc_wstore_l2_req.index];
       latent_shifts = bank_shifts[enc_wstore_l2_req.bank][SHIFT_S2+:NUM_LATENTS];
+      latent_shift_parity = bank_shift_parity[enc_wstore_l2_req.bank][SHIFT_S2+:NUM_LATENTS];
       for (int row = 0; row < 2; row++) begin
         slice_enc_l2_d.shift[row] = latent_shifts[{enc_wstore_l2_req.index, 1'(row)}];
-        slice_enc_l2_d.shift_parity[row] = ^slice_enc_l2_d.shift[row];
+        slice_enc_l2_d.shift_parity[row] = latent_shift_parity[{enc_wstore_l2_req.index, 1'(row)}];
       end
     end
 
     always_comb begin
-      slice_dec_l1_d.w2 = w2_slice(bank_words[dec_wstore_l1_req.bank], dec_wstore_l1_req.index);
-      for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-        slice_dec_l1_d.shift[unit] = bank_shifts[dec_wstore_l1_req.bank][SHIFT_S3+unit];
-        slice_dec_l1_d.shift_parity[unit] = ^slice_dec_l1_d.shift[unit];
-      end
+      slice_dec_l1_d.w2 = bank_w2_slices[dec_wstore_l1_req.bank][dec_wstore_l1_req.index];
+      slice_dec_l1_d.shift = bank_shifts[dec_wstore_l1_req.bank][SHIFT_S3+:NUM_HIDDEN];
+      slice_dec_l1_d.shift_parity = bank_shift_parity[dec_wstore_l1_req.bank][SHIFT_S3+:NUM_HIDDEN];
     end
 
     always_comb begin
-      slice_dec_l2_d.w1 = w1_slice(bank_words[dec_wstore_l2_req.bank], dec_wstore_l2_req.index);
+      slice_dec_l2_d.w1 = bank_w1_slices[dec_wstore_l2_req.bank][dec_wstore_l2_req.index];
       slice_dec_l2_d.shift = bank_shifts[dec_wstore_l2_req.bank][NUM_SHIFTS-1];
-      slice_dec_l2_d.shift_parity = ^slice_dec_l2_d.shift;
+      slice_dec_l2_d.shift_parity = bank_shift_parity[dec_wstore_l2_req.bank][NUM_SHIFTS-1];
     end
 
     // Slice registers, one per port
