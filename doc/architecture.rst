@@ -408,8 +408,11 @@ store, and the top level carries four slices of at most 2,240 bits
 (the encoder's W1 slice with its s1 shifts and parity).
 
 A slice register is a single copy, so it carries one even-parity bit for
-each eight weights and for each shift, computed from the voted bits in front
-of it. The MAC unit checks the parity in the cycle in which it uses the
+each eight weights and for each shift, computed from the voted bits. The
+parity of every slice of both banks is formed ahead of the selection
+multiplexers, which choose the parity bits with the weights, so that the
+parity trees stay off the paths from the request ports, which arrive late
+from the MAC units. The MAC unit checks the parity in the cycle in which it uses the
 slice and carries the error with the block: the encoder hands its errors on
 with each latent pair, and the decoder returns both sides with the block
 result. ``pag_mode`` takes LATENT off a block with any slice error in step 5,

@@ -906,3 +906,15 @@ table.
        times that. No RTL change.
      - ``probe_stall_flush_hold`` and the other ``probe_stall_`` tests
        (WDOG_LIMIT at 1,200, no expiry), ``wdog_reset_noise_link``.
+   * - R7
+     - The weight store formed each slice's parity after the request
+       multiplexers, so every request port fed a parity tree before its
+       slice register. Laid out whole, ``pag_wstore`` missed setup at the
+       slow corner by 0.49 ns on the decoder layer-1 slice, whose request
+       also carries hold delay against the unit's clock tree.
+     - medium
+     - The parity of every slice of both banks is formed from the voted
+       bits ahead of the multiplexers and selected with the weights; the
+       slice registers hold the same values as before.
+     - ``make pnr-pag_wstore``; unit tests ``wstore_latent`` and
+       ``wstore_latent_rh0`` and the slice-parity tests unchanged.

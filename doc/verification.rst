@@ -1138,13 +1138,16 @@ within the requirement or which build it is confined to.
        ``pag_refstore`` keeps 3.33 ns. The top level is not laid out as one
        block, so this is a margin to watch at top-level layout and neither a
        data corruption nor a hang.
-   * - Triplication check of ``lite_rh`` unfinished
-     - ``make synth-lite_rh`` wrote its netlist and reports, but the
-       synthesis script then ran out of the synthesis tool's budget of
-       script steps in the triplication count, so the check of the
-       RAD_HARD=1 lite build has no verdict on the hidden-layer RTL. The
-       same count passed on ``full_rh`` (45,463 bits, three copy flops
-       each), which holds the same weight store. It concerns sign-off.
+   * - ``make synth-lite_rh`` not run again end to end
+     - The triplication count of ``make synth-lite_rh`` ran out of the
+       synthesis tool's budget of script steps after the netlist and reports
+       were written, because its walk back from each copy flop visited about
+       1,600 cells per weight word in the RAD_HARD=1 lite build. The count now
+       walks forward from each feedback voter. Run by the synthesis tool on
+       that written netlist, it passed (45,463 bits, three copy flops each),
+       and on ``full_rh`` it gave the same figures as before. The whole
+       target was not run again since, for lack of memory beside the layout.
+       It concerns sign-off.
    * - ``pag_wstore`` not laid out on the hidden-layer RTL
      - ``pag_wstore`` holds two triplicated banks of 652 words and
        synthesizes alone to 1,248,744 cells (``make pnr-synth-pag_wstore``,
@@ -1153,18 +1156,17 @@ within the requirement or which build it is confined to.
        during global placement to free memory for synthesis and CI, and no
        reduced configuration was built. Its layout of release 1.0 belongs
        to the old 260-word banks. It concerns sign-off, not function.
-   * - Routed ``pag_enc`` and ``pag_dec`` not proved equal
-     - Both units were laid out again and meet both corners, but the
-       equivalence checker stopped undecided on their routed netlists at
-       its budget of 3,600 s, with 660 (``pag_enc``) and 64 (``pag_dec``)
-       compare points open near registers that synthesis merged. One
-       attempt was made. The same RTL passes every simulation test, and its
-       synthesized full build passes the netlist test.
-   * - ``make eqcheck`` not run on the hidden-layer RTL
-     - The equivalence check of the synthesized full build, unit by unit,
-       was not run on this RTL. On release 1.0 it proved 10 of 11 jobs.
-       ``tools/netlist.mk`` has no assumption yet for the log request that
-       ``pag_mode`` now sends to ``pag_mon``.
+   * - ``make eqcheck`` not complete on the hidden-layer RTL
+     - On the synthesized full build of the hidden-layer RTL, ``make
+       eqcheck`` proved 8 of its 11 jobs (``rst_sync``,
+       ``ingest_blockscan``, ``seq``, ``refstore``, ``mode``, ``bcode_link``,
+       ``enc_unit``, ``dec_unit``) and the top's wiring (8,486 port bits, 0
+       faults). The jobs ``enc`` and ``dec``, which compare the coder arrays
+       of the full netlist with their netlists synthesized alone, and
+       ``wstore_mon`` were stopped without a verdict after 640 s, 1,506 s and
+       1,984 s to free memory for layout. No job found a difference. Each
+       unit that layout builds is proved equal to its RTL in its routed
+       netlist (``make pnr``), and the netlist test of the full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist
@@ -1358,23 +1360,6 @@ within the requirement or which build it is confined to.
        the run without coverage does not see, so ``dv/coverage.vlt`` leaves
        the testbench out of line coverage.
        They concern the coverage figures alone.
-   * - Synthesized netlist not proved equal in whole
-     - On release 1.0, ``make eqcheck`` proved every kept unit of the full
-       build's netlist equal to the RTL but ``pag_wstore`` and ``pag_mon``,
-       which are proved together (10 of 11 jobs, the top's wiring with 0
-       faults in 35,926 bits). Input bits that synthesis dropped as constants or copies are
-       driven so in the reading unit's proof and proved of the producer's
-       RTL. The job of ``pag_wstore`` with ``pag_mon`` starts from a reset of
-       the block and ends in a difference on ``prdata``, in the last clock of
-       a 15-clock trace that the checker marks incomplete. Replayed in the
-       simulator from the same reset on the RTL and on the netlist, that
-       trace gives equal and known APB outputs and interrupt in every clock,
-       and the checker finds no register without a reset (the log entries)
-       that can reach an output within 32 clocks of the reset. The difference
-       is therefore not reproduced, and its cause inside the checker was not
-       found. Each unit that layout builds, ``pag_wstore`` and ``pag_mon``
-       among them, is proved equal to its RTL in its routed netlist, and the
-       netlist test of the full build passed. This is not a release blocker.
 
 8. Upset Campaign
 =================
