@@ -1041,17 +1041,17 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 ==============
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
-outside CI. ``make synth`` ran on all four builds of the hidden-layer RTL,
-and ``make netlist-sim`` passed on its full build. The units whose RTL the
-hidden layer changed (``pag_enc``, ``pag_dec``, ``pag_mode``, ``pag_bcode``
-and ``pag_mon``) were laid out again with ``make pnr-<unit>``; the other
-layouts and their checks are those of release 1.0, whose RTL of those units
-is unchanged or changed in comments only. ``pag_wstore`` was synthesized
-alone but not laid out, the routed netlists of ``pag_enc`` and ``pag_dec``
-were not decided by the equivalence checker, and ``make eqcheck`` was not
-run on the hidden-layer RTL (section 7). The netlist test is one test at a
-32 x 32 ROI. KLayout DRC and LVS, simulation of a routed netlist and a
-netlist upset run are not run.
+outside CI. ``make synth`` ran on all four builds of the hidden-layer RTL
+(``lite_rh`` before its triplication count was made cheaper, section 7), and
+``make netlist-sim`` passed on its full build. The units whose RTL the
+hidden layer changed (``pag_enc``, ``pag_dec``, ``pag_wstore``,
+``pag_mode``, ``pag_bcode`` and ``pag_mon``) were laid out again with ``make
+pnr-<unit>``, each routed netlist was proved equal to its RTL, and the
+triplication check passed on each unit that has one. The other layouts and
+their checks are those of release 1.0, whose RTL of those units is unchanged
+or changed in comments only. ``make eqcheck`` proved 8 of its 11 jobs
+(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
+LVS, simulation of a routed netlist and a netlist upset run are not run.
 
 The concurrent assertions of the bound checkers are switched off during
 ``upset_unprotected`` and ``upset_unprotected_latent``, on Verilator for the
@@ -1124,17 +1124,19 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On the hidden-layer RTL the estimate leaves 0.17 ns in the
-       full build on the APB error path of ``pag_wstore``, 0.06 ns in the
-       RAD_HARD=0 full build on the bus word of a weight bank, 0.05 ns in
-       the RAD_HARD=1 lite build on the same path, and 0.08 ns in the RAD_HARD=0 lite build on the bank-error flag of
-       ``pag_wstore``. With ideal clocks before repair the reference SRAM
-       to SECDED flag path misses its budget of the period less 1 ns by
-       0.17 ns (full) and 0.72 ns (RAD_HARD=1 lite). The figures move by a few tenths of a
+       path. On the hidden-layer RTL the estimate leaves 0.28 ns in the
+       full build on the reference read path of ``pag_refstore``, 0.07 ns in
+       the RAD_HARD=0 full build on the bank-error flag of ``pag_wstore``,
+       0.05 ns in the RAD_HARD=1 lite build on the bus word of a weight
+       bank, and 0.08 ns in the RAD_HARD=0 lite build on the bank-error flag.
+       With ideal clocks before repair the reference SRAM to SECDED flag
+       path misses its budget of the period less 1 ns by 0.17 ns (full) and
+       0.72 ns (RAD_HARD=1 lite). The figures move by a few tenths of a
        nanosecond from run to run, and the README gives the figures of each
        build. Laid out unit by unit (``make pnr``), every laid-out unit
-       meets both corners with at least 2.39 ns of setup slack at the slow
-       corner (``pag_enc``), and the reference read path of
+       meets both corners. ``pag_wstore`` keeps 0.07 ns of setup slack at
+       the slow corner and every other unit at least 2.39 ns (``pag_enc``),
+       and the reference read path of
        ``pag_refstore`` keeps 3.33 ns. The top level is not laid out as one
        block, so this is a margin to watch at top-level layout and neither a
        data corruption nor a hang.
@@ -1148,14 +1150,6 @@ within the requirement or which build it is confined to.
        and on ``full_rh`` it gave the same figures as before. The whole
        target was not run again since, for lack of memory beside the layout.
        It concerns sign-off.
-   * - ``pag_wstore`` not laid out on the hidden-layer RTL
-     - ``pag_wstore`` holds two triplicated banks of 652 words and
-       synthesizes alone to 1,248,744 cells (``make pnr-synth-pag_wstore``,
-       triplication check passed). It was not laid out, whole or at a
-       reduced weight count: one attempt at the whole unit was stopped
-       during global placement to free memory for synthesis and CI, and no
-       reduced configuration was built. Its layout of release 1.0 belongs
-       to the old 260-word banks. It concerns sign-off, not function.
    * - ``make eqcheck`` not complete on the hidden-layer RTL
      - On the synthesized full build of the hidden-layer RTL, ``make
        eqcheck`` proved 8 of its 11 jobs (``rst_sync``,
