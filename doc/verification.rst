@@ -1191,6 +1191,19 @@ within the requirement or which build it is confined to.
        once, out of line (59 MB). The reduced builds' images carry cover
        points that no full-build run reaches, so their Verilator runs stay.
        It concerns the test flow alone.
+       The final tree adds 49 runs on the team's simulator (the
+       ``probe_hidden_``, ``probe_wset_`` and ``probe_stall_`` tests and
+       ``upset_unprotected_latent``) and builds its Verilator images one at a
+       time when less than 12 GB of memory is free. Its clean-clone runs on
+       two and on six cores had not finished when this list was last
+       written, so their times are not given. Of the 9,011 CPU seconds of
+       the earlier run, about 3,900 went to compiling the 32 Verilator
+       images, 2,275 to the runs on the team's simulator and 1,445 to the
+       Verilator runs. Verilator copies the testbench's register-access tasks
+       into each of their call sites (58,000 for one bus transfer task), which
+       is 63 % of the C++ of a top-level image, so a register access that
+       leaves a short request at each call site is the change that would
+       shorten the run most.
    * - Single-copy paths of the decoder
      - The latents that go to the stream are held in ``pag_dec`` apart
        from the copy that the decoder rebuilds the block from, and the

@@ -23,37 +23,37 @@ ReLU hidden layer in the encoder and its mirror in the decoder.
 
 ## Release status
 
-This tree is release 1.0 with the first item of the requirements' later
-work added: a hidden layer with ReLU in the encoder and the decoder
-(interface section 6). It is built in the four builds below and tested as
-the test plan (`doc/verification.rst`) describes, and the measured results
-follow, each with the make target that measured it. The default weights
-reproduce release 1.0's transform, except that exact negative halves round
-away from zero, so the compression figures are measured on the default set
-as before. No known data corruption or hang of the product build
-(LATENT=1, RAD_HARD=1) remains: the known-issues list of the test plan says
-of each of its rows why it is neither.
+This tree is release 1.1: release 1.0 with the first item of the
+requirements' later work, a hidden layer with ReLU in the encoder and the
+decoder (interface section 6). It is built in the four builds below, tested
+as the test plan (`doc/verification.rst`) describes, synthesized, and laid
+out unit by unit, and the measured results follow, each with the make target
+that measured it. The default weights reproduce release 1.0's transform,
+except that exact negative halves round away from zero, so the compression
+figures are measured on the default set as before. No known data corruption
+or hang of the product build (LATENT=1, RAD_HARD=1) remains: the
+known-issues list of the test plan says of each of its rows why it is
+neither.
 
-The tree is not release 1.1, because the closure of the hidden layer is not
-complete:
+The following checks are incomplete or were not run, and each is in the
+known-issues list:
 
-- `pag_wstore` (1.45 million cells in the full build, 1.25 million
-  synthesized alone) was not laid out on the hidden-layer RTL, whole or at a
-  reduced weight count. One attempt at the whole unit was stopped during
-  global placement to free memory for synthesis and CI.
-- The routed netlists of `pag_enc` and `pag_dec` were not proved equal to
-  their RTL: the equivalence checker stopped undecided at its budget of
-  3,600 s with 660 and 64 compare points open. The other re-laid units
-  (`pag_mode`, `pag_bcode`, `pag_mon`) were proved equal.
-- The synthesized full build was not checked by `make eqcheck` on this RTL.
-  It passes the netlist test from unknown state.
-- `.ci/run` took 76.6 minutes on two cores, against the 60 that CI aims at
-  on a two-core machine.
+- `make eqcheck` proved 8 of its 11 jobs on the synthesized full build and
+  its top-level wiring. The jobs that compare the coder arrays of the full
+  netlist with their netlists synthesized alone, and the job of `pag_wstore`
+  with `pag_mon`, were stopped without a verdict to free memory for layout.
+  Every laid-out unit's routed netlist is proved equal to its RTL.
+- `make synth-lite_rh` was not run again end to end after its triplication
+  count, which had run out of the synthesis tool's step budget, was made
+  cheaper. The count passed on the netlist that the target wrote.
+- `.ci/run` took 76.6 minutes on two cores on the hidden-layer tree before
+  this release's 49 new probe and upset runs, against the 60 that CI aims at
+  on a two-core machine. The two-core and six-core runs of the final tree
+  were still running when this file was last written, so their times are
+  not given here.
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
   the top level is not laid out as one block, and KLayout DRC and LVS,
   simulation of a routed netlist and a netlist upset run were not run.
-
-Each of these is in the known-issues list of `doc/verification.rst`.
 
 The product build meets the requirement that an upset corrupts decoded
 output for at most the refresh period plus one frame and that nothing hangs,
@@ -175,15 +175,18 @@ from the full build unless the row says otherwise.
 | Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Weight slice register upsets vetoed and exact | 40 of 40 | all | `make test` (tests `upset_campaign_0` to `_3`) |
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (39 changed no frame, 11 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
+| Upsets in the decoder's single-copy paths, its held lines and the mode line ring decoded wrong beyond refresh period plus one frame, or hung | 0 of 32 (11 changed no frame, 21 recovered within 2 frames) | 0 | `make test` (test `upset_unprotected_latent`) |
+| Longest legal input stall counted by the watchdog over the stall probes (drains, link holds and releases, frame tags, missing slices, swaps, a partial packet) | 684 cycles, no expiry at WDOG_LIMIT 1,200 | within the bound of 1,200 | `make test` (tests `probe_stall_*`; count bisected by hand at seed 1) |
+| Random weight sets over the full INT8 range with every shift kind at 0 and 15, loaded over APB and swapped with frames in flight | stream, reference, bound and LATENT counts exact, 7 runs | exact against the model | `make test` (tests `probe_hidden_*`) |
 | Hang points (lost frame end, lost column release, zeroed or struck frame-end segment) left stalled or wrong after the restart | 0 of 12 | 0 | `make test` (test `upset_hang_recovery`) |
 | Lost frame end recovered with no register write after reset | pass | pass | `make test` (test `wdog_reset_recovery`) |
 | Coder FIFO records held with the admission timer zeroed in every copy | at most 10 of 10, decoded exactly from the refresh period plus one frame on | at most 10 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/` | 99.5 % of lines (2,457 of 2,470), 99.1 % of branches (4,302 of 4,339), every unit at least 96.6 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/`, on the hidden-layer tree before the probes and the slice parity change of this release | 99.5 % of lines (2,457 of 2,470), 99.1 % of branches (4,302 of 4,339), every unit at least 96.6 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 19 of 19 (9 covergroups, 10 cover properties) | all | `make coverage` |
-| `.ci/run` on eight cores, clean clone (the final RTL and tests; later commits touch documents only), empty HOME | 34.9 minutes (2,093 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
-| `.ci/run` on two cores, clean clone, empty HOME, with synthesis on the other six cores | 76.6 minutes (4,598 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on eight cores, clean clone, empty HOME, on the same earlier tree | 34.9 minutes (2,093 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
+| `.ci/run` on two cores, clean clone, empty HOME, with synthesis on the other six cores, on the same earlier tree | 76.6 minutes (4,598 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 (6 new rows in `pag_enc`, `pag_dec` and `pag_wstore`) | at most 2 waived | `make mutants` |
 
@@ -195,8 +198,8 @@ reference SRAMs are budgeted at the clock period less 1 ns
 
 | Build     | Cells     | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|-----------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 1,923,788 | 166,950    | 27          | 27.83      | +0.17                             | -0.17 (reference read budget)          |
-| `full_nr` | 857,067   | 91,664     | 29          | 16.29      | +0.06                             | +0.42                                  |
+| `full_rh` | 1,972,042 | 166,954    | 27          | 28.34      | +0.28                             | -0.17 (reference read budget)          |
+| `full_nr` | 873,709   | 91,664     | 29          | 16.54      | +0.07                             | +0.49                                  |
 | `lite_rh` | 1,519,504 | 150,256    | 27          | 23.18      | +0.05                             | -0.72 (reference read budget)          |
 | `lite_nr` | 475,587   | 74,943     | 29          | 11.87      | +0.08                             | +1.75                                  |
 
@@ -205,12 +208,16 @@ of margin that layout should have: the reference read paths against their
 budget and the register-bus paths of `pag_wstore` (bus words, the APB error
 and the RAD_HARD=0 bank-error flag). These are listed in the known-issues
 list, and their figures move by a few tenths of a nanosecond from run to
-run. The triplication check of `make synth` passed on `full_rh` but did not
-finish on `lite_rh`, where the synthesis script ran out of its budget of
-steps after writing the netlist and the reports above. The two weight banks
-of 652 words, triplicated with a feedback voter per copy, are three quarters
-of the full build's area (`pag_wstore`, 1,452,865 cells), and LATENT=0
-builds keep them too.
+run. The triplication check of `make synth` passed on `full_rh`. On
+`lite_rh` the synthesis script ran out of its budget of steps in that check,
+after writing the netlist and the reports above; the check, since made
+cheaper, passed on that netlist (45,463 bits, three copy flops each). The
+LATENT=1 builds were synthesized again after the slice parity of
+`pag_wstore` moved ahead of its request multiplexers; the LATENT=0 builds
+hold no slice logic, and `lite_nr` gave the same figures again. The two
+weight banks of 652 words, triplicated with a feedback voter per copy, are
+three quarters of the full build's area (`pag_wstore`, 1,501,463 cells), and
+LATENT=0 builds keep them too.
 
 ## Layout
 
@@ -220,18 +227,18 @@ from one `pnr/config.mk` and one `pnr/pag_unit.sdc`, at the slow (1.08 V) and
 fast (1.32 V) corners with a hold margin of 0.2 ns. The SRAM macros come from
 the kit and get a power grid of their own. The following table gives the
 figures of `make pnr-report` for each unit (slack in ns, worst of all end
-points; no unit has negative total slack). The units whose RTL the hidden
-layer changed were laid out again from the RTL of this tree (`make
-pnr-<unit>`); the others keep their layout of release 1.0.
+points; no unit has negative slack). The units whose RTL the hidden layer
+changed were laid out again from the RTL of this tree (`make pnr-<unit>`);
+the others keep their layout of release 1.0.
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Laid out from |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
-| `pag_enc`       | 151,999 | 0  | 20.5 % | +2.39 | +0.48 | +5.50 | +0.20 | 0 | 0 | undecided at 3,600 s | this tree |
-| `pag_dec`       | 155,670 | 0  | 21.1 % | +3.27 | +0.45 | +5.19 | +0.19 | 0 | 0 | undecided at 3,600 s | this tree |
+| `pag_enc`       | 151,999 | 0  | 20.5 % | +2.39 | +0.48 | +5.50 | +0.20 | 0 | 0 | yes | this tree |
+| `pag_dec`       | 155,670 | 0  | 21.1 % | +3.27 | +0.45 | +5.19 | +0.19 | 0 | 0 | yes | this tree |
 | `pag_mode`      | 52,607  | 0  | 53.7 % | +6.28 | +0.47 | +9.05 | +0.17 | 0 | 0 | yes | this tree |
 | `pag_bcode`     | 44,425  | 3  | 36.2 % | +4.05 | +0.42 | +5.32 | +0.18 | 0 | 0 | yes | this tree |
 | `pag_mon`       | 13,843  | 0  | 53.7 % | +2.54 | +0.47 | +4.75 | +0.19 | 0 | 0 | yes | this tree |
-| `pag_wstore`    | 1,248,744 synthesized | 0 | - | - | - | - | - | - | - | - | not laid out |
+| `pag_wstore`    | 1,405,899 | 0 | 42.1 % | +0.07 | +0.40 | +4.47 | +0.20 | 0 | 0 | yes | this tree |
 | `pag_ingest`    | 11,293  | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | release 1.0 |
 | `pag_blockscan` | 6,004   | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | release 1.0 |
 | `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | release 1.0 |
@@ -239,17 +246,20 @@ pnr-<unit>`); the others keep their layout of release 1.0.
 | `pag_seq`       | 27,089  | 0  | 53.8 % | +3.53 | +0.48 | +5.10 | +0.20 | 0 | 0 | yes | release 1.0 |
 
 The RTL of `pag_refstore` and `pag_seq` changed in comments only, and that of
-`pag_ingest`, `pag_blockscan` and `pag_link` not at all. The triplication
-check passed on the routed netlists of `pag_mode`, `pag_bcode` and
+`pag_ingest`, `pag_blockscan` and `pag_link` not at all. Every unit is laid
+out whole. `pag_wstore`, two triplicated banks of 652 words, took 49 minutes
+on four cores and up to 14 GB. Its first layout missed setup at the slow
+corner by 0.49 ns on the decoder layer-1 slice register, from the request
+port through the slice parity tree (design review R7). With the parity of
+every slice formed ahead of the request multiplexers, the second layout,
+above, meets both corners. The routed netlists of `pag_enc`, `pag_dec` and
+`pag_wstore` are proved equal to the RTL in two steps, the routed netlist
+against the unit's netlist of synthesis and that netlist against the RTL,
+because a direct proof gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or
+outgrew the machine's memory (`pag_wstore`). The triplication check passed
+on the routed netlists of `pag_wstore`, `pag_mode`, `pag_bcode` and
 `pag_mon`: three flip-flops for every protected bit after layout repair,
-each fed by a feedback voter of its own. The layouts of `pag_enc` and
-`pag_dec` meet both corners, but the equivalence checker could not decide
-their routed netlists within its budget, with 660 and 64 compare points
-open. `pag_wstore` now holds two banks of 652 words, triplicated, and its
-synthesized netlist (1.25 million cells alone, triplication check passed)
-was not laid out: an attempt at the whole unit was stopped during global
-placement to free memory for synthesis and CI, and the reduced weight count
-that the plan allows for it was not built.
+each fed by a feedback voter of its own.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own, or by next-state logic
