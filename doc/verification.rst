@@ -1194,9 +1194,10 @@ within the requirement or which build it is confined to.
        The final tree adds 49 runs on the team's simulator (the
        ``probe_hidden_``, ``probe_wset_`` and ``probe_stall_`` tests and
        ``upset_unprotected_latent``) and builds its Verilator images one at a
-       time when less than 12 GB of memory is free. Its clean-clone runs on
-       two and on six cores had not finished when this list was last
-       written, so their times are not given. Of the 9,011 CPU seconds of
+       time when less than 12 GB of memory is free. Its clean-clone run on
+       two cores, with a second CI run, synthesis and equivalence checks on
+       the other six, passed every target in 6,025 s (100.4 minutes), with
+       316 test runs. Of the 9,011 CPU seconds of
        the earlier run, about 3,900 went to compiling the 32 Verilator
        images, 2,275 to the runs on the team's simulator and 1,445 to the
        Verilator runs. Verilator copies the testbench's register-access tasks
