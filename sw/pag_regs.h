@@ -22,6 +22,8 @@
 #define PAG_VERSION_LATENT        (1u << 0)
 #define PAG_VERSION_RAD_HARD      (1u << 1)
 #define PAG_VERSION_MAJOR_SHIFT   16
+#define PAG_VERSION_MAJOR(v)      (((v) >> PAG_VERSION_MAJOR_SHIFT) & 0xFFFFu)
+#define PAG_VERSION_MAJOR_VALUE   2u
 
 #define PAG_CTRL_WDOG_RESTART_EN  (1u << 0)
 #define PAG_COMMAND_RESTART       (1u << 0)
@@ -47,6 +49,7 @@
 #define PAG_IDLE_TIMEOUT_RESET    0x00004000u
 #define PAG_FLUSH_TIMEOUT_RESET   0x00000800u
 #define PAG_WDOG_LIMIT_RESET      0x00010000u
+#define PAG_VERSION_RESET         0x00020003u  /* LATENT=1, RAD_HARD=1 */
 
 /* a lower limit can restart the block in legal operation */
 #define PAG_WDOG_LIMIT_MIN        1200u
@@ -68,8 +71,20 @@
 #define PAG_ACT_RC_T7             0x074u
 
 #define PAG_ROI(width, height)    (((unsigned)(height) << 16) | (unsigned)(width))
+#define PAG_ROI_WIDTH(v)          ((v) & 0x1FFu)
+#define PAG_ROI_HEIGHT(v)         (((v) >> 16) & 0x1FFu)
 #define PAG_RC_PAIR(low, high)    (((unsigned)(high) << 16) | (unsigned)(low))
+#define PAG_RC_LOW(v)             ((v) & 0xFFFu)
+#define PAG_RC_HIGH(v)            (((v) >> 16) & 0xFFFu)
 #define PAG_CODING_E(v)           ((v) & 0x3u)
+
+/* reset values, shared by the active copies; SH_CODING reads 0 when LATENT=0 */
+#define PAG_SH_ROI_RESET          0x01000100u
+#define PAG_SH_CODING_RESET       0x00000001u
+#define PAG_SH_RC_T12_RESET       0x05000400u
+#define PAG_SH_RC_T34_RESET       0x068005C0u
+#define PAG_SH_RC_T56_RESET       0x07800700u
+#define PAG_SH_RC_T7_RESET        0x000007D0u
 
 /* ---------------------------------------------------------------------------
  * Weight sets
@@ -105,6 +120,11 @@
 #define PAG_W_SHIFT(word, q)      (((word) >> (4u * ((unsigned)(q) % 8u))) & 0xFu)
 #define PAG_W_SET_ID_MASK         0xFFu
 
+/* reset values of both banks, the default set */
+#define PAG_W_SHIFT_RESET(n)      ((n) < 4 ? 0x99999999u : (n) == 10 ? 0x00000009u : 0u)
+#define PAG_W_SET_ID_RESET        0x00000000u
+#define PAG_W_CRC_RESET           0x4A2F3E55u
+
 /* ---------------------------------------------------------------------------
  * Alarm
  * ------------------------------------------------------------------------- */
@@ -118,6 +138,8 @@
 #define PAG_IRQ_LOG_OVERFLOW      (1u << 4)
 #define PAG_IRQ_RESTART_DONE      (1u << 5)
 #define PAG_IRQ_SEU_CORRECTED     (1u << 6)
+#define PAG_IRQ_ALL               0x7Fu
+#define PAG_IRQ_MASK_RESET        0x00000007u
 
 /* ---------------------------------------------------------------------------
  * Counters
@@ -173,6 +195,22 @@
 #define PAG_LOG_DETAIL(word0)     ((word0) & 0xFFFFFFu)
 #define PAG_LOG_COUNT(status)     ((status) & 0x1Fu)
 #define PAG_LOG_OVERFLOW          (1u << 8)
+
+/* row of codes 0x01 to 0x03, beats of 0x02, index of 0x03 */
+#define PAG_LOG_ROW(detail)       ((detail) & 0xFFu)
+#define PAG_LOG_BEATS(detail)     (((detail) >> 8) & 0xFFFFu)
+#define PAG_LOG_INDEX(detail)     (((detail) >> 8) & 0xFFu)
+
+/* rows completed and closing event of code 0x04 */
+#define PAG_LOG_ROWS_DONE(detail) ((detail) & 0x1FFu)
+#define PAG_LOG_CLOSE(detail)     (((detail) >> 9) & 0x7u)
+#define PAG_LOG_CLOSE_HEADER      1u
+#define PAG_LOG_CLOSE_IDLE        2u
+#define PAG_LOG_CLOSE_TRAILER     3u
+
+/* buffer address of code 0x09, watchdog start of code 0x0B */
+#define PAG_LOG_OB_ADDRESS(detail) ((detail) & 0x7FFu)
+#define PAG_LOG_BY_WATCHDOG       (1u << 0)
 
 /* block of codes 0x07, 0x08, 0x0D and 0x0E, line mask of 0x07 and 0x0D,
  * slice sides of 0x0E */

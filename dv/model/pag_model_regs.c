@@ -28,6 +28,8 @@ static const header_value header_values[] = {
   {"VERSION_LATENT",          PAG_VERSION_LATENT},
   {"VERSION_RAD_HARD",        PAG_VERSION_RAD_HARD},
   {"VERSION_MAJOR_SHIFT",     PAG_VERSION_MAJOR_SHIFT},
+  {"VERSION_MAJOR",           PAG_VERSION_MAJOR(0xFFFFFFFFu)},
+  {"VERSION_MAJOR_VALUE",     PAG_VERSION_MAJOR_VALUE},
   {"CTRL_WDOG_RESTART_EN",    PAG_CTRL_WDOG_RESTART_EN},
   {"COMMAND_RESTART",         PAG_COMMAND_RESTART},
   {"COMMAND_SWAP",            PAG_COMMAND_SWAP},
@@ -47,6 +49,7 @@ static const header_value header_values[] = {
   {"IDLE_TIMEOUT_RESET",      PAG_IDLE_TIMEOUT_RESET},
   {"FLUSH_TIMEOUT_RESET",     PAG_FLUSH_TIMEOUT_RESET},
   {"WDOG_LIMIT_RESET",        PAG_WDOG_LIMIT_RESET},
+  {"VERSION_RESET",           PAG_VERSION_RESET},
   {"WDOG_LIMIT_MIN",          PAG_WDOG_LIMIT_MIN},
 
   // frame configuration
@@ -65,6 +68,16 @@ static const header_value header_values[] = {
   {"ROI(24,16)",              PAG_ROI(24, 16)},
   {"RC_PAIR(1024,1280)",      PAG_RC_PAIR(1024, 1280)},
   {"CODING_E",                PAG_CODING_E(0xFFFFFFFFu)},
+  {"ROI_WIDTH",               PAG_ROI_WIDTH(0xFFFFFFFFu)},
+  {"ROI_HEIGHT",              PAG_ROI_HEIGHT(0xFFFFFFFFu)},
+  {"RC_LOW",                  PAG_RC_LOW(0xFFFFFFFFu)},
+  {"RC_HIGH",                 PAG_RC_HIGH(0xFFFFFFFFu)},
+  {"SH_ROI_RESET",            PAG_SH_ROI_RESET},
+  {"SH_CODING_RESET",         PAG_SH_CODING_RESET},
+  {"SH_RC_T12_RESET",         PAG_SH_RC_T12_RESET},
+  {"SH_RC_T34_RESET",         PAG_SH_RC_T34_RESET},
+  {"SH_RC_T56_RESET",         PAG_SH_RC_T56_RESET},
+  {"SH_RC_T7_RESET",          PAG_SH_RC_T7_RESET},
 
   // weight sets
   {"SH_W_SHIFT(0)",           PAG_SH_W_SHIFT(0)},
@@ -104,6 +117,13 @@ static const header_value header_values[] = {
   {"W_SHIFT(0x87654321,2)",   PAG_W_SHIFT(0x87654321u, 2)},
   {"W_SHIFT(0x87654321,15)",  PAG_W_SHIFT(0x87654321u, 15)},
   {"W_SET_ID_MASK",           PAG_W_SET_ID_MASK},
+  {"W_SHIFT_RESET(0)",        PAG_W_SHIFT_RESET(0)},
+  {"W_SHIFT_RESET(3)",        PAG_W_SHIFT_RESET(3)},
+  {"W_SHIFT_RESET(4)",        PAG_W_SHIFT_RESET(4)},
+  {"W_SHIFT_RESET(9)",        PAG_W_SHIFT_RESET(9)},
+  {"W_SHIFT_RESET(10)",       PAG_W_SHIFT_RESET(10)},
+  {"W_SET_ID_RESET",          PAG_W_SET_ID_RESET},
+  {"W_CRC_RESET",             PAG_W_CRC_RESET},
 
   // alarm
   {"IRQ_STATUS",              PAG_IRQ_STATUS},
@@ -115,6 +135,8 @@ static const header_value header_values[] = {
   {"IRQ_LOG_OVERFLOW",        PAG_IRQ_LOG_OVERFLOW},
   {"IRQ_RESTART_DONE",        PAG_IRQ_RESTART_DONE},
   {"IRQ_SEU_CORRECTED",       PAG_IRQ_SEU_CORRECTED},
+  {"IRQ_ALL",                 PAG_IRQ_ALL},
+  {"IRQ_MASK_RESET",          PAG_IRQ_MASK_RESET},
 
   // counters
   {"COUNTER(0)",              PAG_COUNTER(0)},
@@ -185,6 +207,16 @@ static const header_value header_values[] = {
   {"LOG_LINES",               PAG_LOG_LINES(0xFFFFFFFFu)},
   {"LOG_SLICE_ENC",           PAG_LOG_SLICE_ENC},
   {"LOG_SLICE_DEC",           PAG_LOG_SLICE_DEC},
+  {"LOG_ROW",                 PAG_LOG_ROW(0xFFFFFFFFu)},
+  {"LOG_BEATS",               PAG_LOG_BEATS(0xFFFFFFFFu)},
+  {"LOG_INDEX",               PAG_LOG_INDEX(0xFFFFFFFFu)},
+  {"LOG_ROWS_DONE",           PAG_LOG_ROWS_DONE(0xFFFFFFFFu)},
+  {"LOG_CLOSE",               PAG_LOG_CLOSE(0xFFFFFFFFu)},
+  {"LOG_CLOSE_HEADER",        PAG_LOG_CLOSE_HEADER},
+  {"LOG_CLOSE_IDLE",          PAG_LOG_CLOSE_IDLE},
+  {"LOG_CLOSE_TRAILER",       PAG_LOG_CLOSE_TRAILER},
+  {"LOG_OB_ADDRESS",          PAG_LOG_OB_ADDRESS(0xFFFFFFFFu)},
+  {"LOG_BY_WATCHDOG",         PAG_LOG_BY_WATCHDOG},
   {"LOG_CLEAR_ALL",           PAG_LOG_CLEAR_ALL},
 };
 

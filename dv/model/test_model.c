@@ -279,6 +279,48 @@ static void test_blocks(void) {
 }
 
 // ----------------------------------------------------------------------------
+// Register header against the map
+// ----------------------------------------------------------------------------
+// Reset values and fields of the map that software needs beyond the
+// addresses, which the register test of the testbench checks
+static void test_regs_header(void) {
+  static const struct {
+    const char* name;
+    long long   value;
+  } expected[] = {
+    {"VERSION_MAJOR", 0xFFFF},         {"VERSION_MAJOR_VALUE", 2},
+    {"VERSION_RESET", 0x00020003},     {"ROI_WIDTH", 0x1FF},
+    {"ROI_HEIGHT", 0x1FF},             {"RC_LOW", 0xFFF},
+    {"RC_HIGH", 0xFFF},                {"SH_ROI_RESET", 0x01000100},
+    {"SH_CODING_RESET", 0x1},          {"SH_RC_T12_RESET", 0x05000400},
+    {"SH_RC_T34_RESET", 0x068005C0},   {"SH_RC_T56_RESET", 0x07800700},
+    {"SH_RC_T7_RESET", 0x000007D0},    {"W_SHIFT_RESET(0)", 0x99999999},
+    {"W_SHIFT_RESET(3)", 0x99999999},  {"W_SHIFT_RESET(4)", 0},
+    {"W_SHIFT_RESET(9)", 0},           {"W_SHIFT_RESET(10)", 0x9},
+    {"W_SET_ID_RESET", 0},             {"W_CRC_RESET", 0x4A2F3E55},
+    {"IRQ_ALL", 0x7F},                 {"IRQ_MASK_RESET", 0x7},
+    {"LOG_ROW", 0xFF},                 {"LOG_BEATS", 0xFFFF},
+    {"LOG_INDEX", 0xFF},               {"LOG_ROWS_DONE", 0x1FF},
+    {"LOG_CLOSE", 0x7},                {"LOG_CLOSE_HEADER", 1},
+    {"LOG_CLOSE_IDLE", 2},             {"LOG_CLOSE_TRAILER", 3},
+    {"LOG_OB_ADDRESS", 0x7FF},         {"LOG_BY_WATCHDOG", 0x1},
+  };
+  int missing = 0;
+  int wrong   = 0;
+
+  for (size_t k = 0; k < sizeof expected / sizeof expected[0]; k++) {
+    long long value = pm_regs_value(expected[k].name);
+    if (value < 0) {
+      if (!missing++) printf("  the register header has no PAG_%s\n", expected[k].name);
+    } else if (value != expected[k].value) {
+      if (!wrong++) printf("  PAG_%s is 0x%llx, the map 0x%llx\n", expected[k].name, value, expected[k].value);
+    }
+  }
+  check(missing == 0 && wrong == 0, "register header reset values and fields: %d missing, %d wrong",
+        missing, wrong);
+}
+
+// ----------------------------------------------------------------------------
 // Network: release 1.0 table and a plain two-layer implementation
 // ----------------------------------------------------------------------------
 static uint64_t net_state;
@@ -576,6 +618,11 @@ static void test_network_release(void) {
             spec_default.words[644] == 0 && spec_default.words[649] == 0 &&
             spec_default.words[650] == 9 && spec_default.words[651] == 0,
         "default shift words 0x9999_9999, 0 and 9");
+  {
+    uint32_t crc = 0xFFFFFFFFu;
+    for (int n = 0; n < PM_SET_WORDS; n++) crc = pmi_crc_word(crc, spec_default.words[n]);
+    check(~crc == 0x4A2F3E55u, "CRC-32 of the default set 0x%08x, specification 0x4a2f3e55", ~crc);
+  }
   pm_init(1, 1);
   plain_load(&spec_default, 0x42);
   pmi_weights_default(&model_default);
@@ -1471,6 +1518,7 @@ int main(void) {
   test_quantizer();
   test_weights();
   test_blocks();
+  test_regs_header();
   test_network_release();
   test_network_random();
 
