@@ -47,7 +47,7 @@ known-issues list:
   count, which had run out of the synthesis tool's step budget, was made
   cheaper. The count passed on the netlist that the target wrote.
 - `.ci/run` took 76.6 minutes on two cores on the hidden-layer tree before
-  this release's 49 new probe and upset runs, against the 60 that CI aims at
+  this release's 46 new probe and upset runs, against the 60 that CI aims at
   on a two-core machine. The final tree took 100.4 minutes on two cores with
   the other six cores busy, and passed every target.
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
@@ -145,7 +145,7 @@ without it.
 |-----------|--------------|
 | `lint`    | Verilator `-Wall` and slang on each shipped build |
 | `elab`    | synthesis front end reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
-| `test`    | reference-model self-test, unit tests and top-level tests on both simulators, including the upset campaign |
+| `test`    | reference-model self-test, unit tests and top-level tests with the upset campaign, 316 runs of 207 tests, 109 of them on both simulators and 98 on the team's simulator alone for the reasons in the test plan |
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and progress, voting, the ingest row queue and the packetizer |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
@@ -176,14 +176,14 @@ from the full build unless the row says otherwise.
 | Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (39 changed no frame, 11 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
 | Upsets in the decoder's single-copy paths, its held lines and the mode line ring decoded wrong beyond refresh period plus one frame, or hung | 0 of 32 (11 changed no frame, 21 recovered within 2 frames) | 0 | `make test` (test `upset_unprotected_latent`) |
 | Longest legal input stall counted by the watchdog over the stall probes (drains, link holds and releases, frame tags, missing slices, swaps, a partial packet) | 684 cycles, no expiry at WDOG_LIMIT 1,200 | within the bound of 1,200 | `make test` (tests `probe_stall_*`; count bisected by hand at seed 1) |
-| Random weight sets over the full INT8 range with every shift kind at 0 and 15, loaded over APB and swapped with frames in flight | stream, reference, bound and LATENT counts exact, 7 runs | exact against the model | `make test` (tests `probe_hidden_*`) |
+| Random weight sets over the full INT8 range with every shift kind at 0 and 15, loaded over APB and swapped with frames in flight | stream, reference, bound and LATENT counts exact, 6 runs | exact against the model | `make test` (tests `probe_hidden_*`) |
 | Hang points (lost frame end, lost column release, zeroed or struck frame-end segment) left stalled or wrong after the restart | 0 of 12 | 0 | `make test` (test `upset_hang_recovery`) |
 | Lost frame end recovered with no register write after reset | pass | pass | `make test` (test `wdog_reset_recovery`) |
 | Coder FIFO records held with the admission timer zeroed in every copy | at most 10 of 10, decoded exactly from the refresh period plus one frame on | at most 10 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/` | 99.9 % of lines (2,456 of 2,457), 99.1 % of branches (4,302 of 4,339), every unit at least 99.7 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
-| Test plan cover points hit (every legal bin) | 19 of 19 (9 covergroups, 10 cover properties) | all | `make coverage` |
+| Test plan cover points hit (every legal bin) | 19 of 19 (9 coverpoints of 8 covergroups, 10 cover properties) | all | `make coverage` |
 | `.ci/run` on eight cores, clean clone, empty HOME, on the same earlier tree | 34.9 minutes (2,093 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
 | `.ci/run` on two cores, clean clone, empty HOME, with synthesis on the other six cores, on the same earlier tree | 76.6 minutes (4,598 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | `.ci/run` on two cores, clean clone of this release, empty HOME, with a second CI run, synthesis and equivalence checks on the other six cores | 100.4 minutes (6,025 s), every target passed: 316 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
