@@ -221,7 +221,7 @@ task automatic test_latent_slice_parity();
   check_value("vetoed blocks that LATENT would have won", model_stat(PM_STAT_VETOES_DECISIVE), blocks.size());
 
   // count, log and alarm
-  read_counter(pag_pkg::CNT_SLICE_PARITY, count);
+  read_counter(C_SLICE_PARITY, count);
   check_value("SLICE_PARITY", count, blocks.size());
   log_count_check(blocks.size());
   foreach (blocks[n]) begin
@@ -233,12 +233,12 @@ task automatic test_latent_slice_parity();
     brow         = (blocks[n] / 32) % 32;
     bcol         = blocks[n] % 32;
     detail       = brow | (bcol << 5) | (int'(enc_side[blocks[n]]) << 10) | (int'(dec_side[blocks[n]]) << 11);
-    log_check(n, pag_pkg::LOG_SLICE_PARITY, detail, frame_number);
+    log_check(n, LOG_SLICE_PARITY, detail, frame_number);
   end
   reg_read(A_IRQ_STATUS, status);
   check(status[IRQ_SEU_CORRECTED] == 1'b1, "IRQ_STATUS bit 6 not set by the slice parity errors");
   irq_status_check(7'h40);
-  error_counters_zero(32'(1) << pag_pkg::CNT_SLICE_PARITY);
+  error_counters_zero(32'(1) << C_SLICE_PARITY);
 endtask
 
 // ----------------------------------------------------------------------------

@@ -597,7 +597,7 @@ task automatic upset_slice_run(input int n, output string verdict, output bit de
   upset_run(UPSET_NONE, -1);
   slice_watch = 1'b0;
 
-  read_counter(pag_pkg::CNT_SLICE_PARITY, count);
+  read_counter(C_SLICE_PARITY, count);
   reg_read(A_LOG_STATUS, entries);
   reg_read(A_LOG, word0);
   detail = a.brow | (a.bcol << 5) | ((u.kind <= SLICE_ENC_L2) ? (1 << 10) : (1 << 11));
@@ -609,9 +609,9 @@ task automatic upset_slice_run(input int n, output string verdict, output bit de
   else if (model_stat(PM_STAT_VETOES_MET) != 1)
     verdict = $sformatf("the model met %0d vetoed blocks, expected 1", model_stat(PM_STAT_VETOES_MET));
   else if (count != 1) verdict = $sformatf("SLICE_PARITY is %0d, expected 1", count);
-  else if (entries[4:0] != 5'd1 || word0[31:24] != pag_pkg::LOG_SLICE_PARITY || word0[23:0] != 24'(detail))
+  else if (entries[4:0] != 5'd1 || word0[31:24] != LOG_SLICE_PARITY || word0[23:0] != 24'(detail))
     verdict = $sformatf("log holds %0d entries, the first %08h, expected code %02h detail %06h", entries[4:0], word0,
-                        pag_pkg::LOG_SLICE_PARITY, detail);
+                        LOG_SLICE_PARITY, detail);
   else verdict = "";
 endtask
 
