@@ -353,7 +353,8 @@ Value Mode             Followed by
 2     SKIP run         one unsigned word, the run length minus 1
 3     LATENT           16 signed words, latents 0 to 15
 4     substituted      one unsigned word holding the 8-bit mask of zero-filled
-      INTRA            lines, then 32 pair codes of the INTRA values
+      INTRA            lines (bit r for line r), then 32 pair codes of the INTRA
+                       values
 ===== ================ ========================================================
 
 A SKIP run covers consecutive SKIP blocks of one slice and is always as long as
@@ -1104,8 +1105,9 @@ SLICE_PARITY reads 0.
 -----------
 
 Every register is 32 bits wide and completes with zero wait states. Byte
-strobes are honoured on every writable register, and a write with no strobe
-set completes without pslverr and changes nothing. The access types used are
+strobes are honoured on every writable register. A write with no strobe set
+to a register that would accept the write completes without pslverr and
+changes nothing, and one that would be refused is refused as with strobes. The access types used are
 listed in the following table.
 
 ====== =====================================================================
