@@ -29,8 +29,8 @@ takes its expected values from the reference model's LATENT arithmetic.
 
 Every test runs on both simulators from a random initial state, with
 assertions on, on fixed seeds, and ends in a cycle watchdog if it stalls. The
-upset tests, the voter-checker tests and two workload tests run on the team's
-simulator only, for the reasons given in section 10.
+upset, voter-checker, probe, watchdog-reset and strike tests and two workload
+tests run on the team's simulator only, for the reasons given in section 10.
 ``make test`` runs the model self-test, every unit test and every top-level
 test, and prints the count of passed and failed runs.
 
@@ -1065,12 +1065,11 @@ simulator), so it is bound only into the tests whose names end in ``_voters``
 which define ``PAG_VOTER_CHECKERS`` and run on the team's simulator alone.
 Unit test ``common_tmr`` binds it on both simulators.
 
-The ``probe_`` tests are registered for both simulators but were run on the
-team's simulator only, each on its registered seed, ``probe_framing`` on 30
-seeds and ``probe_idle_random`` on 12 (all passed). No Verilator top-level
-image was built with them. Their file was linted and built by Verilator in a
-testbench whose ``pag_top`` is a stand-in with the same ports, and
-``probe_framing`` ran there to its end, so Verilator takes the code.
+The ``probe_`` tests are registered for the team's simulator only and run
+there on their registered seeds. ``probe_framing`` was also run on 30 seeds
+and ``probe_idle_random`` on 12, and all passed. Verilator compiles their code
+into its top-level images, so it checks that code as well, but runs none of
+them.
 
 The tests of the hidden layer ran in full ``make test`` runs on both
 simulators, where every registered test passed, and ``make coverage`` and
@@ -1191,7 +1190,7 @@ within the requirement or which build it is confined to.
        once, out of line (59 MB). The reduced builds' images carry cover
        points that no full-build run reaches, so their Verilator runs stay.
        It concerns the test flow alone.
-       The final tree adds 49 runs on the team's simulator (the
+       The final tree adds 46 runs on the team's simulator (the
        ``probe_hidden_``, ``probe_wset_`` and ``probe_stall_`` tests and
        ``upset_unprotected_latent``) and builds its Verilator images one at a
        time when less than 12 GB of memory is free. Its clean-clone run on
