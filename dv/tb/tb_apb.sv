@@ -2,6 +2,9 @@
 // tb_apb.sv : APB4 master model
 // ============================================================================
 
+// Register access tasks are kept as functions of their own, as in tb_top
+/* verilator lint_off IMPURE */
+
 module tb_apb (
     input  logic        clk,
     output logic        psel,
@@ -80,6 +83,7 @@ module tb_apb (
   // Returns one time unit after the edge that completes the transfer
   task automatic transfer(input bit write, input bit [12:0] addr, input bit [31:0] wdata,
                           input bit [3:0] strb, output bit [31:0] rdata, output bit err);
+    /* verilator no_inline_task */
     if (busy) $fatal(1, "tb_apb: two transfers at once");
     busy          = 1'b1;
     request_write = write;
@@ -95,11 +99,13 @@ module tb_apb (
 
   task automatic write(input bit [12:0] addr, input bit [31:0] data, output bit err,
                        input bit [3:0] strb = 4'hF);
+    /* verilator no_inline_task */
     bit [31:0] unused;
     transfer(1'b1, addr, data, strb, unused, err);
   endtask
 
   task automatic read(input bit [12:0] addr, output bit [31:0] data, output bit err);
+    /* verilator no_inline_task */
     transfer(1'b0, addr, 32'h0, 4'h0, data, err);
   endtask
 

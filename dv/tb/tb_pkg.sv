@@ -2,6 +2,9 @@
 // tb_pkg.sv : testbench constants, register table and frame class
 // ============================================================================
 
+// Weight-set helpers are kept as functions of their own, as in tb_top
+/* verilator lint_off IMPURE */
+
 package tb_pkg;
 
   // --------------------------------------------------------------------------
@@ -94,6 +97,7 @@ package tb_pkg;
 
   // Reset shifts: s1 9, s2 and s3 0, t 9
   function automatic bit [31:0] default_shift_word(input int n);
+    /* verilator no_inline_task */
     bit [31:0] word;
     word = '0;
     for (int m = 0; m < 8; m++) begin
@@ -180,6 +184,7 @@ package tb_pkg;
   // Register table of the specification, without the arrays
   function automatic void register_table(input bit latent, input bit rad_hard,
                                          ref reg_desc_t table_out[$]);
+    /* verilator no_inline_task */
     bit [31:0] version;
     bit [31:0] coding;
     version = 32'h0002_0000 | (32'(rad_hard) << 1) | 32'(latent);
@@ -225,6 +230,7 @@ package tb_pkg;
 
   // Mapped addresses, word aligned
   function automatic bit is_mapped(input addr_t addr);
+    /* verilator no_inline_task */
     addr_t word;
     word = {addr[12:2], 2'b00};
     if (word inside {A_ID, A_VERSION, A_CTRL, A_COMMAND, A_STATUS, A_BANK_COUNT,
@@ -242,6 +248,7 @@ package tb_pkg;
 
   // Shadow or active register of bank index n
   function automatic addr_t set_word_addr(input int n, input bit active = 1'b0);
+    /* verilator no_inline_task */
     if (n < IDX_W2) return (active ? A_ACT_W1 : A_SH_W1) + addr_t'(4 * n);
     if (n < IDX_SHIFT) return (active ? A_ACT_W2 : A_SH_W2) + addr_t'(4 * (n - IDX_W2));
     if (n < IDX_SET_ID) return (active ? A_ACT_W_SHIFT : A_SH_W_SHIFT) + addr_t'(4 * (n - IDX_SHIFT));
@@ -249,6 +256,7 @@ package tb_pkg;
   endfunction
 
   function automatic string set_word_name(input int n, input bit active = 1'b0);
+    /* verilator no_inline_task */
     string bank;
     bank = active ? "ACT" : "SH";
     if (n < IDX_W2) return $sformatf("%s_W1[%0d]", bank, n);
@@ -330,14 +338,17 @@ package tb_pkg;
   // Weight set words
   // --------------------------------------------------------------------------
   function automatic void set_w1(ref wset_t words, input int j, input int p, input int value);
+    /* verilator no_inline_task */
     words[16 * j + p / 4][8*(p%4)+:8] = 8'(value);
   endfunction
 
   function automatic int get_w1(const ref wset_t words, input int j, input int p);
+    /* verilator no_inline_task */
     return int'($signed(words[16 * j + p / 4][8*(p%4)+:8]));
   endfunction
 
   function automatic void set_w2(ref wset_t words, input int k, input int j, input int value);
+    /* verilator no_inline_task */
     words[IDX_W2 + 8 * k + j / 4][8*(j%4)+:8] = 8'(value);
   endfunction
 
@@ -346,10 +357,12 @@ package tb_pkg;
   endfunction
 
   function automatic void set_shift(ref wset_t words, input int q, input int value);
+    /* verilator no_inline_task */
     words[IDX_SHIFT + q / 8][4*(q%8)+:4] = 4'(value);
   endfunction
 
   function automatic int get_shift(const ref wset_t words, input int q);
+    /* verilator no_inline_task */
     return int'(words[IDX_SHIFT + q / 8][4*(q%8)+:4]);
   endfunction
 
@@ -401,6 +414,7 @@ package tb_pkg;
   bit    default_words_ready = 1'b0;
 
   function automatic void default_set(output wset_t words);
+    /* verilator no_inline_task */
     if (!default_words_ready) begin
       compute_default_words(default_words);
       default_words_ready = 1'b1;
@@ -418,6 +432,7 @@ package tb_pkg;
 
   // D[k][i], the release 1.0 table, which W1 holds in rows 0 to 15
   function automatic int default_weight(input int k, input int i);
+    /* verilator no_inline_task */
     if (!default_words_ready) begin
       compute_default_words(default_words);
       default_words_ready = 1'b1;
@@ -432,6 +447,7 @@ package tb_pkg;
   // Every entry of w must lie in -127 to +127.
   function automatic void carried_set(input int w[16][64], input int s[16], input int t,
                                       input int set_id, output wset_t words);
+    /* verilator no_inline_task */
     default_set(words);
     for (int k = 0; k < 16; k++) begin
       for (int p = 0; p < 64; p++) begin
@@ -447,6 +463,7 @@ package tb_pkg;
 
   // CRC-32 of the 652 words in bank index order
   function automatic bit [31:0] set_crc(const ref wset_t words);
+    /* verilator no_inline_task */
     crc32_c    crc;
     bit [31:0] value;
     crc   = new();

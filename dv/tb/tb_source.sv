@@ -2,6 +2,9 @@
 // tb_source.sv : readout source model driving the pixel input
 // ============================================================================
 
+// Request tasks are kept as functions of their own, as in tb_top
+/* verilator lint_off IMPURE */
+
 module tb_source
   import tb_pkg::*;
   import pag_model_dpi::*;
@@ -79,6 +82,7 @@ module tb_source
   // Frame contents
   // --------------------------------------------------------------------------
   function automatic int container(input frame_c f, input int y, input int x);
+    /* verilator no_inline_task */
     int key;
     key = y * 256 + x;
     if (f.pixel_override.exists(key)) return f.pixel_override[key];
@@ -91,6 +95,7 @@ module tb_source
   endfunction
 
   function automatic bit [127:0] data_beat(input frame_c f, input int y, input int j);
+    /* verilator no_inline_task */
     bit [127:0] beat;
     for (int i = 0; i < 8; i++) beat[16*i+:16] = 16'(container(f, y, 8 * j + i));
     return beat;
@@ -189,6 +194,7 @@ module tb_source
   int   jobs_done      = 0;
 
   task automatic submit(input job_t job);
+    /* verilator no_inline_task */
     int ticket;
     jobs.push_back(job);
     jobs_submitted++;
@@ -222,6 +228,7 @@ module tb_source
   // --------------------------------------------------------------------------
   function automatic job_t new_job(input job_e kind, input frame_c frame = null, input int first = 0,
                                    input int last = 0);
+    /* verilator no_inline_task */
     job_t job;
     job.kind        = kind;
     job.frame       = frame;
@@ -234,6 +241,7 @@ module tb_source
   endfunction
 
   task automatic send_beat(input int kind, input bit [127:0] data, input int gap_percent = 0);
+    /* verilator no_inline_task */
     job_t job;
     job             = new_job(JOB_BEAT);
     job.beat_kind   = kind;
@@ -243,31 +251,38 @@ module tb_source
   endtask
 
   task automatic idle(input int cycles);
+    /* verilator no_inline_task */
     submit(new_job(JOB_IDLE, null, cycles));
   endtask
 
   task automatic send_header(input frame_c f);
+    /* verilator no_inline_task */
     submit(new_job(JOB_HEADER, f));
   endtask
 
   // data beats of one row, without its row end
   task automatic send_row_data(input frame_c f, input int row, input int beats);
+    /* verilator no_inline_task */
     submit(new_job(JOB_ROW_DATA, f, row, beats));
   endtask
 
   task automatic send_row_end(input frame_c f, input int row);
+    /* verilator no_inline_task */
     submit(new_job(JOB_ROW_END, f, row));
   endtask
 
   task automatic send_rows(input frame_c f, input int first, input int last);
+    /* verilator no_inline_task */
     submit(new_job(JOB_ROWS, f, first, last));
   endtask
 
   task automatic send_trailer(input frame_c f);
+    /* verilator no_inline_task */
     submit(new_job(JOB_TRAILER, f));
   endtask
 
   task automatic send_frame(input frame_c f);
+    /* verilator no_inline_task */
     submit(new_job(JOB_FRAME, f));
   endtask
 

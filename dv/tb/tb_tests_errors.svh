@@ -10,6 +10,7 @@ localparam int ERR_HEIGHT  = 64;
 localparam int ERR_TIMEOUT = 2000;
 
 function automatic frame_c error_frame(input int index);
+  /* verilator no_inline_task */
   return workload_frame(PM_WL_BEAMLINE, index, ERR_WIDTH, ERR_HEIGHT);
 endfunction
 
@@ -31,6 +32,7 @@ task automatic run_faulty_frame(input frame_c faulty);
 endtask
 
 function automatic frame_c fault_template(input int index);
+  /* verilator no_inline_task */
   frame_c f;
   f       = new(ERR_WIDTH, ERR_HEIGHT, 0);
   f.kind  = PM_WL_BEAMLINE;
@@ -357,6 +359,7 @@ endtask
 // The written range is the run of written words after the longest run of
 // marked ones. Picks a word about 70% into it, far from the read pointer.
 function automatic int ob_pick_written();
+  /* verilator no_inline_task */
   int changed[$];
   int gap_end;
   int longest;

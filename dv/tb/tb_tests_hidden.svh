@@ -18,6 +18,7 @@ localparam int HIDDEN_CLIPPED_STAT = 36;
 //   projection only, and its negative part is always clipped
 //   t is 9 and W1 is the carried DCT table
 function automatic void clip_set(input int set_id, output wset_t words);
+  /* verilator no_inline_task */
   default_set(words);
   set_shift(words, SHIFT_S1 + 0, 8);
   set_shift(words, SHIFT_S1 + 16, 8);

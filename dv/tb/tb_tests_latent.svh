@@ -8,6 +8,7 @@
 // Default single-layer table with the weights of every latent in halve_mask
 // halved and rounded half away from zero
 function automatic void halved_table(input bit [15:0] halve_mask, output int table_out[16][64]);
+  /* verilator no_inline_task */
   for (int k = 0; k < 16; k++) begin
     for (int p = 0; p < 64; p++) begin
       int weight;
@@ -23,6 +24,7 @@ endfunction
 // adds to the reconstruction at the scale of the default set. The table is
 // carried over to the hidden layer.
 function automatic void scaled_set(input int set_id, output wset_t words);
+  /* verilator no_inline_task */
   int table_in[16][64];
   int shifts[16];
   halved_table(16'h5555, table_in);
@@ -45,6 +47,7 @@ endfunction
 
 // Default set under a set ID of its own
 function automatic void renamed_default_set(input int set_id, output wset_t words);
+  /* verilator no_inline_task */
   default_set(words);
   words[IDX_SET_ID] = 32'(set_id);
 endfunction
@@ -52,6 +55,7 @@ endfunction
 // Writes a set into the shadow bank and tells the model. The bank must be
 // free, so every write is expected to succeed.
 task automatic load_shadow_set(const ref wset_t words, input string name);
+  /* verilator no_inline_task */
   for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), words[n]);
   model_set(words);
   wait_cycles(1400);
@@ -59,6 +63,7 @@ task automatic load_shadow_set(const ref wset_t words, input string name);
 endtask
 
 task automatic check_active_set(const ref wset_t words, input string name);
+  /* verilator no_inline_task */
   bank_check(words, 1'b1, {"with ", name});
   reg_check(A_ACT_W_CRC, set_crc(words), {"ACT_W_CRC with ", name});
 endtask
@@ -69,6 +74,7 @@ localparam int REFUSED_WORDS[9] = '{0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT,
                                     IDX_SHIFT + 10, IDX_SET_ID};
 
 task automatic shadow_writes_refused(const ref wset_t words, input string when);
+  /* verilator no_inline_task */
   foreach (REFUSED_WORDS[i]) begin
     int n;
     n = REFUSED_WORDS[i];
@@ -107,6 +113,7 @@ typedef struct {
 } frame_note_t;
 
 function automatic frame_note_t frame_note(input int n);
+  /* verilator no_inline_task */
   frame_note_t note;
   if (pm_frame_note(n, note.frame_number, note.set_id, note.e, note.latent, note.latent_degraded,
                     note.saturated) != 0) begin
@@ -118,6 +125,7 @@ endfunction
 
 // Sums of the LATENT counts of frame headers first to last
 function automatic frame_note_t notes_total(input int first, input int last);
+  /* verilator no_inline_task */
   frame_note_t total;
   total = '{-1, -1, -1, 0, 0, 0};
   for (int n = first; n <= last; n++) begin
@@ -133,6 +141,7 @@ endfunction
 // Frame headers first to last carry their own frame number, the set ID and
 // E. Returns their LATENT blocks.
 function automatic int notes_check(input int first, input int last, input int set_id, input int e);
+  /* verilator no_inline_task */
   int total;
   total = 0;
   for (int n = first; n <= last; n++) begin
@@ -149,12 +158,14 @@ endfunction
 // Every present slice and every block was compared with the model's own
 // coding, so agreement is not vacuous.
 task automatic model_coverage_check(input int blocks);
+  /* verilator no_inline_task */
   check_value("slices compared bit for bit", model_stat(PM_STAT_SLICES_EXACT),
               model_stat(PM_STAT_SLICES) - model_stat(PM_STAT_MISSING));
   check_value("blocks compared with the model", model_stat(PM_STAT_BLOCKS_CHECKED), blocks);
 endtask
 
 function automatic void latent_report();
+  /* verilator no_inline_task */
   $display("model: frames %0d, slices %0d exact %0d degraded %0d, blocks INTRA %0d RAW %0d SKIP %0d LATENT %0d (above level 0 %0d, saturated %0d), reference pixels %0d",
            model_stat(PM_STAT_FRAMES), model_stat(PM_STAT_SLICES), model_stat(PM_STAT_SLICES_EXACT),
            model_stat(PM_STAT_DEGRADED), model_stat(PM_STAT_BLK_INTRA), model_stat(PM_STAT_BLK_RAW),

@@ -33,6 +33,7 @@ int         cf_hit_slices[$];
 int         cf_hit_cols[$];
 
 task automatic cf_arm(input int frame_number, input int slice, input int first_col, input int flips);
+  /* verilator no_inline_task */
   cf_target_t target;
   target.frame_number = frame_number;
   target.slice        = slice;
@@ -196,6 +197,7 @@ int     owe_records      = -1;
 longint owe_report_cycle = -1;
 
 task automatic owe_watch(input int frame_number, input int brow, input int bcol);
+  /* verilator no_inline_task */
   owe_brow         = brow;
   owe_bcol         = bcol;
   owe_counting     = 1'b0;
@@ -428,6 +430,7 @@ endtask
 // Waits for irq after the stall has lasted the limit, and checks that it
 // rose only then.
 task automatic wait_expiry(input int limit);
+  /* verilator no_inline_task */
   int waited;
   waited = 0;
   while (irq_rise < 0 && waited < 20 * limit) begin
@@ -461,6 +464,7 @@ endtask
 
 // Polls COMMAND until the restart in progress completes
 task automatic wait_restart_done();
+  /* verilator no_inline_task */
   bit [31:0] value;
   int        polls;
   polls = 0;

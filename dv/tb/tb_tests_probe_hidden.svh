@@ -51,6 +51,7 @@ localparam int PROBE_TRIAL_SLOT = PROBE_SLOTS - 1;
 probe_net_t probe_nets[PROBE_SLOTS];
 
 function automatic void probe_net_from_set(const ref wset_t words, output probe_net_t net);
+  /* verilator no_inline_task */
   for (int j = 0; j < 32; j++) begin
     for (int p = 0; p < 64; p++) net.w1[j][p] = get_w1(words, j, p);
     net.s1[j] = get_shift(words, SHIFT_S1 + j);
@@ -64,12 +65,14 @@ function automatic void probe_net_from_set(const ref wset_t words, output probe_
 endfunction
 
 function automatic longint probe_rnd(input longint a, input int s);
+  /* verilator no_inline_task */
   if (s == 0) return a;
   return (a + (longint'(1) << (s - 1))) >>> s;
 endfunction
 
 function automatic int probe_limit(input longint v, input int low, input int high, inout longint low_count,
                                    inout longint high_count);
+  /* verilator no_inline_task */
   if (v < low) begin
     low_count++;
     return low;
@@ -84,6 +87,7 @@ endfunction
 // Residual rebuilt from a residual block, with the clamps counted in tally
 function automatic void probe_net_run(const ref probe_net_t net, input int d[64], output int e[64],
                                       output int z[16], inout probe_tally_t tally);
+  /* verilator no_inline_task */
   int     h[32];
   int     g[32];
   longint acc;
@@ -118,11 +122,13 @@ function automatic void probe_net_run(const ref probe_net_t net, input int d[64]
 endfunction
 
 function automatic int probe_clamp_index(input int v);
+  /* verilator no_inline_task */
   return (v < 0) ? 0 : (v > 767) ? 767 : v;
 endfunction
 
 // A container that compands to the index, anywhere in its step
 function automatic int probe_container(input int index);
+  /* verilator no_inline_task */
   if (index < 256) return index;
   if (index < 384) return 256 + 2 * (index - 256) + $urandom_range(1);
   if (index < 512) return 512 + 4 * (index - 384) + $urandom_range(3);
@@ -134,6 +140,7 @@ endfunction
 // Bit counts
 // ----------------------------------------------------------------------------
 function automatic int probe_sb_len(input int v);
+  /* verilator no_inline_task */
   int k;
   int n;
   k = (v >= 0) ? 2 * v : -2 * v - 1;
@@ -144,6 +151,7 @@ endfunction
 
 // Fewest bits that 32 pairs of the values can take (section 5.6)
 function automatic int probe_pairs_floor(input int values[64]);
+  /* verilator no_inline_task */
   int bits;
   bits = 2;
   for (int j = 0; j < 32; j++) begin
@@ -161,6 +169,7 @@ endfunction
 // the bound and that is not SKIP, when its bits are below the fewest that
 // RAW and INTRA can take
 function automatic bit probe_latent_sure(input int ref_block[64], input int x_block[64], input int z[16]);
+  /* verilator no_inline_task */
   int raw[64];
   int intra[64];
   int latent_bits;
@@ -179,6 +188,7 @@ endfunction
 // A start residual in one of six shapes, the last toward the far end of
 // the index range at every pixel, kept inside the index range
 function automatic void probe_start(input int ref_block[64], output int d[64]);
+  /* verilator no_inline_task */
   int amplitudes[6] = '{4, 12, 40, 128, 400, 767};
   int amplitude;
   int shape;
@@ -213,6 +223,7 @@ endfunction
 // was found and the block's reference is not known.
 function automatic int probe_shape_block(input int slot, input int ref_block[64], input int bound,
                                          output int x_block[64]);
+  /* verilator no_inline_task */
   int           d[64];
   int           e[64];
   int           z[16];
@@ -285,6 +296,7 @@ endfunction
 
 // A frame of random indices, coded all INTRA after a reset or an ROI change
 function automatic frame_c probe_noise_frame(input int width, input int height);
+  /* verilator no_inline_task */
   frame_c f;
   f         = new(width, height, next_number);
   f.content = CONTENT_ZERO;
@@ -304,6 +316,7 @@ endfunction
 // of a random W1 row, so that a residual toward the far ends sums to the
 // largest value that the row can give
 function automatic frame_c probe_pattern_frame(input int slot, input int width, input int height);
+  /* verilator no_inline_task */
   frame_c f;
   f         = new(width, height, next_number);
   f.content = CONTENT_ZERO;
@@ -331,6 +344,7 @@ endfunction
 // still shaped against the tracked values.
 function automatic frame_c probe_shaped_frame(input int slot, input int width, input int height,
                                               input int bound, output int unsure);
+  /* verilator no_inline_task */
   frame_c f;
   f         = new(width, height, next_number);
   f.content = CONTENT_ZERO;
@@ -365,6 +379,7 @@ endfunction
 // difference is a fault of the stimulus, not of the design, and is only
 // reported, because the model checks the design on its own.
 function automatic int probe_track_compare(input int width, input int height);
+  /* verilator no_inline_task */
   int differ;
   differ = 0;
   for (int y = 0; y < height; y++) begin
@@ -392,6 +407,7 @@ typedef enum int {
 // W2 holds a gain of 64 to 127 or -128 per latent, with random entries
 // in a quarter of the other places. t is set by the caller.
 function automatic void probe_wide_set(input int set_id, output wset_t words);
+  /* verilator no_inline_task */
   int masks[16];
   default_set(words);
   for (int k = 0; k < 16; k++) masks[k] = (k == 0) ? 0 : $urandom_range(63, 1);
@@ -420,6 +436,7 @@ endfunction
 // 10 and s2 + s3 = 9 + 2g - s1, so the gain of each latent stays near 1
 // and LATENT codes natural content without saturating.
 function automatic void probe_carried_set(input int set_id, output wset_t words);
+  /* verilator no_inline_task */
   default_set(words);
   for (int k = 0; k < 16; k++) begin
     int gain;
@@ -451,6 +468,7 @@ endfunction
 // both. Every shift kind holds 0 and 15 in two random units. t is given.
 function automatic void probe_random_set(input probe_set_e kind, input int set_id, input int t,
                                          output wset_t words);
+  /* verilator no_inline_task */
   int low;
   int high;
   if (kind == PROBE_SET_CARRIED) begin
@@ -524,6 +542,7 @@ endfunction
 // up after 12 draws and keeps the last.
 function automatic void probe_draw_set(input probe_set_e kind, input int set_id, input int t,
                                        output wset_t words);
+  /* verilator no_inline_task */
   probe_tally_t kept;
   int           draws;
   kept = probe_tally;
@@ -559,6 +578,7 @@ endtask
 // Thresholds T1 to T(level) at 0 and the rest above any occupancy put
 // every slice at the level
 task automatic probe_level(input int level);
+  /* verilator no_inline_task */
   bit [11:0] t[8];
   for (int n = 1; n <= 7; n++) t[n] = (n <= level) ? 12'h000 : 12'hFFF;
   reg_write(A_SH_RC_T12, {4'h0, t[2], 4'h0, t[1]});
@@ -569,6 +589,7 @@ endtask
 
 // Tracked reference taken from the model's decoder
 function automatic void probe_track_from_model(input int width, input int height);
+  /* verilator no_inline_task */
   for (int y = 0; y < height; y++) begin
     for (int x = 0; x < width; x++) probe_track[y * 256 + x] = pm_ref_pixel(y, x);
   end
@@ -576,6 +597,7 @@ endfunction
 
 // Waits until no swap is pending and no frame holds the shadow bank
 task automatic probe_shadow_free(input string what);
+  /* verilator no_inline_task */
   bit [31:0] command;
   bit [31:0] status;
   bit [31:0] count;
@@ -596,6 +618,7 @@ endtask
 
 // CRC-32 of a set in bank index order (section 12.5), bit by bit
 function automatic bit [31:0] probe_set_crc(input wset_t words);
+  /* verilator no_inline_task */
   bit [31:0] crc;
   crc = 32'hFFFF_FFFF;
   for (int n = 0; n < SET_WORDS; n++) begin
@@ -606,6 +629,7 @@ endfunction
 
 // Writes a set into the free shadow bank and tells the model
 task automatic probe_load_set(input wset_t words, input string name);
+  /* verilator no_inline_task */
   for (int n = 0; n < SET_WORDS; n++) begin
     reg_write(set_word_addr(n), words[n]);
     pm_weight_word(int'(words[IDX_SET_ID][7:0]), n, words[n]);
@@ -615,12 +639,14 @@ task automatic probe_load_set(input wset_t words, input string name);
 endtask
 
 task automatic probe_check_active(input wset_t words, input string name);
+  /* verilator no_inline_task */
   for (int n = 0; n < SET_WORDS; n++)
     reg_check(set_word_addr(n, 1'b1), words[n], {set_word_name(n, 1'b1), " with ", name});
   reg_check(A_ACT_W_CRC, probe_set_crc(words), {"ACT_W_CRC with ", name});
 endtask
 
 function automatic void probe_tally_report(input string what);
+  /* verilator no_inline_task */
   $display("%s: shaped blocks exact %0d (LATENT certain %0d), LATENT-invalid %0d, unsure %0d; clamps: encoder hidden at 0 %0d at 255 %0d, latents at -128 %0d at 127 %0d, decoder hidden at 0 %0d at 255 %0d, residual at -1024 %0d at 1023 %0d; largest sums %0d %0d %0d %0d",
            what, probe_tally.blocks_exact, probe_tally.blocks_sure, probe_tally.blocks_invalid, probe_tally.blocks_unsure,
            probe_tally.enc_low, probe_tally.enc_high, probe_tally.latent_low, probe_tally.latent_high,
@@ -631,6 +657,7 @@ endfunction
 // Every frame of the run, one after the other, against its set ID and E.
 // Returns the LATENT blocks of frames first to last.
 function automatic int probe_notes(input int first, input int last, input int set_ids[$], input int es[$]);
+  /* verilator no_inline_task */
   int total;
   total = 0;
   for (int n = first; n <= last; n++) total += notes_check(n, n, set_ids[n], es[n]);

@@ -30,6 +30,7 @@ typedef struct {
 } probe_word_t;
 
 task automatic probe_snapshot(output probe_word_t words[$]);
+  /* verilator no_inline_task */
   reg_desc_t table_rows[$];
   bit [31:0] value;
   words.delete();
@@ -63,6 +64,7 @@ endtask
 // Fails once per changed word, at most ten times
 task automatic probe_snapshot_compare(input probe_word_t saved[$], input string when,
                                       input addr_t skip[$]);
+  /* verilator no_inline_task */
   probe_word_t now[$];
   int          shown;
   bit          skipped;
@@ -87,6 +89,7 @@ endtask
 
 // irq holds one value for a number of cycles
 task automatic probe_irq_steady(input bit expected, input int cycles, input string when);
+  /* verilator no_inline_task */
   for (int n = 0; n < cycles; n++) begin
     if (irq !== expected) begin
       fail($sformatf("irq is %b %0d cycles into %s, expected %b", irq, n, when, expected));
@@ -101,6 +104,7 @@ endtask
 // write.
 task automatic probe_irq_write(input addr_t addr, input bit [31:0] data, input bit old_value,
                                input bit after, input string what, input bit [3:0] strb = 4'hF);
+  /* verilator no_inline_task */
   if (irq !== old_value) fail($sformatf("irq is %b before %s, expected %b", irq, what, old_value));
   reg_write(addr, data, 1'b0, strb);
   if (irq !== after) fail($sformatf("irq is %b at the edge of %s, expected %b", irq, what, after));
@@ -824,6 +828,7 @@ localparam int PROBE_IDLE_LIMIT = 50;
 
 task automatic probe_frame_then_idle(input frame_c f, input int rows, input int idle_cycles,
                                      input bit trailer);
+  /* verilator no_inline_task */
   u_source.send_header(f);
   if (rows > 0) u_source.send_rows(f, 0, rows - 1);
   u_source.idle(idle_cycles);
@@ -1551,6 +1556,7 @@ endtask
 // the log and its overflow bit but not IRQ_STATUS, and frame numbers
 // wrapping from 0xFFFF_FFFF to 0 without a gap.
 task automatic probe_row_end(input frame_c f, input int row, input int index, input bit bad_crc);
+  /* verilator no_inline_task */
   bit [127:0] beat;
   beat        = '0;
   beat[7:0]   = 8'(index);

@@ -45,6 +45,7 @@ endfunction
 // Ends the run when the source has not placed its queued beats within the
 // limit, because every later step would wait on the same stall.
 task automatic input_wait(input int limit, input string what);
+  /* verilator no_inline_task */
   int waited;
   waited = 0;
   while (u_source.jobs_done != u_source.jobs_submitted && waited < limit) begin
@@ -94,6 +95,7 @@ endtask
 
 // Model frame note of the last header with this frame number, or -1
 function automatic int note_index(input int frame_number);
+  /* verilator no_inline_task */
   longint headers;
   headers = model_stat(PM_STAT_FRAME_HEADERS);
   for (int n = int'(headers) - 1; n >= 0; n--) begin
@@ -158,6 +160,7 @@ endtask
 
 // No frame of the stream carries frame cause bit 9
 function automatic void no_restart_cause();
+  /* verilator no_inline_task */
   foreach (probe_frames[i]) begin
     if (probe_frames[i].causes[1])
       fail($sformatf("frame %0d carries frame cause bit 9 with no restart", probe_frames[i].number));
@@ -523,6 +526,7 @@ endtask
 localparam longint WDOG_RESET_LIMIT = 64'h1_0000;
 
 task automatic link_hold(input longint cycles, input string where);
+  /* verilator no_inline_task */
   bit [31:0] value;
   longint    held_before;
   stall_runs_clear();

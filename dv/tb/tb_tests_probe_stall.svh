@@ -65,6 +65,7 @@ always @(posedge clk) begin
 end
 
 function automatic string beat_kind_name(input int kind);
+  /* verilator no_inline_task */
   case (kind)
     0:       return "data";
     1:       return "header";
@@ -83,6 +84,7 @@ endfunction
 int legal_stall_phase_flip = 0;
 
 function automatic frame_c legal_stall_board(input int width, input int height, input int board_rows = 256);
+  /* verilator no_inline_task */
   frame_c f;
   f = new(width, height, next_number);
   f.content = CONTENT_ZERO;
@@ -130,6 +132,7 @@ int legal_stall_frames_queued = 0;
 int legal_stall_frames_sent   = 0;
 
 task automatic legal_stall_send(input frame_c list[$]);
+  /* verilator no_inline_task */
   legal_stall_frames_queued += list.size();
   fork
     begin
@@ -145,6 +148,7 @@ endtask
 
 // Waits until the source has placed every queued frame
 task automatic legal_stall_input_done(input int limit, input string what);
+  /* verilator no_inline_task */
   int waited;
   waited = 0;
   while ((legal_stall_frames_sent != legal_stall_frames_queued || u_source.jobs_done != u_source.jobs_submitted) &&
@@ -172,6 +176,7 @@ endtask
 // restarts, the stream and the reference follow the model, and only the
 // error counters in the mask move.
 task automatic legal_stall_report(input string name);
+  /* verilator no_inline_task */
   $display("%s: longest counted stall at the ports %0d cycles (%0d with the link held included), beat %s, cycles %0d to %0d, in %s",
            name, legal_stall_longest, legal_stall_longest_span, beat_kind_name(legal_stall_longest_kind), legal_stall_longest_start,
            legal_stall_longest_end, legal_stall_longest_phase);
@@ -179,6 +184,7 @@ endtask
 
 task automatic legal_stall_check(input string name, input int frames, input bit [31:0] except = 32'h0,
                            input int log_entries = 0);
+  /* verilator no_inline_task */
   bit [31:0] status;
   longint    expiries;
   drain(frames);

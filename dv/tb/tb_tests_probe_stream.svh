@@ -43,11 +43,13 @@ bit           probe_over = 1'b0;
 int           probe_walk_errors = 0;
 
 function automatic void probe_walk_error(input string text);
+  /* verilator no_inline_task */
   probe_walk_errors++;
   if (probe_walk_errors <= 5) fail({"stream walk: ", text});
 endfunction
 
 function automatic int probe_bit();
+  /* verilator no_inline_task */
   int        word;
   int        place;
   bit [31:0] value;
@@ -64,6 +66,7 @@ endfunction
 
 // B-Code word: pairs of continuation and information bit
 function automatic int probe_ub();
+  /* verilator no_inline_task */
   int value;
   int pairs;
   int more;
@@ -79,6 +82,7 @@ function automatic int probe_ub();
 endfunction
 
 function automatic void probe_pairs();
+  /* verilator no_inline_task */
   for (int j = 0; j < 32 && !probe_over; j++) begin
     int rank;
     rank = probe_ub();
@@ -92,6 +96,7 @@ function automatic void probe_pairs();
 endfunction
 
 function automatic void probe_blocks(input int width_blocks, inout probe_slice_t s);
+  /* verilator no_inline_task */
   int block;
   block = 0;
   while (block < width_blocks && !probe_over) begin
@@ -126,6 +131,7 @@ endfunction
 
 // Payload of the recorded packets. Only complete packets are taken.
 function automatic void probe_collect();
+  /* verilator no_inline_task */
   int packets;
   probe_payload.delete();
   probe_packet_lengths.delete();
@@ -143,6 +149,7 @@ function automatic void probe_collect();
 endfunction
 
 function automatic void probe_walk();
+  /* verilator no_inline_task */
   int word;
   probe_frames.delete();
   probe_slices.delete();
@@ -216,6 +223,7 @@ function automatic void probe_walk();
 endfunction
 
 function automatic int probe_ended_frames();
+  /* verilator no_inline_task */
   int n;
   n = 0;
   foreach (probe_frames[i]) n += probe_frames[i].ended;
@@ -225,6 +233,7 @@ endfunction
 // Counters that follow from the walked stream alone: every block of a slice
 // with the owed or bad-row flag is forced INTRA.
 task automatic probe_stream_counters();
+  /* verilator no_inline_task */
   longint forced;
   longint missing;
   longint degraded;
@@ -263,6 +272,7 @@ endtask
 longint probe_saturated_sent = 0;
 
 function automatic longint probe_count_saturated(input frame_c f);
+  /* verilator no_inline_task */
   longint n;
   n = 0;
   if (f.content == CONTENT_WORKLOAD) pm_wl_frame(f.kind, f.seed, f.index, f.width, f.height);
@@ -275,6 +285,7 @@ function automatic longint probe_count_saturated(input frame_c f);
 endfunction
 
 task automatic probe_send(input frame_c f);
+  /* verilator no_inline_task */
   probe_saturated_sent += probe_count_saturated(f);
   u_source.send_frame(f);
 endtask
@@ -282,6 +293,7 @@ endtask
 // Every error counter is 0 but for those in the mask and SATURATED_PIXELS,
 // which must equal the count of the frames sent.
 task automatic probe_errors_zero(input bit [31:0] except = 32'h0);
+  /* verilator no_inline_task */
   counter_check(C_SATURATED_PIXELS, probe_saturated_sent);
   error_counters_zero(except | (32'(1) << C_SATURATED_PIXELS));
 endtask
@@ -439,6 +451,7 @@ endfunction
 
 function automatic bit [127:0] probe_data_beat(input int y, input int j, input int width,
                                                input int saturate_lane);
+  /* verilator no_inline_task */
   bit [127:0] beat;
   for (int i = 0; i < 8; i++) begin
     int x;
@@ -457,6 +470,7 @@ endfunction
 // One row at position y: data beats, then its row end unless partial
 task automatic probe_row(input int y, input int width, input int beats, input int fault,
                          input bit row_end, input bit may_saturate, input int gap);
+  /* verilator no_inline_task */
   bit [31:0]  crc;
   bit [127:0] beat;
   crc = 32'hFFFF_FFFF;
@@ -901,6 +915,7 @@ endtask
 // must never count. Monotone thresholds must give no level above the
 // thresholds that the words ahead of the slice reach.
 task automatic probe_set_thresholds(input bit [11:0] t[7]);
+  /* verilator no_inline_task */
   reg_write(A_SH_RC_T12, {4'h0, t[1], 4'h0, t[0]});
   reg_write(A_SH_RC_T34, {4'h0, t[3], 4'h0, t[2]});
   reg_write(A_SH_RC_T56, {4'h0, t[5], 4'h0, t[4]});
@@ -1657,6 +1672,7 @@ endtask
 // the dropped row apart, because the specification does not say whether a
 // dropped container above 4,095 counts.
 function automatic longint probe_count_rows(input frame_c f, input int rows);
+  /* verilator no_inline_task */
   int     kept;
   longint n;
   kept   = f.rows;

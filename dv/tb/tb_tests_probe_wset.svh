@@ -19,12 +19,14 @@ wset_t  wset_words;
 // Bits that a set word holds: SH_W_SHIFT[10] keeps t alone and SET_ID its
 // low byte
 function automatic bit [31:0] wset_word_mask(input int n);
+  /* verilator no_inline_task */
   if (n == IDX_SHIFT + SHIFT_WORDS - 1) return 32'h0000_000F;
   if (n == IDX_SET_ID) return 32'h0000_00FF;
   return 32'hFFFF_FFFF;
 endfunction
 
 function automatic bit [31:0] wset_strobe_mask(input bit [3:0] strb);
+  /* verilator no_inline_task */
   bit [31:0] mask;
   for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
   return mask;
@@ -32,6 +34,7 @@ endfunction
 
 function automatic bit [31:0] wset_merge(input int n, input bit [31:0] old_value, input bit [31:0] data,
                                          input bit [3:0] strb);
+  /* verilator no_inline_task */
   bit [31:0] mask;
   mask = wset_strobe_mask(strb);
   return ((old_value & ~mask) | (data & mask)) & wset_word_mask(n);
@@ -46,6 +49,7 @@ function automatic bit [31:0] wset_crc_bytes(input bit [31:0] crc, input bit [7:
 endfunction
 
 function automatic bit [31:0] wset_crc(const ref wset_t words);
+  /* verilator no_inline_task */
   bit [31:0] c;
   c = 32'hFFFF_FFFF;
   for (int n = 0; n < SET_WORDS; n++) begin
@@ -65,11 +69,13 @@ endfunction
 
 // A set of random bytes, shifts and ID
 function automatic void wset_random(input int set_id, output wset_t words);
+  /* verilator no_inline_task */
   for (int n = 0; n < SET_WORDS; n++) words[n] = $urandom() & wset_word_mask(n);
   words[IDX_SET_ID] = 32'(set_id & 8'hFF);
 endfunction
 
 function automatic int wset_frame_id(input int n);
+  /* verilator no_inline_task */
   frame_note_t note;
   note = frame_note(n);
   return note.set_id;
@@ -77,6 +83,7 @@ endfunction
 
 // Every word of one bank, failing at most ten times
 task automatic wset_bank_compare(input wset_t words, input bit active, input string when);
+  /* verilator no_inline_task */
   bit [31:0] value;
   int        bad;
   bad = 0;
@@ -93,11 +100,13 @@ task automatic wset_bank_compare(input wset_t words, input bit active, input str
 endtask
 
 task automatic wset_load(input wset_t words);
+  /* verilator no_inline_task */
   for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), words[n]);
   model_set(words);
 endtask
 
 task automatic wset_crc_check(input wset_t shadow, input wset_t active, input string when);
+  /* verilator no_inline_task */
   reg_check(A_SH_W_CRC, wset_crc(shadow), {"SH_W_CRC ", when});
   reg_check(A_ACT_W_CRC, wset_crc(active), {"ACT_W_CRC ", when});
 endtask
@@ -105,6 +114,7 @@ endtask
 // A shadow write that the lock or a pending swap refuses, with its word read
 // back
 task automatic wset_refused(input int n, input bit [31:0] old_value, input bit [3:0] strb, input string when);
+  /* verilator no_inline_task */
   reg_write(set_word_addr(n) | addr_t'($urandom_range(3)), ~old_value, 1'b1, strb);
   reg_check(set_word_addr(n), old_value, {set_word_name(n), " after a write refused ", when});
 endtask

@@ -12,6 +12,7 @@ endfunction
 
 // Every word of one bank against a set
 task automatic bank_check(const ref wset_t words, input bit active, input string when);
+  /* verilator no_inline_task */
   for (int n = 0; n < SET_WORDS; n++) reg_check(set_word_addr(n, active), words[n], {set_word_name(n, active), " ", when});
 endtask
 
@@ -19,6 +20,7 @@ endtask
 // Software register header
 // ----------------------------------------------------------------------------
 function automatic void header_expect(input string name, input longint value);
+  /* verilator no_inline_task */
   longint actual;
   actual = pm_regs_value(name);
   if (actual < 0) fail($sformatf("the register header has no PAG_%s", name));

@@ -6,6 +6,7 @@
 // Port state while closed
 // ----------------------------------------------------------------------------
 function automatic void check_ports_closed(input string when);
+  /* verilator no_inline_task */
   if (s_axis_tready !== 1'b0) fail($sformatf("s_axis_tready is %b %s", s_axis_tready, when));
   if (m_axis_tvalid !== 1'b0) fail($sformatf("m_axis_tvalid is %b %s", m_axis_tvalid, when));
   if (pready !== 1'b0) fail($sformatf("pready is %b %s", pready, when));

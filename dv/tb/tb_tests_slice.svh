@@ -27,6 +27,7 @@ function automatic int slice_use_offset(input int kind, input int index);
 endfunction
 
 function automatic int slice_width(input int kind);
+  /* verilator no_inline_task */
   case (kind)
     SLICE_ENC_L1: return $bits(pag_pkg::enc_l1_slice_t);
     SLICE_ENC_L2: return $bits(pag_pkg::enc_l2_slice_t);
@@ -82,6 +83,7 @@ int             slice_notes     = 0;
 bit             slice_noted[int];
 
 function automatic int slice_block_key(input int frame_number, input int brow, input int bcol);
+  /* verilator no_inline_task */
   return 1024 * frame_number + 32 * brow + bcol;
 endfunction
 
@@ -119,6 +121,7 @@ end
 
 function automatic void slice_plan_add(input int frame_number, input int brow, input int bcol, input int kind,
                                        input int index);
+  /* verilator no_inline_task */
   slice_deposit_t d;
   d.frame_number = frame_number;
   d.brow         = brow;

@@ -6,6 +6,7 @@
 // Shared checks
 // ----------------------------------------------------------------------------
 task automatic check_clean_run(input int frames);
+  /* verilator no_inline_task */
   check_frames_decoded(frames);
 `ifndef PAG_NETLIST
   check_value("snapshots of the on-chip reference", snapshots_taken, frames);
@@ -17,6 +18,7 @@ task automatic check_clean_run(input int frames);
 endtask
 
 function automatic void report_stats();
+  /* verilator no_inline_task */
   $display("model: packets %0d, frames %0d, slices %0d exact %0d, blocks INTRA %0d RAW %0d SKIP %0d subst %0d, reference pixels %0d",
            model_stat(PM_STAT_PACKETS), model_stat(PM_STAT_FRAMES), model_stat(PM_STAT_SLICES),
            model_stat(PM_STAT_SLICES_EXACT), model_stat(PM_STAT_BLK_INTRA), model_stat(PM_STAT_BLK_RAW),

@@ -98,6 +98,7 @@ upset_t         upset_plan[$];
 longint unsigned upset_rng_state = 0;
 
 function automatic longint unsigned upset_mix(input longint unsigned value);
+  /* verilator no_inline_task */
   longint unsigned z;
   z = value + 64'h9E37_79B9_7F4A_7C15;
   z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
@@ -106,6 +107,7 @@ function automatic longint unsigned upset_mix(input longint unsigned value);
 endfunction
 
 function automatic longint upset_below(input longint limit);
+  /* verilator no_inline_task */
   upset_rng_state = upset_mix(upset_rng_state);
   return longint'(upset_rng_state % 64'(limit));
 endfunction
@@ -114,6 +116,7 @@ endfunction
 // Site classes
 // ----------------------------------------------------------------------------
 function automatic bit path_has(input string path, input string part);
+  /* verilator no_inline_task */
   for (int i = 0; i + part.len() <= path.len(); i++) begin
     if (path.substr(i, i + part.len() - 1) == part) return 1'b1;
   end
@@ -122,6 +125,7 @@ endfunction
 
 // Register path without the injector's own scopes
 function automatic string site_name(input string path);
+  /* verilator no_inline_task */
   for (int i = 0; i + 8 <= path.len(); i++) begin
     if (path.substr(i, i + 7) == ".u_upset") return path.substr(0, i - 1);
   end
@@ -156,6 +160,7 @@ function automatic int upset_register_class(input string path);
 endfunction
 
 function automatic void add_segment(input int site, input int lsb, input int width, input int klass);
+  /* verilator no_inline_task */
   upset_segment_t segment;
   tb_upset_pkg::site_t s;
   s               = tb_upset_pkg::sites[site];
@@ -313,6 +318,7 @@ end
 // Ready for the cycle after the present one, from the seed and the cycle
 // alone, so that every replay sees the same backpressure
 task automatic upset_backpressure();
+  /* verilator no_inline_task */
   while (upset_running) begin
     longint unsigned draw;
     draw        = upset_mix((64'(seed) << 32) ^ 64'(cycle - upset_run_start));
@@ -427,11 +433,13 @@ task automatic upset_run(input int index, input longint run_cycles);
 endtask
 
 function automatic bit upset_is_idle(input logic [32:0] word, input bit in_packet);
+  /* verilator no_inline_task */
   return !in_packet && word[31:0] === IDLE_WORD && word[32] === 1'b0;
 endfunction
 
 // Packet words alone, without the idle fill
 function automatic void packet_words(input logic [32:0] words[$], output logic [32:0] packets[$]);
+  /* verilator no_inline_task */
   bit in_packet;
   in_packet = 1'b0;
   packets.delete();
@@ -443,6 +451,7 @@ function automatic void packet_words(input logic [32:0] words[$], output logic [
 endfunction
 
 function automatic bit same_words(input logic [32:0] a[$], input logic [32:0] b[$]);
+  /* verilator no_inline_task */
   if (a.size() != b.size()) return 1'b0;
   foreach (a[i]) if (a[i] !== b[i]) return 1'b0;
   return 1'b1;
@@ -450,6 +459,7 @@ endfunction
 
 // Describes the first difference from the upset-free run; empty when none
 function automatic string upset_difference();
+  /* verilator no_inline_task */
   logic [32:0] golden_packets[$];
   logic [32:0] packets[$];
   int          n;

@@ -77,6 +77,7 @@ endtask
 // Frames decoded wrong or not at all. A model error names its frame, and
 // one that names none is charged to the frame named before it.
 function automatic void wreset_wrong_frames(input int frames, output int wrong[$]);
+  /* verilator no_inline_task */
   int last_frame;
   int frame_number;
   bit seen[int];

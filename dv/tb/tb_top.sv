@@ -2,6 +2,14 @@
 // tb_top.sv : Pagosa-AE top-level testbench
 // ============================================================================
 
+// Helpers that the tests call many times are kept as functions of their own
+// (no_inline_task), because the simulator copied them into every call site
+// and the copies made most of the C++ of each top-level image. They touch
+// testbench state only, so the warning that their outside references are not
+// ordered is waived. Tasks that drive the ports, reset, forces or memories of
+// the DUT stay inlined.
+/* verilator lint_off IMPURE */
+
 module tb_top
   import tb_pkg::*;
   import pag_model_dpi::*;
@@ -128,6 +136,7 @@ module tb_top
   // A Verilator run ends at the first $error, so there each failure is
   // printed as an error line and the summary still follows.
   function automatic void fail(input string text);
+    /* verilator no_inline_task */
     failures++;
 `ifdef VERILATOR
     $display("%%Error: %s: %s", test_name, text);
@@ -137,6 +146,7 @@ module tb_top
   endfunction
 
   function automatic void check(input bit condition, input string text);
+    /* verilator no_inline_task */
     if (!condition) fail(text);
   endfunction
 
@@ -151,10 +161,12 @@ module tb_top
   endfunction
 
   function automatic void check_value(input string what, input longint actual, input longint expected);
+    /* verilator no_inline_task */
     if (actual != expected) fail($sformatf("%s is %0d, expected %0d", what, actual, expected));
   endfunction
 
   function automatic longint model_stat(input int which);
+    /* verilator no_inline_task */
     longint value;
     if (pm_stat(which, value) != 0) begin
       fail($sformatf("model statistic %0d is not available", which));
@@ -165,6 +177,7 @@ module tb_top
 
   // Test code resumes one time unit after an edge, where it may drive
   task automatic wait_cycles(input int cycles);
+    /* verilator no_inline_task */
     repeat (cycles) @(posedge clk);
     #1;
   endtask
@@ -178,6 +191,7 @@ module tb_top
   // ==========================================================================
   task automatic reg_write(input addr_t addr, input bit [31:0] data,
                            input bit expect_err = 1'b0, input bit [3:0] strb = 4'hF);
+    /* verilator no_inline_task */
     bit err;
     u_apb.write(addr, data, err, strb);
     if (u_apb.wait_states != 0) fail($sformatf("write %04h took %0d wait states", addr, u_apb.wait_states));
@@ -187,6 +201,7 @@ module tb_top
   endtask
 
   task automatic reg_read(input addr_t addr, output bit [31:0] data, input bit expect_err = 1'b0);
+    /* verilator no_inline_task */
     bit err;
     u_apb.read(addr, data, err);
     if (u_apb.wait_states != 0) fail($sformatf("read %04h took %0d wait states", addr, u_apb.wait_states));
@@ -195,6 +210,7 @@ module tb_top
 
   task automatic reg_check(input addr_t addr, input bit [31:0] expected, input string name,
                            input bit [31:0] mask = 32'hFFFF_FFFF);
+    /* verilator no_inline_task */
     bit [31:0] value;
     reg_read(addr, value);
     if ((value & mask) != (expected & mask))
@@ -202,12 +218,14 @@ module tb_top
   endtask
 
   task automatic read_counter(input int n, output longint value);
+    /* verilator no_inline_task */
     bit [31:0] data;
     reg_read(A_COUNTER + addr_t'(4 * n), data);
     value = longint'(data);
   endtask
 
   task automatic counter_check(input int n, input longint expected);
+    /* verilator no_inline_task */
     longint value;
     read_counter(n, value);
     check_value(COUNTER_NAMES[n], value, expected);
@@ -217,6 +235,7 @@ module tb_top
   // Rate control under random backpressure is normal operation, so degraded
   // slices are compared with the stream instead.
   task automatic error_counters_zero(input bit [31:0] except = 32'h0);
+    /* verilator no_inline_task */
     int errors[$] = '{C_ROW_CRC_ERRORS, C_ROW_LENGTH_ERRORS, C_ROW_INDEX_ERRORS, C_MISSING_ROWS,
                       C_FRAME_GAPS, C_TRUNCATED_FRAMES, C_TRAILER_MISMATCHES, C_DROPPED_BEATS,
                       C_SATURATED_PIXELS, C_MISSING_SLICES, C_SUBSTITUTED_BLOCKS,
@@ -232,6 +251,7 @@ module tb_top
 
   task automatic log_check(input int entry, input int code, input int detail, input int frame_number,
                            input bit [23:0] detail_mask = 24'hFF_FFFF);
+    /* verilator no_inline_task */
     bit [31:0] word0;
     bit [31:0] word1;
     reg_read(A_LOG + addr_t'(8 * entry), word0);
@@ -244,11 +264,13 @@ module tb_top
   endtask
 
   task automatic log_count_check(input int entries, input bit overflow = 1'b0);
+    /* verilator no_inline_task */
     reg_check(A_LOG_STATUS, (32'(overflow) << 8) | 32'(entries), "LOG_STATUS");
   endtask
 
   // IRQ_STATUS.DEGRADED follows the stream unless the test expects it
   task automatic irq_status_check(input bit [6:0] expected);
+    /* verilator no_inline_task */
     bit [6:0] value;
     value = expected;
     if (model_stat(PM_STAT_DEGRADED) > 0) value[IRQ_DEGRADED] = 1'b1;
@@ -386,6 +408,7 @@ module tb_top
   // read returns the increments of the cycles before its own, and a clear
   // loses those of its own cycle.
   task automatic live_counter_check(input int n);
+    /* verilator no_inline_task */
     longint value;
     longint expected[LAG_MAX+1];
     int     e;
@@ -412,6 +435,7 @@ module tb_top
   endtask
 
   function automatic void base_from_totals();
+    /* verilator no_inline_task */
     longint totals[3];
     totals[EV_IDLE] = idle_words_total;
     totals[EV_IN]   = in_stall_total;
@@ -546,6 +570,7 @@ module tb_top
   endtask
 
   function automatic logic [63:0] ob_word(input int address);
+    /* verilator no_inline_task */
     int bank;
     int index;
     bank  = address % 4;
@@ -600,6 +625,7 @@ module tb_top
   endtask
 
   function automatic logic [63:0] ob_word(input int address);
+    /* verilator no_inline_task */
     fail("the output buffer cannot be read in the netlist");
     return 'x;
   endfunction
@@ -680,6 +706,7 @@ module tb_top
   endtask
 
   task automatic set_roi(input int width, input int height);
+    /* verilator no_inline_task */
     reg_write(A_SH_ROI, (32'(height) << 16) | 32'(width));
     reg_write(A_COMMAND, 32'h2);
   endtask
@@ -695,6 +722,7 @@ module tb_top
 
   function automatic frame_c workload_frame(input int kind, input int index, input int width,
                                             input int height);
+    /* verilator no_inline_task */
     frame_c f;
     f       = new(width, height, next_number);
     f.kind  = kind;
@@ -705,6 +733,7 @@ module tb_top
   endfunction
 
   function automatic frame_c flat_frame(input int value, input int width, input int height);
+    /* verilator no_inline_task */
     frame_c f;
     f            = new(width, height, next_number);
     f.content    = CONTENT_FLAT;
@@ -715,6 +744,7 @@ module tb_top
 
   task automatic send_workload(input int kind, input int first_index, input int frames,
                                input int width, input int height);
+    /* verilator no_inline_task */
     for (int i = 0; i < frames; i++) begin
       frame_c f;
       f = workload_frame(kind, first_index + i, width, height);
@@ -725,6 +755,7 @@ module tb_top
   // Waits until the link has sent every packet: nothing in the output buffer
   // and no packet for longer than the flush timeout and the pipeline.
   task automatic drain(input int frames_expected = -1, input bit keep_ready = 1'b0);
+    /* verilator no_inline_task */
     int quiet;
     if (!keep_ready) u_sink.mode = READY_ALWAYS;
     quiet = 0;
@@ -737,6 +768,7 @@ module tb_top
   endtask
 
   function automatic void check_sequence(input int first, input int count = -1);
+    /* verilator no_inline_task */
     int n;
     n = u_sink.sequence_numbers.size();
     if (count >= 0 && n != count) fail($sformatf("%0d packets seen, expected %0d", n, count));
@@ -750,6 +782,7 @@ module tb_top
   endfunction
 
   task automatic check_frames_decoded(input int expected);
+    /* verilator no_inline_task */
     check_value("frames decoded by the model", pm_frames_decoded(), expected);
   endtask
 
@@ -860,6 +893,7 @@ module tb_top
   endfunction
 
   task automatic finish_test();
+    /* verilator no_inline_task */
     int model_errors;
     finished = 1'b1;
     model_errors = pm_errors();
