@@ -15,6 +15,7 @@ package tb_pkg;
   localparam int unsigned IDLE_WORD    = 32'hD5D5_D5D5;
   localparam int          PACKET_WORDS = 256;
   localparam int          PACKET_BITS  = 8192;
+  localparam int          CODER_CREDIT = 10;  // records the coder grants credit for
 
   // --------------------------------------------------------------------------
   // Register map

@@ -39,7 +39,7 @@ int     fifo_full_cycles = 0;
 always @(posedge clk) begin
   if (fifo_watch && rst_n === 1'b1) begin
     if (int'(u_dut.u_bcode.fifo_used) > fifo_most) fifo_most = int'(u_dut.u_bcode.fifo_used);
-    if (u_dut.u_bcode.mode_bcode_hdr_valid === 1'b1 && u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO)
+    if (u_dut.u_bcode.mode_bcode_hdr_valid === 1'b1 && u_dut.u_bcode.fifo_used >= CODER_CREDIT)
       fifo_refusals++;
   end
 end
@@ -68,7 +68,7 @@ task automatic fifo_strike();
   full_cycles = 0;
   for (int held = 0; held < FIFO_HOLD_LIMIT && full_cycles < FIFO_HOLD_FULL; held++) begin
     next_cycle();
-    if (u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO) full_cycles++;
+    if (u_dut.u_bcode.fifo_used >= CODER_CREDIT) full_cycles++;
   end
   fifo_full_cycles = full_cycles;
   u_sink.mode = READY_ALWAYS;
@@ -176,7 +176,7 @@ task automatic test_cf_timer_zero();
 
   check(fifo_struck >= 0, "timer never struck");
   check(fifo_full_cycles >= FIFO_HOLD_FULL, "the coder FIFO did not fill while the link was held");
-  check(fifo_most <= pag_pkg::CODER_FIFO, $sformatf("coder FIFO held %0d records", fifo_most));
+  check(fifo_most <= CODER_CREDIT, $sformatf("coder FIFO held %0d records", fifo_most));
   check_value("coder FIFO errors counted", uncorrectable, fifo_refusals);
   check_value("watchdog restarts against expiries", restarts, expiries);
   check(clean_from <= FIFO_FRAMES - 2, $sformatf("recovery from frame %0d, too late to check", clean_from));
@@ -253,7 +253,7 @@ endfunction
 
 // The FIFO is full and the sequencer waits for credit
 function automatic bit credit_stuck();
-  return u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO && u_dut.bcode_seq_credit === 1'b0;
+  return u_dut.u_bcode.fifo_used >= CODER_CREDIT && u_dut.bcode_seq_credit === 1'b0;
 endfunction
 
 // Admits the sequencer's next record on a forced credit, one slot at a time
@@ -299,7 +299,7 @@ task automatic credit_strike();
   forever begin
     // every admitted record pushed
     wait_cycles(2 * pag_pkg::SLOT_CYCLES + 40);
-    if (u_dut.u_bcode.fifo_used < pag_pkg::CODER_FIFO) begin
+    if (u_dut.u_bcode.fifo_used < CODER_CREDIT) begin
       credit_admit_one();
       continue;
     end
@@ -312,7 +312,7 @@ task automatic credit_strike();
       return;
     end
     // the link takes one word at a time until the coder takes a record
-    while (u_dut.u_bcode.fifo_used >= pag_pkg::CODER_FIFO) begin
+    while (u_dut.u_bcode.fifo_used >= CODER_CREDIT) begin
       u_sink.mode = READY_ALWAYS;
       next_cycle();
       u_sink.mode = READY_HOLD;
@@ -403,7 +403,7 @@ task automatic credit_run(input int point);
 
   verdict = "";
   if (fifo_struck < 0) verdict = "never struck";
-  else if (fifo_most > pag_pkg::CODER_FIFO) verdict = $sformatf("coder FIFO held %0d records", fifo_most);
+  else if (fifo_most > CODER_CREDIT) verdict = $sformatf("coder FIFO held %0d records", fifo_most);
   else if (fifo_refusals != 1) verdict = $sformatf("%0d records refused, expected 1", fifo_refusals);
   else if (uncorrectable != 1) verdict = $sformatf("CF_UNCORRECTABLE %0d, expected 1", uncorrectable);
   else if (CREDIT_RESTART[point] && restarts != 1) verdict = $sformatf("RESTARTS %0d, expected 1", restarts);

@@ -285,9 +285,9 @@ task automatic cf_backlog_run(input int width, input int height, input int slice
   $display("records issued after the failing block before its report: %0d, report at cycle %0d", owe_records,
            owe_report_cycle);
   check(owe_report_cycle >= 0, "no refresh report for the failing block's row");
-  check(owe_records <= pag_pkg::CODER_FIFO,
+  check(owe_records <= CODER_CREDIT,
         $sformatf("%0d records issued between the failing block and its report, at most %0d allowed", owe_records,
-                  pag_pkg::CODER_FIFO));
+                  CODER_CREDIT));
   counter_check(C_CF_UNCORRECTABLE, 1);
   counter_check(C_CF_CORRECTED, 0);
   error_counters_zero();
@@ -318,7 +318,7 @@ endtask
 task automatic test_err_cf_double_bound();
   int target;
   cf_backlog_run(8, 80, 3, 0, 40, target);
-  check(owe_records >= pag_pkg::CODER_FIFO - 1,
+  check(owe_records >= CODER_CREDIT - 1,
         $sformatf("%0d records issued after the failing block before its report, so the coder FIFO was not full",
                   owe_records));
   // forced: frame 0 all, each refresh row, row 3 of the next frame
