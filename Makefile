@@ -137,8 +137,14 @@ model-test:
 # The mutant copies take MUTANT_JOBS test runs at once.
 MUTANT_JOBS ?= $(shell nproc)
 
-mutants:
-	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR) --jobs $(MUTANT_JOBS)
+# A test must pass on the design before it can kill a mutant. The runs of
+# make test are those same runs, so the runner takes their verdicts and does
+# not repeat them.
+MUTANT_BASELINES = $(addprefix run-,$(addsuffix .$(MUTANT_SIMULATOR),$(shell $(PYTHON) scripts/mutants.py tests)))
+
+mutants: $$(MUTANT_BASELINES)
+	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR) --jobs $(MUTANT_JOBS) \
+	  --baseline-dir $(TEST_DIR) --baseline-simulator $(MUTANT_SIMULATOR)
 
 # -----------------------------------------------------------------------------
 # Coverage

@@ -969,13 +969,16 @@ table.
 
 ``scripts/mutants.py run`` runs the rows of the units listed in
 ``dv/mutants/enabled.txt``, ``MUTANT_JOBS`` copies at a time (every core by
-default). Each test first runs on an unmutated copy and must pass there. The
+default). Each test must first pass on the design. ``make mutants`` runs it
+as a test run of ``make test`` and hands its verdict to the runner, which
+runs the test on an unmutated copy itself only when given none. The
 target prints one line for each row and the count of passed, failed and
 waived rows (``build/mutants/summary.txt``). It fails on a survivor, on a
 test that does not pass on the design, on a row whose old text is not found
 exactly once within 25 lines of its line, on a proof that does not read the
-mutated file or does not end with a proof, on a time-out, and on more than
-two waived rows in the table. ``scripts/mutants.py draw`` adds rows, half of
+mutated file or does not end with a proof, on a time-out, on an exception in
+a worker (a full disk, say), which it reports with its reason, and on more
+than two waived rows in the table. ``scripts/mutants.py draw`` adds rows, half of
 them on control lines, from lines drawn with ``shuf`` on a fixed seed.
 
 ====== ================================= ========================== ===============================================

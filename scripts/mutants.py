@@ -256,16 +256,29 @@ def judge(folder, test, file, args):
     words = status.read_text().split(None, 1) if status.is_file() else []
     return (words[0], "".join(words[1:]).strip()) if words else ("error", f"no result, see {log}")
 
-def run(args):
+def selected(args):
+    """Returns the rows to run and the ids of every waived row of the table."""
     rows = read_table()
     if not ENABLED.is_file():
         fail(f"{ENABLED} is missing")
     enabled = {line.partition("#")[0].strip() for line in ENABLED.read_text().splitlines()} - {""}
     for unit in sorted(enabled - {path.name for path in RTL.iterdir() if path.is_dir()}):
         fail(f"{ENABLED} names {unit}, which has no folder in rtl/")
-    # The limit holds for the whole table, whatever is selected to run.
     waived_rows = [row["id"] for row in rows if row["test"] == "waived"]
     rows = [row for row in rows if row["unit"] in enabled and row["id"] in (args.only or [row["id"]])]
+    return rows, waived_rows
+
+def simulated_tests(rows):
+    return sorted({row["test"] for row in rows} - {"", "waived"}
+                  - {row["test"] for row in rows if row["test"].startswith("eqy:")})
+
+def list_tests(args):
+    print(" ".join(simulated_tests(selected(args)[0])))
+    return 0
+
+def run(args):
+    # The limit holds for the whole table, whatever is selected to run.
+    rows, waived_rows = selected(args)
 
     # The copies build in their own build/, so no build folder is linked in.
     root, here, build = Path(args.build_dir) / "mutants", Path.cwd().resolve(), Path(args.build_dir).resolve()
@@ -274,7 +287,25 @@ def run(args):
         skipped.add(build.relative_to(here).parts[0])
     root.mkdir(parents=True, exist_ok=True)
 
+    # A worker that raises (a full disk, say) leaves an error with its reason
+    # in place of a traceback, and the run goes on with the other rows.
+    def guarded(work):
+        def call(item):
+            try:
+                return work(item)
+            except Exception as error:
+                return "error", f"{type(error).__name__}: {error}"
+        return call
+
+    # make test runs each test on the same design, so its verdict is taken
+    # when make has left one (--baseline-dir) and the test runs here only
+    # without it.
     def baseline(test):
+        if args.baseline_dir:
+            status = Path(args.baseline_dir) / f"{test}.{args.baseline_simulator}.status"
+            words = status.read_text().split(None, 1) if status.is_file() else []
+            if words:
+                return words[0], "".join(words[1:]).strip()
         make_tree(root / f"base-{test}", skipped)
         return judge(root / f"base-{test}", test, "", args)
 
@@ -291,15 +322,14 @@ def run(args):
         return ("error", problem) if problem else judge(root / row["id"], test, row["file"], args)
 
     # Each test must pass on the design before it can kill a mutant.
-    tests = sorted({row["test"] for row in rows} - {"", "waived"})
-    tests = [test for test in tests if not test.startswith("eqy:")]
+    tests = simulated_tests(rows)
     # The proofs take a minute each and need no baseline, so they start first
     # and do not leave one of them running alone at the end.
     proofs = [row for row in rows if row["test"].startswith("eqy:")]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        early = {row["id"]: pool.submit(mutant, row) for row in proofs}
-        base = dict(zip(tests, pool.map(baseline, tests)))
-        later = {row["id"]: pool.submit(mutant, row) for row in rows if row["id"] not in early}
+        early = {row["id"]: pool.submit(guarded(mutant), row) for row in proofs}
+        base = dict(zip(tests, pool.map(guarded(baseline), tests)))
+        later = {row["id"]: pool.submit(guarded(mutant), row) for row in rows if row["id"] not in early}
         results = [(early.get(row["id"]) or later[row["id"]]).result() for row in rows]
 
     labels = {"fail": "killed", "equivalent": "equal", "waived": "waived", "pass": "survived"}
@@ -318,13 +348,17 @@ def run(args):
                      f"at most {MAX_WAIVED} allowed")
     lines.append(f"{killed} passed, {failed} failed, {waived} waived")
     print("\n".join(lines))
-    (root / "summary.txt").write_text("\n".join(lines) + "\n")
+    try:
+        (root / "summary.txt").write_text("\n".join(lines) + "\n")
+    except OSError as error:
+        print(f"error     summary not written: {error}")
+        return 1
     return 1 if failed else 0
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
-    parser.add_argument("step", choices=["draw", "run"])
+    parser.add_argument("step", choices=["draw", "run", "tests"])
     parser.add_argument("units", nargs="*", help="draw: unit folders under rtl/")
     parser.add_argument("--count", type=int, default=30, help="draw: rows to add")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST")
@@ -334,10 +368,13 @@ def main():
     parser.add_argument("--timeout", type=float, default=1800, help="seconds a test or proof may take")
     parser.add_argument("--proof-jobs", type=int, default=1, help="partitions of an eqy proof at once")
     parser.add_argument("--only", nargs="*", metavar="ID", help="run: these rows alone")
+    parser.add_argument("--baseline-dir", metavar="DIR",
+                        help="run: take each test's verdict on the design from DIR/TEST.SIM.status")
+    parser.add_argument("--baseline-simulator", default="poppy", metavar="SIM")
     args = parser.parse_intermixed_args()
     if not Path("Makefile").is_file() or not RTL.is_dir():
         fail("run mutants.py from the repository root")
-    return draw(args) if args.step == "draw" else run(args)
+    return {"draw": draw, "run": run, "tests": list_tests}[args.step](args)
 
 if __name__ == "__main__":
     sys.exit(main())
