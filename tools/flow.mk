@@ -252,6 +252,15 @@ VL_TOP_FLAGS ?= -fno-dedup
 VL_LOOP_FLAGS  ?= --unroll-count 1
 VL_LOOP_IMAGES ?= refstore refstore_rh0
 
+# A unit image is compiled as one C++ file, without precompiled headers.
+# Split, each of its small files cost gcc about two CPU seconds of headers
+# and the two headers it precompiled five each, so the link image took 36 CPU
+# seconds against 9 as one file, and mode_latent 61 against 37. The weight
+# store images (15 to 35 MB of C++) and the top-level images stay split,
+# because one file of 35 MB took gcc 184 CPU seconds and 1.8 GB.
+VL_UNIT_FLAGS  ?= -MAKEFLAGS VM_PARALLEL_BUILDS=0
+VL_SPLIT_UNITS ?= wstore wstore_rh0 wstore_latent wstore_latent_rh0
+
 # The Verilator run-time library is the same in every image, so with ccache
 # on PATH it is compiled once a run.
 VL_OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
@@ -281,7 +290,14 @@ empty          :=
 space          := $(empty) $(empty)
 test_own_image = $(or $(if $(call is_top,$1),,1),$($1.files),$($1.top),$($1.c),$($1.options))
 top_image      = _top$(subst $(space),_,$(subst =,,$(strip $($1.params) $($1.defines))))
-test_image     = $(if $(call test_own_image,$1),$1,$(call top_image,$1))
+test_image     = $(if $(call test_own_image,$1),$(image_of.$1),$(call top_image,$1))
+
+# Tests of their own image that differ only in seed or plusargs build one
+# image, named after the first of them.
+same_text      = $(if $(subst x$1,,x$2)$(subst x$2,,x$1),,1)
+image_inputs   = $(strip $(call test_files,$1) | $(call test_top,$1) | $(call test_c,$1) | $($1.params) | $(call test_options,$1))
+OWN_IMAGE_TESTS := $(foreach t,$(ALL_TESTS),$(if $(call test_own_image,$t),$t))
+$(foreach t,$(OWN_IMAGE_TESTS),$(eval image_of.$t := $(firstword $(foreach u,$(OWN_IMAGE_TESTS),$(if $(call same_text,$(call image_inputs,$t),$(call image_inputs,$u)),$u)))))
 is_top_image   = $(filter _top%,$1)
 image_files    = $(if $(call is_top_image,$1),$(TB_TOP_FILES),$(call test_files,$1))
 image_top      = $(if $(call is_top_image,$1),$(TB_TOP),$(call test_top,$1))
@@ -294,7 +310,7 @@ image_objects  = $(foreach c,$(call image_c,$1),$(abspath $(VL_DIR)/$1/c/$(notdi
 image_is_top   = $(or $(call is_top_image,$1),$(call is_top,$1))
 image_is_full  = $(filter $(VL_FULL_IMAGE),$1)
 image_opt      = $(if $(call image_is_full,$1),$(VERILATOR_OPT),$(VERILATOR_UNIT_OPT))
-image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS),$(if $(filter $(VL_LOOP_IMAGES),$1),$(VL_LOOP_FLAGS)))
+image_top_opts = $(if $(call image_is_top,$1),--output-groups 0 $(VL_TOP_FLAGS),$(if $(filter $(VL_SPLIT_UNITS),$1),,$(VL_UNIT_FLAGS)) $(if $(filter $(VL_LOOP_IMAGES),$1),$(VL_LOOP_FLAGS)))
 image_vlt      = $(if $(filter dv/unit/common/%,$(call image_files,$1)),$(VL_COVERAGE_UNIT_VLT),$(VL_COVERAGE_TOP_VLT))
 image_coverage = $(if $(VL_COVERAGE_FLAGS),$(if $(call image_is_top,$1),$(if $(call image_is_full,$1),$(VL_COVERAGE_FLAGS) $(VL_COVERAGE_TOP_VLT),$(VL_COVERAGE_REDUCED_FLAGS)),$(VL_COVERAGE_FLAGS) $(call image_vlt,$1)))
 
@@ -342,11 +358,13 @@ VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 DPI_CFLAGS         = -O2 -fPIC -std=gnu11 -I$(VERILATOR_ROOT_DIR)/include/vltstd
 
 # A C++ build of the top-level testbench peaks at several GB, and make -j with
-# one build per core ran the compiler out of memory. Builds take one of a few
-# slots, one per 6 GB of memory available when make starts, and wait for a
-# free one. On a shared machine a slot per 6 GB of installed memory let two
-# builds start at once and the kernel killed one of them. A failed build
-# leaves its reason in build.status, which each run of the image reports.
+# one build per core ran the compiler out of memory. Top-level builds take one
+# of a few slots, one per 6 GB of memory available when make starts, and wait
+# for a free one. On a shared machine a slot per 6 GB of installed memory let
+# two builds start at once and the kernel killed one of them. A unit image
+# peaks under 1 GB and takes no slot, so that it never waits for a top-level
+# build while holding a job of make. A failed build leaves its reason in
+# build.status, which each run of the image reports.
 VL_BUILD_SLOTS := $(shell awk '/^MemAvailable/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
 
 $(VL_IMAGES): vl-image-%:
@@ -358,7 +376,7 @@ $(VL_IMAGES): vl-image-%:
 	  [ -f $$need ] || { problem="missing $$need"; break; }; \
 	done; \
 	if [ -z "$$problem" ]; then \
-	  while :; do \
+	  while $(if $(call image_is_top,$*),:,false); do \
 	    for slot in $$(seq 0 $$(( $(VL_BUILD_SLOTS) - 1 ))); do \
 	      exec 9> $(VL_DIR)/.build-slot-$$slot; flock -n 9 && break 2; \
 	    done; \
