@@ -109,17 +109,21 @@ $(FORMAL_RUNS): formal-%:
 elab: $(ELAB_TARGETS)
 
 # The longest jobs start first, so that a run on few cores does not end
-# on one of them. They are the top-level testbench images, the largest unit
-# image and the upset tests. A parallel make passes over a run whose model
-# library is still being built and comes back to it only at the end, so the
-# library is built ahead of them.
+# on one of them. A parallel make passes over a run whose image or model
+# library is still being built and comes back to it only at the end, so every
+# image is started ahead of the runs. The full build's testbench image goes
+# first. The unit images, the upset tests and other long runs on the team's
+# simulator keep the other cores busy while it builds, and the other
+# top-level images come last, so that they do not wait for a build slot while
+# holding a job of make.
 TEST_FIRST := $(filter $(VL_TEST_IMAGES) $(TEST_RUNS), \
-  vl-image-_top vl-image-_topLATENT0 vl-image-_topLATENT0_RAD_HARD0 \
-  vl-image-_topRAD_HARD0 vl-image-wstore \
+  vl-image-_top vl-image-wstore vl-image-wstore_rh0 vl-image-wstore_latent \
+  vl-image-wstore_latent_rh0 $(filter-out vl-image-_top% vl-image-wstore%,$(VL_TEST_IMAGES)) \
   $(addprefix run-,$(addsuffix .poppy,upset_campaign_0 upset_campaign_1 \
     upset_campaign_2 upset_campaign_3 upset_unprotected upset_unprotected_latent \
     workload_200 wdog_reset_recovery cf_credit_transient probe_backpressure_long \
-    probe_restart_phases upset_hang_recovery)))
+    probe_restart_phases upset_hang_recovery)) \
+  vl-image-_topRAD_HARD0 vl-image-_topLATENT0 vl-image-_topLATENT0_RAD_HARD0)
 
 test: $(POPPY_MODEL_LIB) model-test $(TEST_FIRST) $(TEST_RUNS)
 	@$(call test_summary,$(TEST_RUN_NAMES),$(TEST_DIR)/summary.txt)
