@@ -357,15 +357,16 @@ $(POPPY_MODEL_LIB): $(TB_MODEL_C)
 VERILATOR_ROOT_DIR = $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 DPI_CFLAGS         = -O2 -fPIC -std=gnu11 -I$(VERILATOR_ROOT_DIR)/include/vltstd
 
-# A C++ build of the top-level testbench peaks at several GB, and make -j with
-# one build per core ran the compiler out of memory. Top-level builds take one
-# of a few slots, one per 6 GB of memory available when make starts, and wait
-# for a free one. On a shared machine a slot per 6 GB of installed memory let
-# two builds start at once and the kernel killed one of them. A unit image
+# A C++ build of the top-level testbench peaked at 6 to 8 GB while Verilator
+# copied the testbench's helpers into every call site, and make -j with one
+# build per core ran the machine out of memory. With those helpers out of line
+# a top-level build peaks at about 0.5 GB. Top-level builds still take one of
+# a few slots, one per 2 GB of memory available when make starts, and wait for
+# a free one, so that a loaded machine does not start them all at once. A unit image
 # peaks under 1 GB and takes no slot, so that it never waits for a top-level
 # build while holding a job of make. A failed build leaves its reason in
 # build.status, which each run of the image reports.
-VL_BUILD_SLOTS := $(shell awk '/^MemAvailable/ { n = int($$2 / 6291456); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
+VL_BUILD_SLOTS := $(shell awk '/^MemAvailable/ { n = int($$2 / 2097152); print (n < 1 ? 1 : n) }' /proc/meminfo 2>/dev/null || echo 1)
 
 $(VL_IMAGES): vl-image-%:
 	@mkdir -p $(VL_DIR)/$*/c
