@@ -4,4 +4,5 @@ rtl/mode/pag_mode_count.sv
 rtl/mode/pag_mode_level.sv
 rtl/mode/pag_mode_decide.sv
 rtl/mode/pag_mode_ring.sv
+rtl/mode/pag_mode_latent.sv
 rtl/mode/pag_mode.sv

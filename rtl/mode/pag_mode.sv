@@ -561,203 +561,39 @@ module pag_mode
   // ==========================================================================
   // LATENT path
   // ==========================================================================
-  // pag_enc and pag_dec take every line of every block record in cycle
-  // A+4+r. pag_dec returns the block result in cycle A+39 and reconstructed
-  // line r in cycle A+41+r, and step 5 of the decision is taken in A+39 and
-  // A+40 so that it enters the context in the hand-on of A+41.
-
   if (LATENT) begin : g_latent
-    localparam int Quads = NUM_LATENTS / 4;
-    localparam int QuadBitsW = 7;  // four latent words, at most 64 bits
-
-    typedef logic [BLOCK_BITS_W-1:0] block_bits_t;
-    typedef logic [QuadBitsW-1:0] quad_bits_t;
-
-    // weight bank of the block's frame
-    logic bank_s1;
-    logic bank_s3;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank_s1 <= 1'b0;
-        bank_s3 <= 1'b0;
-      end else begin
-        if (seq_core_rec.valid) begin
-          bank_s1 <= seq_core_desc[seq_core_rec.tag].hdr.bank;
-        end
-        if (slot_q[LevelCycle]) begin
-          bank_s3 <= bank_s1;
-        end
-      end
-    end
-
-    // lines to the MAC arrays, beside the SKIP bound stage
-    line_t cur_s4;
-    line_t ref_s4;
-
-    always_ff @(posedge clk) begin
-      if (line_valid_s3) begin
-        cur_s4 <= cur_s3;
-        ref_s4 <= refstore_mode_line;
-      end
-    end
-
-    logic bank_s4;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank_s4 <= 1'b0;
-      end else if (line_valid_s3) begin
-        bank_s4 <= bank_s3;
-      end
-    end
-
-    always_comb begin
-      mode_latent_line.valid   = tag_s4.valid;
-      mode_latent_line.line    = tag_s4.line;
-      mode_latent_line.bank    = bank_s4;
-      mode_latent_line.bound   = bound_s4;
-      mode_latent_line.cur     = cur_s4;
-      mode_latent_line.ref_pix = ref_s4;
-      for (int c = 0; c < LINE_PIX; c++) begin
-        mode_latent_line.diff[c] = diff_s4[c];
-      end
-    end
-
-    // winner's bits of step 4 and the block's bank, held beside the context
-    block_bits_t winner_bits_s27;
-    block_bits_t winner_bits_s35;
-    logic        bank_s11;
-    logic        bank_s19;
-    logic        bank_s27;
-    logic        bank_s35;
-
-    always_ff @(posedge clk) begin
-      if (slot_q[DecisionCycle]) begin
-        winner_bits_s27 <= decide_bits;
-      end
-      if (slot_q[HandCycle3]) begin
-        winner_bits_s35 <= winner_bits_s27;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank_s11 <= 1'b0;
-        bank_s19 <= 1'b0;
-        bank_s27 <= 1'b0;
-        bank_s35 <= 1'b0;
-      end else begin
-        if (slot_q[HandCycle1]) begin
-          bank_s11 <= bank_s3;
-        end
-        if (slot_q[HandCycle2]) begin
-          bank_s19 <= bank_s11;
-        end
-        if (slot_q[DecisionCycle]) begin
-          bank_s27 <= bank_s19;
-        end
-        if (slot_q[HandCycle3]) begin
-          bank_s35 <= bank_s27;
-        end
-      end
-    end
-
-    // latent word lengths and slice errors (cycle A+39)
-    logic                    result_ok_s40;
-    logic        [      1:0] result_error_s40;
-    quad_bits_t  [Quads-1:0] quad_bits_s40;
-    latent_vec_t             latents_q;
-    quad_bits_t  [Quads-1:0] quad_bits_d;
-
-    always_comb begin
-      for (int q = 0; q < Quads; q++) begin
-        quad_bits_d[q] = '0;
-        for (int k = 4 * q; k < 4 * q + 4; k++) begin
-          quad_bits_d[q] += quad_bits_t'(sb_len(value_t'(signed'(dec_mode_result.latent[k]))));
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        result_ok_s40    <= 1'b0;
-        result_error_s40 <= '0;
-      end else begin
-        result_ok_s40       <= dec_mode_result.valid && dec_mode_result.ok;
-        result_error_s40[0] <= dec_mode_result.valid && dec_mode_result.enc_error;
-        result_error_s40[1] <= dec_mode_result.valid && dec_mode_result.dec_error;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (dec_mode_result.valid) begin
-        quad_bits_s40 <= quad_bits_d;
-        latents_q     <= dec_mode_result.latent;
-      end
-    end
-
-    // step 5, strictly fewer bits than the winner of step 4 (cycle A+40)
-    block_bits_t       latent_bits;
-    logic              step4_reached;
-    logic              bank_error_s40;
-    logic              latent_wins_s41;
-    logic        [1:0] slice_error_s41;
-
-    assign latent_bits = block_bits_t'(LATENT_MODE_BITS) + block_bits_t'(quad_bits_s40[0])
-                       + block_bits_t'(quad_bits_s40[1]) + block_bits_t'(quad_bits_s40[2])
-                       + block_bits_t'(quad_bits_s40[3]);
-    assign step4_reached = (ctx_s35.hdr.kind == REC_BLOCK) && !ctx_s35.forced
-                        && (ctx_s35.hdr.mode inside {MODE_INTRA, MODE_RAW});
-
-    // a bank with a weight parity error in RAD_HARD=0 gives no LATENT
-    assign bank_error_s40 = wstore_mode_bank_error[bank_s35];
-
-    // no LATENT after a slice parity error
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        latent_wins_s41 <= 1'b0;
-        slice_error_s41 <= '0;
-      end else begin
-        latent_wins_s41 <= result_ok_s40 && (result_error_s40 == '0) && step4_reached
-                        && !bank_error_s40 && (latent_bits < winner_bits_s35);
-        slice_error_s41 <= result_error_s40;
-      end
-    end
-
-    assign latent_wins = latent_wins_s41;
-
-    // slice errors of the block beside the final context
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slice_error_s42 <= '0;
-      end else if (slot_q[FinalCycle]) begin
-        slice_error_s42 <= slice_error_s41;
-      end
-    end
-
-    // coder lines 0 and 1 carry the latents, the rest are zero
-    always_comb begin
-      latent_values_s42 = '0;
-      for (int c = 0; c < LINE_PIX; c++) begin
-        if (out_line_s42 == LINE_IDX_W'(0)) begin
-          latent_values_s42[c] = value_t'(signed'(latents_q[c]));
-        end else if (out_line_s42 == LINE_IDX_W'(1)) begin
-          latent_values_s42[c] = value_t'(signed'(latents_q[LINE_PIX+c]));
-        end
-      end
-    end
-
-    // reconstruction of line r, A+41+r
-    always_ff @(posedge clk) begin
-      if (dec_mode_rec.valid) begin
-        latent_rec_s42 <= dec_mode_rec.pix;
-      end
-    end
-
-    // the line index repeats the schedule, and the bound checker compares it
-    logic unused_rec;
-    assign unused_rec = ^{dec_mode_rec.line};
+    pag_mode_latent u_latent (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .record_valid_i  (seq_core_rec.valid),
+        .record_bank_i   (seq_core_desc[seq_core_rec.tag].hdr.bank),
+        .level_cycle_i   (slot_q[LevelCycle]),
+        .hand_cycle1_i   (slot_q[HandCycle1]),
+        .hand_cycle2_i   (slot_q[HandCycle2]),
+        .decision_cycle_i(slot_q[DecisionCycle]),
+        .hand_cycle3_i   (slot_q[HandCycle3]),
+        .final_cycle_i   (slot_q[FinalCycle]),
+        .line_valid_i    (line_valid_s3),
+        .cur_i           (cur_s3),
+        .ref_i           (refstore_mode_line),
+        .tag_valid_i     (tag_s4.valid),
+        .tag_line_i      (tag_s4.line),
+        .bound_i         (bound_s4),
+        .diff_i          (diff_s4),
+        .mac_line_o      (mode_latent_line),
+        .winner_bits_i   (decide_bits),
+        .ctx_kind_i      (ctx_s35.hdr.kind),
+        .ctx_mode_i      (ctx_s35.hdr.mode),
+        .ctx_forced_i    (ctx_s35.forced),
+        .dec_result_i    (dec_mode_result),
+        .bank_error_i    (wstore_mode_bank_error),
+        .wins_o          (latent_wins),
+        .slice_error_o   (slice_error_s42),
+        .out_line_i      (out_line_s42),
+        .dec_line_i      (dec_mode_rec),
+        .values_o        (latent_values_s42),
+        .pix_o           (latent_rec_s42)
+    );
   end else begin : g_no_latent
     assign mode_latent_line  = '0;
     assign latent_wins       = 1'b0;
