@@ -68,6 +68,26 @@ shared           rtl/common     SECDED, TMR register and voter, RAM wrappers,
                                 reset synchronizer, CRC-32 step
 ================ ============== ===============================================
 
+``pag_mode`` is the largest unit and is divided into sub-units, each in its
+own file of ``rtl/mode``. They are listed in the following table.
+
+======================= =====================================================
+File                    Contents
+======================= =====================================================
+``pag_mode.sv``         record capture, context chain, SKIP bound,
+                        reconstruction candidates, output stage
+``pag_mode_pkg.sv``     widths, slot schedule, context and line tags
+``pag_mode_level.sv``   slice level from the output-buffer occupancy
+``pag_mode_values.sv``  RAW and INTRA values of one line, used by the
+                        counting pass and again by the write-back pass
+``pag_mode_count.sv``   RAW and INTRA bit counts of a block
+``pag_mode_decide.sv``  decision steps 1 to 4 and forcing causes
+``pag_mode_ring.sv``    line store between counting and write-back
+``pag_mode_latent.sv``  lines to ``pag_enc`` and ``pag_dec``, LATENT bit
+                        count, step 5 and LATENT candidates (LATENT=1)
+``pag_mode_assert.sv``  bound checker of the schedule and the decision
+======================= =====================================================
+
 3. Block-slot Pipeline
 ======================
 
