@@ -118,7 +118,9 @@ $(PNR_EQ_DIRECT): pnr-eq-%:
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "hints: ['in/stages']" \
-	  "budget_wall_s: $(EQ_TIMEOUT)" > $(PNR_DIR)/$*/eq/job.yaml
+	  "budget_wall_s: $(EQ_TIMEOUT)" \
+	  "budget_rss_gb: $(EQ_RSS_GB)" \
+	  "threads: $(EQ_THREADS)" > $(PNR_DIR)/$*/eq/job.yaml
 	@cd $(PNR_DIR)/$*/eq && start=$$(date +%s); \
 	if timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml > eq.log 2>&1; then \
 	  result=0; echo "PASS eqcheck $* in $$(( $$(date +%s) - start )) s"; \
