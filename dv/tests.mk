@@ -505,6 +505,13 @@ TOP_TESTS                               += link_guard_count
 link_guard_count.sims                   := poppy
 link_guard_count.timeout                := 300
 
+# the packetizer's read enable forced for one cycle, three spurious and
+# three missed reads; the force and the checker's deposits run on the team's
+# simulator only, as for link_guard_count
+TOP_TESTS                               += link_guard_read
+link_guard_read.sims                    := poppy
+link_guard_read.timeout                 := 600
+
 # design review finding 37: the admission timer zeroed in every copy with
 # records in flight and the link held
 TOP_TESTS                               += cf_timer_zero
