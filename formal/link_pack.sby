@@ -6,9 +6,11 @@
 # word it reads once and in order, at the payload places that the length
 # word gives, with zero padding after them, tlast on word 255 only and only
 # sync and idle words between packets, and the sequence number starts at 0
-# and rises by one per packet. The helping invariants of the environment tie the
-# generator, the FIFO and the output register to the receiver's count. The
-# CRC step is cut, because no checked word depends on it.
+# and rises by one per packet. The environment gives each packet's first
+# buffer word as the one after the payload of the packet before, as the
+# write side counts it. The helping invariants of the environment tie the
+# generator, the FIFO, the read pointer and the output register to the
+# receiver's count. The CRC step is cut, because no checked word depends on it.
 
 [tasks]
 rh1

@@ -15,8 +15,10 @@ module link_pack_env
     input logic        [FLUSH_TIMEOUT_W-1:0] flush_timeout,
     input logic                              full,
     input hdr_offset_t                       full_hdr,
+    input logic        [      OB_ADDR_W-1:0] full_start,
     input logic        [  PAYLOAD_LEN_W-1:0] fill_count,
     input hdr_offset_t                       fill_hdr,
+    input logic        [      OB_ADDR_W-1:0] fill_start,
     input logic                              rd_sec,
     input logic                              rd_ded
 );
@@ -53,14 +55,17 @@ module link_pack_env
   // ==========================================================================
   // Packetizer
   // ==========================================================================
-  logic      [WORD_W-1:0] tdata;
-  logic                   tlast;
-  logic                   tvalid;
-  logic                   close;
-  logic                   pop;
-  link_evt_t              evt;
-  log_req_t               log_req;
-  logic                   tmr_error;
+  logic      [WORD_W-1:0]                tdata;
+  logic                                  tlast;
+  logic                                  tvalid;
+  logic                                  close;
+  logic                                  pop;
+  link_evt_t                             evt;
+  log_req_t                              log_req;
+  logic                                  tmr_error;
+  logic      [       2:0]                link_read;
+  logic      [       2:0]                link_start;
+  logic      [       2:0][OB_ADDR_W-1:0] link_start_addr;
 
   pag_link_pack #(
       .RAD_HARD(RAD_HARD)
@@ -76,10 +81,15 @@ module link_pack_env
       .wstore_link_flush_timeout(flush_timeout),
       .offset_pack_full         (full),
       .offset_pack_full_hdr     (full_hdr),
+      .offset_pack_full_start   (full_start),
       .offset_pack_fill_count   (fill_count),
       .offset_pack_fill_hdr     (fill_hdr),
+      .offset_pack_fill_start   (fill_start),
       .pack_offset_close        (close),
       .pack_offset_pop          (pop),
+      .pack_link_read           (link_read),
+      .pack_link_start          (link_start),
+      .pack_link_start_addr     (link_start_addr),
       .pack_ram_rd_en           (rd_en),
       .pack_ram_rd_addr         (rd_addr),
       .ram_pack_rd_data         (WORD_W'(rd_addr_q)),
@@ -89,6 +99,25 @@ module link_pack_env
       .pack_log                 (log_req),
       .pack_tmr_error           (tmr_error)
   );
+
+  // Each packet starts in the buffer after the words of the packet before,
+  // as the write side counts them
+  logic [OB_ADDR_W-1:0] next_start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_start_q <= '0;
+    end else if (pop) begin
+      next_start_q <= next_start_q + OB_ADDR_W'(PAYLOAD_WORDS);
+    end else if (close) begin
+      next_start_q <= next_start_q + OB_ADDR_W'(fill_count);
+    end
+  end
+
+  always_comb begin
+    assume (full_start == next_start_q);
+    assume (fill_start == next_start_q);
+  end
 
   // ==========================================================================
   // Stream as a receiver parses it
@@ -167,29 +196,43 @@ module link_pack_env
   localparam int SlotCountW = $clog2(Slots + 1);
   localparam int StageSlot = Slots - 1;
 
-  gen_state_t                                       gen;
-  logic       [    FIFO_PTR_W:0]                    fifo_count;
-  logic       [  FIFO_PTR_W-1:0]                    fifo_read;
-  logic                                             stage_valid;
-  logic                                             out_word;
-  logic       [WORD_INDEX_W-1:0]                    place;
-  logic       [  WORD_INDEX_W:0]                    stream_end;
-  logic                                             wrapped;
-  logic       [       Slots-1:0]                    slot_valid;
-  logic       [       Slots-1:0][ WORD_INDEX_W-1:0] slot_index;
-  logic       [       Slots-1:0][       WORD_W-1:0] slot_data;
-  logic       [       Slots-1:0]                    slot_last;
-  logic       [       Slots-1:0][PAYLOAD_LEN_W-1:0] slot_length;
-  logic       [       Slots-1:0]                    slot_sync;
-  logic       [       Slots-1:0]                    slot_info;
-  logic       [       Slots-1:0]                    slot_payload;
-  logic       [       Slots-1:0]                    slot_pad;
-  logic       [       Slots-1:0][   SlotCountW-1:0] sync_before;
-  logic       [       Slots-1:0][    OB_ADDR_W-1:0] slot_address;
-  logic       [  SlotCountW-1:0]                    sync_flight;
-  logic       [  SlotCountW-1:0]                    payload_flight;
+  gen_state_t                                        gen;
+  logic       [     FIFO_PTR_W:0]                    fifo_count;
+  logic       [   FIFO_PTR_W-1:0]                    fifo_read;
+  logic                                              stage_valid;
+  logic                                              out_word;
+  logic       [ WORD_INDEX_W-1:0]                    place;
+  logic       [   WORD_INDEX_W:0]                    stream_end;
+  logic                                              wrapped;
+  logic       [        Slots-1:0]                    slot_valid;
+  logic       [        Slots-1:0][ WORD_INDEX_W-1:0] slot_index;
+  logic       [        Slots-1:0][       WORD_W-1:0] slot_data;
+  logic       [        Slots-1:0]                    slot_last;
+  logic       [        Slots-1:0][PAYLOAD_LEN_W-1:0] slot_length;
+  logic       [        Slots-1:0]                    slot_sync;
+  logic       [        Slots-1:0]                    slot_info;
+  logic       [        Slots-1:0]                    slot_payload;
+  logic       [        Slots-1:0]                    slot_pad;
+  logic       [        Slots-1:0][   SlotCountW-1:0] sync_before;
+  logic       [        Slots-1:0][    OB_ADDR_W-1:0] slot_address;
+  logic       [   SlotCountW-1:0]                    sync_flight;
+  logic       [   SlotCountW-1:0]                    payload_flight;
+  logic       [PAYLOAD_LEN_W-1:0]                    unread;
 
   assign gen = u_pack.gen_q;
+
+  // payload words of the packet being generated that are not yet read
+  always_comb begin
+    if (!gen.busy) begin
+      unread = '0;
+    end else if (gen.index <= WORD_INDEX_W'(WORD_PAYLOAD)) begin
+      unread = gen.length;
+    end else if ((gen.index - WORD_INDEX_W'(WORD_PAYLOAD)) >= WORD_INDEX_W'(gen.length)) begin
+      unread = '0;
+    end else begin
+      unread = gen.length - PAYLOAD_LEN_W'(gen.index - WORD_INDEX_W'(WORD_PAYLOAD));
+    end
+  end
   assign fifo_count = u_pack.fifo_count;
   assign fifo_read = u_pack.fifo_rd_ptr_q[FIFO_PTR_W-1:0];
   assign stage_valid = u_pack.g1_valid_q;
@@ -251,6 +294,7 @@ module link_pack_env
       a_gen_ahead : assert (gen.index == stream_end[WORD_INDEX_W-1:0]);
       a_seq_ahead : assert (u_pack.seq_q == expect_seq_q + 16'(sync_flight));
       a_read_ahead : assert (u_pack.rd_ptr_q == expect_addr_q + OB_ADDR_W'(payload_flight));
+      a_start_ahead : assert (next_start_q == u_pack.rd_ptr_q + OB_ADDR_W'(unread));
       a_receiver_length :
       assert (!in_packet_q || (word_q < WORD_INDEX_W'(WORD_PAYLOAD))
           || ((length_q <= PAYLOAD_LEN_W'(PAYLOAD_WORDS))

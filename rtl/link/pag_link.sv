@@ -43,6 +43,7 @@ module pag_link
   logic        [              2:0][    OCC_W-1:0] space_next;
   logic        [              2:0][          2:0] wr_taken_copy;
   logic        [              2:0]                read_copy;
+  logic        [              2:0][OB_ADDR_W-1:0] behind_copy;
   logic        [              2:0]                wr_en_copy;
   logic        [              2:0]                count_en_copy;
   logic        [              2:0]                wr_taken;
@@ -62,8 +63,13 @@ module pag_link
   logic                                           ram_pack_rd_ded;
   logic                                           offset_pack_full;
   hdr_offset_t                                    offset_pack_full_hdr;
+  logic        [    OB_ADDR_W-1:0]                offset_pack_full_start;
   logic        [PAYLOAD_LEN_W-1:0]                offset_pack_fill_count;
   hdr_offset_t                                    offset_pack_fill_hdr;
+  logic        [    OB_ADDR_W-1:0]                offset_pack_fill_start;
+  logic        [              2:0]                pack_link_read;
+  logic        [              2:0]                pack_link_start;
+  logic        [              2:0][OB_ADDR_W-1:0] pack_link_start_addr;
   logic                                           pack_offset_close;
   logic                                           pack_offset_pop;
   logic                                           offset_tmr_error;
@@ -78,18 +84,29 @@ module pag_link
   // ==========================================================================
   // Each copy takes at most its own space, so a write count above the room
   // (a transient on the coder's count) is cut to the room and the words
-  // beyond it are refused. Every copy steps from its own feedback voter,
-  // so that a transient in one step reaches one copy only.
+  // beyond it are refused. Every copy steps from its own feedback voter and
+  // from the reads of its own read pointer copy, so that a transient in one
+  // step reaches one copy only.
+  //
+  // At a packet start every word before the packet's first word has been
+  // sent, so the occupancy is set to the words from there to the write
+  // pointer, 1 to 2,048. A count that a transient moved is then right again
+  // from the next packet on, together with the read pointer.
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
       wr_taken_copy[copy] = (OCC_W'(bcode_link_wr.count) <= space_state[copy]) ? bcode_link_wr.count
           : 3'(space_state[copy]);
-      read_copy[copy] = pack_ram_rd_en && (occupancy_state[copy] != '0);
+      read_copy[copy] = pack_link_read[copy] && (occupancy_state[copy] != '0);
       wr_en_copy[copy] = (wr_taken_copy[copy] != '0);
-      count_en_copy[copy] = wr_en_copy[copy] || read_copy[copy];
+      count_en_copy[copy] = wr_en_copy[copy] || read_copy[copy] || pack_link_start[copy];
       wr_ptr_next[copy] = wr_ptr_state[copy] + OB_ADDR_W'(wr_taken_copy[copy]);
-      occupancy_next[copy] = occupancy_state[copy] + OCC_W'(wr_taken_copy[copy])
-          - OCC_W'(read_copy[copy]);
+      behind_copy[copy] = wr_ptr_next[copy] - pack_link_start_addr[copy] - 1'b1;
+      if (pack_link_start[copy]) begin
+        occupancy_next[copy] = OCC_W'(behind_copy[copy]) + 1'b1;
+      end else begin
+        occupancy_next[copy] = occupancy_state[copy] + OCC_W'(wr_taken_copy[copy])
+            - OCC_W'(read_copy[copy]);
+      end
       space_next[copy] = BufferWords - occupancy_next[copy];
     end
   end
@@ -221,8 +238,10 @@ module pag_link
       .pack_offset_pop        (pack_offset_pop),
       .offset_pack_full       (offset_pack_full),
       .offset_pack_full_hdr   (offset_pack_full_hdr),
+      .offset_pack_full_start (offset_pack_full_start),
       .offset_pack_fill_count (offset_pack_fill_count),
       .offset_pack_fill_hdr   (offset_pack_fill_hdr),
+      .offset_pack_fill_start (offset_pack_fill_start),
       .offset_tmr_error       (offset_tmr_error)
   );
 
@@ -243,10 +262,15 @@ module pag_link
       .wstore_link_flush_timeout(wstore_link_misc_cfg.flush_timeout),
       .offset_pack_full         (offset_pack_full),
       .offset_pack_full_hdr     (offset_pack_full_hdr),
+      .offset_pack_full_start   (offset_pack_full_start),
       .offset_pack_fill_count   (offset_pack_fill_count),
       .offset_pack_fill_hdr     (offset_pack_fill_hdr),
+      .offset_pack_fill_start   (offset_pack_fill_start),
       .pack_offset_close        (pack_offset_close),
       .pack_offset_pop          (pack_offset_pop),
+      .pack_link_read           (pack_link_read),
+      .pack_link_start          (pack_link_start),
+      .pack_link_start_addr     (pack_link_start_addr),
       .pack_ram_rd_en           (pack_ram_rd_en),
       .pack_ram_rd_addr         (pack_ram_rd_addr),
       .ram_pack_rd_data         (ram_pack_rd_data),

@@ -16,59 +16,72 @@ module pag_link_offset
     input  logic                                 pack_offset_pop,
     output logic                                 offset_pack_full,
     output hdr_offset_t                          offset_pack_full_hdr,
+    output logic        [    OB_ADDR_W-1:0]      offset_pack_full_start,
     output logic        [PAYLOAD_LEN_W-1:0]      offset_pack_fill_count,
     output hdr_offset_t                          offset_pack_fill_hdr,
+    output logic        [    OB_ADDR_W-1:0]      offset_pack_fill_start,
     output logic                                 offset_tmr_error
 );
 
   localparam int PositionWidth = PAYLOAD_LEN_W + 1;
   localparam logic [PositionWidth-1:0] PayloadWords = PositionWidth'(PAYLOAD_WORDS);
+  localparam logic [OB_ADDR_W-1:0] PayloadStep = OB_ADDR_W'(PAYLOAD_WORDS);
   localparam hdr_offset_t NoHeader = '{none: 1'b1, index: '0};
 
+  // packet being filled, with its first buffer word
   typedef struct packed {
     logic [PAYLOAD_LEN_W-1:0] count;
     hdr_offset_t              hdr;
+    logic [OB_ADDR_W-1:0]     start;
   } fill_t;
 
   typedef struct packed {
-    fill_t       fill;
-    logic        complete;
-    hdr_offset_t current_hdr;
+    hdr_offset_t          hdr;
+    logic [OB_ADDR_W-1:0] start;
+  } entry_t;
+
+  typedef struct packed {
+    fill_t  fill;
+    logic   complete;
+    entry_t current;
   } step_t;
 
-  localparam fill_t FillReset = '{count: '0, hdr: NoHeader};
+  localparam fill_t FillReset = '{count: '0, hdr: NoHeader, start: '0};
+  localparam entry_t EntryReset = '{hdr: NoHeader, start: '0};
 
-  fill_t                                           fill_q;
-  logic        [           2:0][$bits(fill_t)-1:0] fill_state;
-  logic        [           2:0][$bits(fill_t)-1:0] fill_next;
-  logic        [           2:0]                    fill_en;
-  logic        [           2:0]                    complete_copy;
-  logic        [           2:0]                    pop_copy;
-  logic        [           2:0][     RING_PTR_W:0] ring_wr_next;
-  logic        [           2:0][     RING_PTR_W:0] ring_wr_state;
-  logic        [           2:0][     RING_PTR_W:0] ring_rd_next;
-  logic        [           2:0][     RING_PTR_W:0] ring_rd_state;
-  logic        [           2:0]                    taken;
-  step_t                                           step;
-  hdr_offset_t [           2:0]                    copy_hdr;
-  logic                                            unused_step;
-  logic                                            packet_complete;
+  fill_t                                      fill_q;
+  logic   [           2:0][$bits(fill_t)-1:0] fill_state;
+  logic   [           2:0][$bits(fill_t)-1:0] fill_next;
+  logic   [           2:0]                    fill_en;
+  logic   [           2:0]                    complete_copy;
+  logic   [           2:0]                    pop_copy;
+  logic   [           2:0][     RING_PTR_W:0] ring_wr_next;
+  logic   [           2:0][     RING_PTR_W:0] ring_wr_state;
+  logic   [           2:0][     RING_PTR_W:0] ring_rd_next;
+  logic   [           2:0][     RING_PTR_W:0] ring_rd_state;
+  logic   [           2:0]                    taken;
+  step_t                                      step;
+  entry_t [           2:0]                    copy_entry;
+  logic                                       unused_step;
+  logic                                       packet_complete;
 
-  logic        [  RING_PTR_W:0]                    ring_wr_ptr_q;
-  logic        [  RING_PTR_W:0]                    ring_rd_ptr_q;
-  hdr_offset_t [RING_DEPTH-1:0]                    ring_entry_q;
-  logic        [RING_DEPTH-1:0]                    ring_entry_err;
-  logic        [           2:0]                    pointer_err;
+  logic   [  RING_PTR_W:0]                    ring_wr_ptr_q;
+  logic   [  RING_PTR_W:0]                    ring_rd_ptr_q;
+  entry_t [RING_DEPTH-1:0]                    ring_entry_q;
+  logic   [RING_DEPTH-1:0]                    ring_entry_err;
+  logic   [           2:0]                    pointer_err;
 
   // --------------------------------------------------------------------------
   // Word positions in the packet being filled
   // --------------------------------------------------------------------------
   // A partial packet closed in this cycle takes only the words of earlier
-  // cycles, so this cycle's words open the next packet.
+  // cycles, so this cycle's words open the next packet, which starts in the
+  // buffer after the closed packet's words.
   function automatic step_t fill_step(input fill_t fill, input logic [2:0] count,
                                       input logic [OB_WR_PORTS-1:0] hdr_start, input logic close);
     logic        [PositionWidth-1:0] base_count;
     hdr_offset_t                     base_hdr;
+    logic        [    OB_ADDR_W-1:0] base_start;
     logic        [PositionWidth-1:0] total_count;
     logic        [PositionWidth-1:0] position;
     logic                            in_current;
@@ -76,19 +89,21 @@ module pag_link_offset
     hdr_offset_t                     next_hdr;
     step_t                           result;
 
-    base_count         = close ? '0 : PositionWidth'(fill.count);
-    base_hdr           = close ? NoHeader : fill.hdr;
-    total_count        = base_count + PositionWidth'(count);
+    base_count           = close ? '0 : PositionWidth'(fill.count);
+    base_hdr             = close ? NoHeader : fill.hdr;
+    base_start           = close ? fill.start + OB_ADDR_W'(fill.count) : fill.start;
+    total_count          = base_count + PositionWidth'(count);
 
     // first header word, lowest port first
-    result.current_hdr = base_hdr;
-    next_hdr           = NoHeader;
+    result.current.hdr   = base_hdr;
+    result.current.start = base_start;
+    next_hdr             = NoHeader;
     for (int port = OB_WR_PORTS - 1; port >= 0; port--) begin
       position   = base_count + PositionWidth'(port);
       in_current = (3'(port) < count) && (position < PayloadWords);
       in_next    = (3'(port) < count) && (position >= PayloadWords);
       if (base_hdr.none && in_current && hdr_start[port]) begin
-        result.current_hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position)};
+        result.current.hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position)};
       end
       if (in_next && hdr_start[port]) begin
         next_hdr = '{none: 1'b0, index: PAYLOAD_LEN_W'(position - PayloadWords)};
@@ -97,9 +112,17 @@ module pag_link_offset
 
     result.complete = (total_count >= PayloadWords);
     if (result.complete) begin
-      result.fill = '{count: PAYLOAD_LEN_W'(total_count - PayloadWords), hdr: next_hdr};
+      result.fill = '{
+          count: PAYLOAD_LEN_W'(total_count - PayloadWords),
+          hdr: next_hdr,
+          start: base_start + PayloadStep
+      };
     end else begin
-      result.fill = '{count: PAYLOAD_LEN_W'(total_count), hdr: result.current_hdr};
+      result.fill = '{
+          count: PAYLOAD_LEN_W'(total_count),
+          hdr: result.current.hdr,
+          start: base_start
+      };
     end
     return result;
   endfunction
@@ -109,7 +132,9 @@ module pag_link_offset
   // --------------------------------------------------------------------------
   // Each copy counts the words that its own copy of the write side took and
   // steps from its own feedback voter, so that a transient reaches one copy
-  // only. The ring entry is data and is written from the voted fill.
+  // only. The ring entry is data and is written from the voted fill. A pop
+  // of an empty ring, which only a transient on the pop can cause, leaves
+  // that copy's ring read pointer where it is.
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
       step_t copy_step;
@@ -121,9 +146,9 @@ module pag_link_offset
       );
       fill_next[copy] = copy_step.fill;
       complete_copy[copy] = copy_step.complete;
-      copy_hdr[copy] = copy_step.current_hdr;
+      copy_entry[copy] = copy_step.current;
       fill_en[copy] = pack_offset_close || (link_offset_taken[copy] != '0);
-      pop_copy[copy] = pack_offset_pop;
+      pop_copy[copy] = pack_offset_pop && (ring_wr_state[copy] != ring_rd_state[copy]);
       ring_wr_next[copy] = ring_wr_state[copy] + 1'b1;
       ring_rd_next[copy] = ring_rd_state[copy] + 1'b1;
     end
@@ -135,7 +160,7 @@ module pag_link_offset
   assign packet_complete = step.complete;
 
   // the voted step gives only the ring entry and its write
-  assign unused_step = ^{step.fill, copy_hdr};
+  assign unused_step = ^{step.fill, copy_entry};
 
   pag_tmr_loop #(
       .WIDTH      ($bits(fill_t)),
@@ -184,14 +209,14 @@ module pag_link_offset
 
   for (genvar entry = 0; entry < RING_DEPTH; entry++) begin : g_ring
     pag_tmr_reg #(
-        .WIDTH      ($bits(hdr_offset_t)),
-        .RESET_VALUE(NoHeader),
+        .WIDTH      ($bits(entry_t)),
+        .RESET_VALUE(EntryReset),
         .RAD_HARD   (RAD_HARD)
     ) u_entry (
         .clk    (clk),
         .rst_n_i(rst_tmr_n),
         .en_i   (packet_complete && (ring_wr_ptr_q[RING_PTR_W-1:0] == RING_PTR_W'(entry))),
-        .d_i    (step.current_hdr),
+        .d_i    (step.current),
         .q_o    (ring_entry_q[entry]),
         .err_o  (ring_entry_err[entry])
     );
@@ -201,9 +226,11 @@ module pag_link_offset
   // Outputs
   // --------------------------------------------------------------------------
   assign offset_pack_full       = (ring_wr_ptr_q != ring_rd_ptr_q);
-  assign offset_pack_full_hdr   = ring_entry_q[ring_rd_ptr_q[RING_PTR_W-1:0]];
+  assign offset_pack_full_hdr   = ring_entry_q[ring_rd_ptr_q[RING_PTR_W-1:0]].hdr;
+  assign offset_pack_full_start = ring_entry_q[ring_rd_ptr_q[RING_PTR_W-1:0]].start;
   assign offset_pack_fill_count = fill_q.count;
   assign offset_pack_fill_hdr   = fill_q.hdr;
+  assign offset_pack_fill_start = fill_q.start;
   assign offset_tmr_error       = (|pointer_err) || (|ring_entry_err);
 
 endmodule

@@ -8,37 +8,43 @@ module pag_link_pack
 #(
     parameter bit RAD_HARD = 1'b1
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic        [                2:0] rst_tmr_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic        [                2:0]                rst_tmr_n,
     // coded output
-    output logic        [         WORD_W-1:0] m_axis_tdata,
-    output logic                              m_axis_tlast,
-    output logic                              m_axis_tvalid,
-    input  logic                              m_axis_tready,
+    output logic        [         WORD_W-1:0]                m_axis_tdata,
+    output logic                                             m_axis_tlast,
+    output logic                                             m_axis_tvalid,
+    input  logic                                             m_axis_tready,
     // flush timer
-    input  logic                              bcode_link_wr_active,
-    input  logic        [FLUSH_TIMEOUT_W-1:0] wstore_link_flush_timeout,
+    input  logic                                             bcode_link_wr_active,
+    input  logic        [FLUSH_TIMEOUT_W-1:0]                wstore_link_flush_timeout,
     // packet assignment
-    input  logic                              offset_pack_full,
-    input  hdr_offset_t                       offset_pack_full_hdr,
-    input  logic        [  PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
-    input  hdr_offset_t                       offset_pack_fill_hdr,
-    output logic                              pack_offset_close,
-    output logic                              pack_offset_pop,
+    input  logic                                             offset_pack_full,
+    input  hdr_offset_t                                      offset_pack_full_hdr,
+    input  logic        [      OB_ADDR_W-1:0]                offset_pack_full_start,
+    input  logic        [  PAYLOAD_LEN_W-1:0]                offset_pack_fill_count,
+    input  hdr_offset_t                                      offset_pack_fill_hdr,
+    input  logic        [      OB_ADDR_W-1:0]                offset_pack_fill_start,
+    output logic                                             pack_offset_close,
+    output logic                                             pack_offset_pop,
+    // read pointer moves of each copy, for the occupancy copies
+    output logic        [                2:0]                pack_link_read,
+    output logic        [                2:0]                pack_link_start,
+    output logic        [                2:0][OB_ADDR_W-1:0] pack_link_start_addr,
     // output-buffer read, data the cycle after the request
-    output logic                              pack_ram_rd_en,
-    output logic        [      OB_ADDR_W-1:0] pack_ram_rd_addr,
-    input  logic        [         WORD_W-1:0] ram_pack_rd_data,
-    input  logic                              ram_pack_rd_sec,
-    input  logic                              ram_pack_rd_ded,
+    output logic                                             pack_ram_rd_en,
+    output logic        [      OB_ADDR_W-1:0]                pack_ram_rd_addr,
+    input  logic        [         WORD_W-1:0]                ram_pack_rd_data,
+    input  logic                                             ram_pack_rd_sec,
+    input  logic                                             ram_pack_rd_ded,
     // events, not registered
-    output link_evt_t                         pack_evt,
-    output log_req_t                          pack_log,
-    output logic                              pack_tmr_error,
+    output link_evt_t                                        pack_evt,
+    output log_req_t                                         pack_log,
+    output logic                                             pack_tmr_error,
     // state for the checker
-    output logic                              pack_fifo_write,
-    output logic        [       FIFO_PTR_W:0] pack_fifo_count
+    output logic                                             pack_fifo_write,
+    output logic        [       FIFO_PTR_W:0]                pack_fifo_count
 );
 
   localparam logic [WORD_INDEX_W-1:0] IndexSync = WORD_INDEX_W'(WORD_SYNC);
@@ -67,10 +73,16 @@ module pag_link_pack
   logic        [                6:0]                         state_err;
   logic        [                2:0][$bits(gen_state_t)-1:0] gen_state;
   logic        [                2:0][$bits(gen_state_t)-1:0] gen_next;
+  logic        [                2:0]                         gen_en;
   logic        [                2:0][                  15:0] seq_state;
   logic        [                2:0][                  15:0] seq_next;
+  logic        [                2:0]                         seq_en;
   logic        [                2:0][         OB_ADDR_W-1:0] rd_ptr_state;
   logic        [                2:0][         OB_ADDR_W-1:0] rd_ptr_next;
+  logic        [                2:0]                         rd_ptr_en;
+  logic        [                2:0]                         copy_full;
+  logic        [                2:0]                         copy_partial;
+  logic        [                2:0]                         copy_read;
   logic        [                2:0][          FIFO_PTR_W:0] fifo_wr_state;
   logic        [                2:0][          FIFO_PTR_W:0] fifo_wr_next;
   logic        [                2:0]                         fifo_wr_en;
@@ -159,7 +171,10 @@ module pag_link_pack
   assign pack_offset_pop = start_full;
   assign pack_offset_close = start_partial;
 
-  // Every copy of the generator steps from its own feedback voter
+  // Every copy of the generator, read pointer and sequence number steps
+  // from its own feedback voter, so that a transient in the start, read or
+  // step logic of one copy reaches that copy only. The voted state drives
+  // only the words sent, the buffer read and the packet ring.
   function automatic gen_state_t gen_step(
       input gen_state_t gen, input logic step, input logic full, input hdr_offset_t full_hdr,
       input logic partial, input logic [PAYLOAD_LEN_W-1:0] fill_count, input hdr_offset_t fill_hdr);
@@ -181,15 +196,28 @@ module pag_link_pack
 
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
+      gen_state_t gen;
+      logic       copy_last;
+      logic       copy_decide;
+      gen = gen_state_t'(gen_state[copy]);
+      copy_last = (gen.index == IndexCrc);
+      copy_decide = !gen.busy || (issue && copy_last);
+      copy_full[copy] = copy_decide && offset_pack_full;
+      copy_partial[copy] = copy_decide && !offset_pack_full && (offset_pack_fill_count != '0)
+          && quiet_expired;
+      copy_read[copy] = issue && (gen.index >= IndexPayload) && !copy_last
+          && ((gen.index - IndexPayload) < gen.length);
+      gen_en[copy] = issue || copy_decide;
       gen_next[copy] = gen_step(
-        gen_state_t'(gen_state[copy]),
+        gen,
         issue,
-        start_full,
+        copy_full[copy],
         offset_pack_full_hdr,
-        start_partial,
+        copy_partial[copy],
         offset_pack_fill_count,
         offset_pack_fill_hdr
       );
+      seq_en[copy] = issue && (gen.index == IndexSync);
     end
   end
 
@@ -200,7 +228,7 @@ module pag_link_pack
   ) u_gen (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   ({3{issue || decide}}),
+      .en_i   (gen_en),
       .d_i    (gen_next),
       .state_o(gen_state),
       .q_o    (gen_q),
@@ -252,13 +280,26 @@ module pag_link_pack
   assign pack_ram_rd_en   = payload_read;
   assign pack_ram_rd_addr = rd_ptr_q;
 
-  // Sequence number and read pointer, per copy
+  // The read pointer is set to the first word of each packet, as the write
+  // side counted it, so a read that a transient added or dropped leaves the
+  // next packet aligned with its header offset.
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
-      seq_next[copy]    = seq_state[copy] + 1'b1;
-      rd_ptr_next[copy] = rd_ptr_state[copy] + 1'b1;
+      seq_next[copy]  = seq_state[copy] + 1'b1;
+      rd_ptr_en[copy] = copy_read[copy] || copy_full[copy] || copy_partial[copy];
+      if (copy_full[copy]) begin
+        rd_ptr_next[copy] = offset_pack_full_start;
+      end else if (copy_partial[copy]) begin
+        rd_ptr_next[copy] = offset_pack_fill_start;
+      end else begin
+        rd_ptr_next[copy] = rd_ptr_state[copy] + 1'b1;
+      end
+      pack_link_start_addr[copy] = copy_full[copy] ? offset_pack_full_start : offset_pack_fill_start;
     end
   end
+
+  assign pack_link_read  = copy_read;
+  assign pack_link_start = copy_full | copy_partial;
 
   pag_tmr_loop #(
       .WIDTH      (16),
@@ -267,7 +308,7 @@ module pag_link_pack
   ) u_seq (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   ({3{issue && (gen_q.index == IndexSync)}}),
+      .en_i   (seq_en),
       .d_i    (seq_next),
       .state_o(seq_state),
       .q_o    (seq_q),
@@ -281,7 +322,7 @@ module pag_link_pack
   ) u_rd_ptr (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
-      .en_i   ({3{payload_read}}),
+      .en_i   (rd_ptr_en),
       .d_i    (rd_ptr_next),
       .state_o(rd_ptr_state),
       .q_o    (rd_ptr_q),
