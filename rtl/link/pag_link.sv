@@ -44,6 +44,8 @@ module pag_link
   logic        [              2:0][          2:0] wr_taken_copy;
   logic        [              2:0]                read_copy;
   logic        [              2:0][OB_ADDR_W-1:0] behind_copy;
+  logic        [              2:0][    OCC_W-1:0] realigned_copy;
+  logic        [              2:0][    OCC_W-1:0] stepped_copy;
   logic        [              2:0]                wr_en_copy;
   logic        [              2:0]                count_en_copy;
   logic        [              2:0]                wr_taken;
@@ -91,7 +93,8 @@ module pag_link
   // At a packet start every word before the packet's first word has been
   // sent, so the occupancy is set to the words from there to the write
   // pointer, 1 to 2,048. A count that a transient moved is then right again
-  // from the next packet on, together with the read pointer.
+  // from the next packet on, together with the read pointer. The start comes
+  // late from the flush timer, so it only selects between the two counts.
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
       wr_taken_copy[copy] = (OCC_W'(bcode_link_wr.count) <= space_state[copy]) ? bcode_link_wr.count
@@ -101,13 +104,16 @@ module pag_link
       count_en_copy[copy] = wr_en_copy[copy] || read_copy[copy] || pack_link_start[copy];
       wr_ptr_next[copy] = wr_ptr_state[copy] + OB_ADDR_W'(wr_taken_copy[copy]);
       behind_copy[copy] = wr_ptr_next[copy] - pack_link_start_addr[copy] - 1'b1;
+      realigned_copy[copy] = OCC_W'(behind_copy[copy]) + 1'b1;
+      stepped_copy[copy] = occupancy_state[copy] + OCC_W'(wr_taken_copy[copy])
+          - OCC_W'(read_copy[copy]);
       if (pack_link_start[copy]) begin
-        occupancy_next[copy] = OCC_W'(behind_copy[copy]) + 1'b1;
+        occupancy_next[copy] = realigned_copy[copy];
+        space_next[copy]     = BufferWords - realigned_copy[copy];
       end else begin
-        occupancy_next[copy] = occupancy_state[copy] + OCC_W'(wr_taken_copy[copy])
-            - OCC_W'(read_copy[copy]);
+        occupancy_next[copy] = stepped_copy[copy];
+        space_next[copy]     = BufferWords - stepped_copy[copy];
       end
-      space_next[copy] = BufferWords - occupancy_next[copy];
     end
   end
 

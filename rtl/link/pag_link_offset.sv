@@ -112,10 +112,11 @@ module pag_link_offset
 
     result.complete = (total_count >= PayloadWords);
     if (result.complete) begin
+      // a closed packet leaves too few words to complete one
       result.fill = '{
           count: PAYLOAD_LEN_W'(total_count - PayloadWords),
           hdr: next_hdr,
-          start: base_start + PayloadStep
+          start: fill.start + PayloadStep
       };
     end else begin
       result.fill = '{
@@ -125,6 +126,17 @@ module pag_link_offset
       };
     end
     return result;
+  endfunction
+
+  // The close comes late from the flush timer, so both steps are formed
+  // ahead of it and the close only selects one.
+  function automatic step_t fill_select(input fill_t fill, input logic [2:0] count,
+                                        input logic [OB_WR_PORTS-1:0] hdr_start, input logic close);
+    step_t open_step;
+    step_t closed_step;
+    open_step   = fill_step(fill, count, hdr_start, 1'b0);
+    closed_step = fill_step(fill, count, hdr_start, 1'b1);
+    return close ? closed_step : open_step;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -138,7 +150,7 @@ module pag_link_offset
   always_comb begin
     for (int copy = 0; copy < 3; copy++) begin
       step_t copy_step;
-      copy_step = fill_step(
+      copy_step = fill_select(
         fill_t'(fill_state[copy]),
         link_offset_taken[copy],
         bcode_link_wr_hdr_start,
@@ -156,7 +168,7 @@ module pag_link_offset
 
   assign taken = (link_offset_taken[0] & link_offset_taken[1])
       | (link_offset_taken[0] & link_offset_taken[2]) | (link_offset_taken[1] & link_offset_taken[2]);
-  assign step = fill_step(fill_q, taken, bcode_link_wr_hdr_start, pack_offset_close);
+  assign step = fill_select(fill_q, taken, bcode_link_wr_hdr_start, pack_offset_close);
   assign packet_complete = step.complete;
 
   // the voted step gives only the ring entry and its write
