@@ -18,7 +18,9 @@ module pag_link_assert
     input logic                       pack_ram_rd_en,
     input logic   [       WORD_W-1:0] ram_pack_rd_data,
     input logic                       offset_pack_full,
+    input logic   [    OB_ADDR_W-1:0] offset_pack_full_start,
     input logic   [PAYLOAD_LEN_W-1:0] offset_pack_fill_count,
+    input logic   [    OB_ADDR_W-1:0] offset_pack_fill_start,
     input logic                       pack_offset_close,
     input logic                       pack_offset_pop,
     input logic   [              2:0] wr_taken,
@@ -246,5 +248,29 @@ module pag_link_assert
   assert property (@(posedge clk) disable iff (in_reset)
     pack_offset_pop || pack_offset_close |->
       offset_pack_full == (link_core_occupancy >= OCC_W'(PAYLOAD_WORDS)));
+
+  // Twin of the packetizer proof's assumption. Each packet starts in the
+  // buffer right after the payload of the packet before.
+  logic [OB_ADDR_W-1:0] next_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_start_q <= '0;
+    end else if (pack_offset_pop) begin
+      next_start_q <= next_start_q + OB_ADDR_W'(PAYLOAD_WORDS);
+    end else if (pack_offset_close) begin
+      next_start_q <= next_start_q + OB_ADDR_W'(offset_pack_fill_count);
+    end
+  end
+
+  a_full_start_follows :
+  assert property (@(posedge clk) disable iff (in_reset)
+    pack_offset_pop |-> (offset_pack_full_start == next_start_q))
+  else $error("link: full packet does not start after the packet before");
+
+  a_partial_start_follows :
+  assert property (@(posedge clk) disable iff (in_reset)
+    pack_offset_close |-> (offset_pack_fill_start == next_start_q))
+  else $error("link: partial packet does not start after the packet before");
 
 endmodule
