@@ -311,6 +311,18 @@ count, expiry and fired flags. Each queue also refuses a write while it is
 full, which only a transient on its writer's side can cause (interface
 section 11).
 
+The packetizer's read side follows the packet boundaries that the write side
+counts. The fill state and each entry of the packet ring hold the packet's
+first header offset and its first output-buffer word. Each copy of the
+generator decides its own packet start and payload reads from its own
+feedback voter, and at every packet start its read pointer copy is loaded
+with the packet's first word and the matching occupancy copy with the words
+from there to the write pointer (1 to 2,048). In normal operation these
+loads change nothing. After a transient on a net that the copies share, such
+as the voted read enable that drives the buffer read, the packet in flight
+can lose, repeat or replace a word, and the next packet starts at the word
+that its header offset counts from, so the receiver resynchronizes there.
+
 In the full build the triplication check of ``make synth`` lists 13
 registers of 176 bits apart as written in every cycle without a feedback
 voter of their own. Eleven are loaded from one voter: the packetizer's quiet

@@ -54,7 +54,8 @@ and a never-returning link, with the legal drain recomputed (459 words in
 465 ready cycles, 144 coding and 73 quiet cycles, 682 in all), input idle,
 flush timeout and ROI change; a refused output-buffer word and the header
 offset that resynchronizes the receiver; and an access in the first cycle
-after reset. Each finding below gives the failing case, its
+after reset. Finding 74 was shown by a one-cycle force on the packetizer's
+read enable in a scratch copy of the top-level testbench. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -756,6 +757,40 @@ The findings are listed in the following table.
        register (``u_refused_reg`` in ``pag_bcode``).
      - The upset campaign draws from the register's copies
        (``upset_campaign_0`` to ``_3``).
+   * - 74
+     - The packetizer's read enable was one net, computed from the voted
+       generator state, that enabled all three copies of the read pointer
+       and of the occupancy. A one-cycle transient on it moved every copy
+       together, so the read side stayed one word off the packet
+       boundaries that the write side counts. Every later packet carried a
+       good CRC and the next sequence number, but its header offset named a
+       word one away from a header, and the receiver never resynchronized.
+       Forced for one cycle at 64 x 64 in frame 10 of 40, it lost every
+       frame from the one in flight to the end of the run (31 of 40), for a spurious
+       read while idle, on the info word or on the CRC word and for a missed
+       read of the first, a middle or the last payload word. A missed read
+       also left one word in the buffer for good. Nothing counted or logged
+       it, and the watchdog saw progress.
+     - high
+     - Fixed. Each copy of the generator, read pointer and sequence number
+       computes its start, read and step from its own feedback voter, and
+       each occupancy copy counts the reads of its own read pointer copy.
+       The fill state and the packet ring keep the first buffer word of
+       each packet as the write side counts it, every packet start loads
+       the read pointer from it, and the occupancy copies are set to the
+       words from there to the write pointer. A transient on a net that the
+       copies still share (the voted read enable, the word issue, the pop
+       or the close) then corrupts at most the packet in flight, and the
+       next packet starts at the word that its header offset counts from.
+       A pop of an empty ring is refused per copy. The link checker asserts
+       that every packet starts after the payload of the packet before, the
+       twin of the packetizer proof's new assumption.
+     - ``link_guard_read`` (read enable forced for one cycle in each of the
+       six places above): at most two frames wrong or lost, those with
+       words in the struck packet, and every frame from the refresh period
+       plus one frame on exact. On the
+       RTL before the fix every frame from the one in flight on was lost.
+       ``make formal-link_pack`` passes with the start addresses.
 
 3. Hidden Layer
 ===============

@@ -288,6 +288,21 @@ link_guard_count               64 x 64, link held until the output buffer
                                the refused words are not written, and every
                                frame from the refresh period plus one frame
                                on decodes exactly
+link_guard_read                64 x 64, link always ready, the packetizer's
+                               read enable forced for one cycle in six runs
+                               from reset: a spurious read while idle, on
+                               the info word and on the CRC word, and a
+                               missed read of the first, a middle and the
+                               last payload word. Every run must finish,
+                               the buffer must drain, and every frame from
+                               the refresh period plus one frame on must
+                               decode exactly. The link checker pairs each
+                               buffer read with the next payload word sent,
+                               so it is off from the strike until the link
+                               is next idle, where its read queue is emptied
+                               and its count of held words corrected by the
+                               forced read, and on again to the end of the
+                               run
 reg_parity_once_rh0            register parity error counted and logged once
                                per flip, cleared by a rewrite
 poison_flip_rh0                poison map bit flipped between frames: parity
@@ -826,7 +841,9 @@ only what a neighbour's checker asserts or another proof proves: the
 segment contract (``a_segment_length``, ``a_segment_clean``,
 ``a_end_segment_padded``), a refused segment held (the coder pipeline
 stalls), the fill bound (``bcode_pack``), no push into a full row queue
-(``a_queue_no_overflow``) and a partial packet of at most 253 words.
+(``a_queue_no_overflow``), a partial packet of at most 253 words, and a
+packet that starts in the buffer after the payload of the packet before
+(``a_full_start_follows``, ``a_partial_start_follows``).
 
 The packetizer proof runs the unit as built, at the product's packet of
 256 words, and covers any number of packets from reset. It gives each
@@ -839,7 +856,9 @@ places in the packet in send order, and each must hold what its place
 calls for (sync word and sequence number, length, payload address, zero
 padding, tlast). The FIFO is never empty inside a packet, and the
 generator's word index, the sequence number and the read pointer lead the
-receiver by exactly the words, sync words and payload words in flight. A
+receiver by exactly the words, sync words and payload words in flight, and
+the next packet's first buffer word leads the read pointer by the payload
+words of the current packet not yet read. A
 packet of 256 words wraps the 8-bit word index by itself, so no scaling
 argument is needed. The row queue proof holds the queue's pointers and
 held entries equal to those of its model. Helping invariants are proved
@@ -1350,12 +1369,31 @@ within the requirement or which build it is confined to.
        reach the reset WDOG_LIMIT, so a spurious restart is not expected. A
        spurious restart would lose the frames in flight and recover on the
        next frame.
-   * - Packetizer read-enable transient
-     - A transient on the packetizer's read enable, one net shared by the
-       read pointer and occupancy copies, moves both together, so the
-       buffer's accounting stays consistent. Its effect on packet boundaries
-       was not analysed. Packet CRCs and the header offsets bound a wrong
-       packet to the receiver's next resynchronization.
+   * - Packetizer nets shared by the copies
+     - The packetizer's read pointer, occupancy, generator and sequence
+       number step per copy, and every packet start loads the read pointer
+       and the occupancy from the packet's first buffer word as the write
+       side counts it (design review finding 74). Some nets are still
+       shared, and a transient on them corrupts the packet in flight only.
+       The voted read enable drives only the buffer read and the word kind,
+       so a spurious read changes no state or puts one payload word in place
+       of the info word, and a missed read sends a zero word in place of one
+       payload word (``link_guard_read``, at most two frames wrong). The
+       word issue steps every copy together with the word stage, so a
+       transient that drops it delays one word, and one that raises it
+       inside a packet sends a word early or, with the word FIFO full,
+       leaves the packet one word short, so the receiver drops it as lost.
+       Raised while no packet is sent, it sends a lone sync word, which the
+       receiver takes as a packet that fails its CRC, losing the packet
+       after it as well. A transient on the pop or close, or on the voted
+       state behind them, drops or truncates one packet or sends one
+       packet's words again, and the next packet starts at its own first
+       word. ``link_guard_read`` runs the
+       read enable. The issue raised for one cycle while no packet was sent
+       was run once in a scratch copy of that test: the sink reported the
+       short packet, frames 0 and 1 were lost and every later frame decoded
+       exactly. The other cases rest on reasoning, and none of them
+       outlasts the next packet start.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
@@ -1948,5 +1986,8 @@ wdog_reset_noise_link          and restart are covered on both simulators by
 link_guard_count               The strike deposits on register copies,
                                which only the team's simulator does in this
                                testbench.
+link_guard_read                The strike forces a net inside the packetizer
+                               and deposits on the link checker, which only
+                               the team's simulator does in this testbench.
 ============================== =================================================
 
