@@ -76,9 +76,12 @@ export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
 # Timing repair rebuilds cones of logic unless pins are left unswapped. In
-# pag_wstore it merged one copy's feedback voter away, which the
-# triplication check of the routed netlist refused.
-export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),pag_wstore),1,0)
+# pag_wstore it merged one copy's feedback voter away, and in pag_link it
+# fed the write pointer's copies 0 and 1 from gates shared with feedback
+# voter 2, both of which the triplication check of the routed netlist
+# refused.
+skip_pin_swap_units = pag_wstore pag_link
+export SKIP_PIN_SWAP = $(if $(filter $(PNR_UNIT),$(skip_pin_swap_units)),1,0)
 
 # -----------------------------------------------------------------------------
 # Reports
