@@ -181,6 +181,7 @@ from the full build unless the row says otherwise.
 | Lost frame end recovered with no register write after reset | pass | pass | `make test` (test `wdog_reset_recovery`) |
 | Coder FIFO records held with the admission timer zeroed in every copy | at most 10 of 10, decoded exactly from the refresh period plus one frame on | at most 10 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
+| Frames decoded wrong beyond the refresh period plus one frame after a one-cycle transient on the packetizer's read enable, in six places | 0 of 6 runs (at most 2 frames wrong, those of the struck packet) | 0 | `make test` (test `link_guard_read`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/` | 99.9 % of lines (2,456 of 2,457), 99.1 % of branches (4,302 of 4,339), every unit at least 99.7 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 19 of 19 (9 covergroups, 10 cover properties) | all | `make coverage` |
@@ -242,12 +243,19 @@ the others keep their layout of release 1.0.
 | `pag_ingest`    | 11,293  | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | release 1.0 |
 | `pag_blockscan` | 6,004   | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | release 1.0 |
 | `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | release 1.0 |
-| `pag_link`      | 12,647  | 8  | 31.1 % | +5.38 | +0.47 | +8.65 | +0.20 | 0 | 0 | yes | release 1.0 |
+| `pag_link`      | 16,492  | 8  | 31.0 % | +4.97 | +0.43 | +8.50 | +0.17 | 0 | 0 | yes | this tree |
 | `pag_seq`       | 27,089  | 0  | 53.8 % | +3.53 | +0.48 | +5.10 | +0.20 | 0 | 0 | yes | release 1.0 |
 
 The RTL of `pag_refstore` and `pag_seq` changed in comments only, and that of
-`pag_ingest`, `pag_blockscan` and `pag_link` not at all. Every unit is laid
-out whole. `pag_wstore`, two triplicated banks of 652 words, took 49 minutes
+`pag_ingest` and `pag_blockscan` not at all. `pag_link` was laid out again
+after its packetizer's read side was made to step per copy and to start
+every packet at the packet's first buffer word (design review finding 74).
+Its first layout failed the triplication check of the routed netlist,
+because timing repair had rebuilt the write pointer's next-state logic for
+copies 0 and 1 from gates shared with feedback voter 2 (9 of 307 protected
+bits). With pins left unswapped in `pag_link`, as in `pag_wstore`, the
+second layout passes it, in 815 s on six cores of a shared machine. Every
+unit is laid out whole. `pag_wstore`, two triplicated banks of 652 words, took 49 minutes
 on four cores and up to 14 GB. Its first layout missed setup at the slow
 corner by 0.49 ns on the decoder layer-1 slice register, from the request
 port through the slice parity tree (design review R7). With the parity of
@@ -257,8 +265,8 @@ above, meets both corners. The routed netlists of `pag_enc`, `pag_dec` and
 against the unit's netlist of synthesis and that netlist against the RTL,
 because a direct proof gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or
 outgrew the machine's memory (`pag_wstore`). The triplication check passed
-on the routed netlists of `pag_wstore`, `pag_mode`, `pag_bcode` and
-`pag_mon`: three flip-flops for every protected bit after layout repair,
+on the routed netlists of `pag_wstore`, `pag_mode`, `pag_bcode`, `pag_mon`
+and `pag_link`: three flip-flops for every protected bit after layout repair,
 each fed by a feedback voter of its own.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
