@@ -31,9 +31,9 @@ coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 332-334  // 2-bit par
 // arms.
 coverage_off -file "rtl/mode/pag_mode.sv" -lines 70               // slice bound at level 0, taken by the mode test
 coverage_off -file "rtl/mon/pag_mon_log.sv" -lines 46-47          // idle request, taken by every idle cycle
-coverage_off -file "rtl/enc/pag_enc.sv" -lines 51-56              // hidden clamp to 0..255, taken by cp_hidden_clamp
-coverage_off -file "rtl/enc/pag_enc.sv" -lines 61-66              // latent saturation to 8 bits
-coverage_off -file "rtl/dec/pag_dec.sv" -lines 75-80              // hidden clamp to 0..255, taken by cp_hidden_clamp
-coverage_off -file "rtl/dec/pag_dec.sv" -lines 88-93              // error saturation to 11 bits
-coverage_off -file "rtl/dec/pag_dec.sv" -lines 98-103             // index clamp to 0..767
+coverage_off -file "rtl/enc/pag_enc.sv" -lines 42-47              // hidden clamp to 0..255, taken by cp_hidden_clamp
+coverage_off -file "rtl/enc/pag_enc.sv" -lines 52-57              // latent saturation to 8 bits
+coverage_off -file "rtl/dec/pag_dec.sv" -lines 68-73              // hidden clamp to 0..255, taken by cp_hidden_clamp
+coverage_off -file "rtl/dec/pag_dec.sv" -lines 81-86              // error saturation to 11 bits
+coverage_off -file "rtl/dec/pag_dec.sv" -lines 91-96              // index clamp to 0..767
 coverage_off -file "rtl/blockscan/pag_blockscan.sv" -lines 44-51  // compander segments, each checked by ingest_blockscan

@@ -4,6 +4,7 @@
 
 package pag_pkg;
 
+  // verilog_format: off
   // --------------------------------------------------------------------------
   // Picture and block geometry
   // --------------------------------------------------------------------------
@@ -278,6 +279,7 @@ package pag_pkg;
     logic [WDOG_LIMIT_W-1:0]    wdog_limit;
     logic                       wdog_restart_en;
   } misc_cfg_t;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Weight slices, pag_wstore to pag_enc and pag_dec
@@ -332,6 +334,64 @@ package pag_pkg;
     logic               shift_parity;  // over shift
   } dec_l2_slice_t;
 
+  // slice parity checks, 1 where a field does not XOR to 0 with its bit
+  function automatic logic w1_slice_bad(input w1_slice_t slice);
+    logic bad;
+    bad = 1'b0;
+    for (int j = 0; j < NUM_HIDDEN; j++) begin
+      bad |= ^{slice.weight[j], slice.parity[j]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic w2_slice_bad(input w2_slice_t slice);
+    logic bad;
+    bad = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      for (int g = 0; g < NUM_HIDDEN / 8; g++) begin
+        bad |= ^{slice.weight[i][8*g+:8], slice.parity[i][g]};
+      end
+    end
+    return bad;
+  endfunction
+
+  function automatic logic enc_l1_slice_bad(input enc_l1_slice_t slice);
+    logic bad;
+    bad = w1_slice_bad(slice.w1);
+    for (int j = 0; j < NUM_HIDDEN; j++) begin
+      bad |= ^{slice.shift[j], slice.shift_parity[j]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic enc_l2_slice_bad(input enc_l2_slice_t slice);
+    logic bad;
+    bad = w2_slice_bad(slice.w2);
+    for (int i = 0; i < 2; i++) begin
+      bad |= ^{slice.shift[i], slice.shift_parity[i]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic dec_l1_slice_bad(input dec_l1_slice_t slice);
+    logic bad;
+    bad = w2_slice_bad(slice.w2);
+    for (int j = 0; j < NUM_HIDDEN; j++) begin
+      bad |= ^{slice.shift[j], slice.shift_parity[j]};
+    end
+    return bad;
+  endfunction
+
+  function automatic logic dec_l2_slice_bad(input dec_l2_slice_t slice);
+    return w1_slice_bad(slice.w1) | (^{slice.shift, slice.shift_parity});
+  endfunction
+
+  // rounding constant 2^(s-1) of a right shift by s, 0 for s = 0
+  function automatic logic [2**SHIFT_W-2:0] round_half(input logic [SHIFT_W-1:0] shift);
+    return (shift == '0) ? '0 : (2 ** SHIFT_W - 1)'(1) << (shift - SHIFT_W'(1));
+  endfunction
+
+  // verilog_format: off
   // --------------------------------------------------------------------------
   // Frame descriptor
   // --------------------------------------------------------------------------
@@ -570,6 +630,7 @@ package pag_pkg;
   typedef struct packed {
     logic tmr_error;
   } wstore_evt_t;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Memory protection
@@ -589,7 +650,7 @@ package pag_pkg;
   // length of the unsigned B-Code word of k: 2 * floor(log2(k + 2))
   function automatic logic [4:0] ub_len(input logic [11:0] k);
     logic [12:0] k2;
-    logic [4:0]  len;
+    logic [ 4:0] len;
     k2  = {1'b0, k} + 13'd2;
     len = '0;
     for (int b = 12; b >= 1; b--) begin
@@ -613,6 +674,7 @@ package pag_pkg;
   function automatic logic [5:0] pair_rank(input value_t a, input value_t b);
     logic [5:0] rank;
     if (a > 11'sd3 || a < -11'sd3 || b > 11'sd3 || b < -11'sd3) return 6'(PAIR_ESCAPE);
+    // verilog_format: off
     unique case ({a[2:0], b[2:0]})
       {3'd0, 3'd0}: rank = 6'd0;
       {3'd0, 3'd7}: rank = 6'd1;
@@ -665,6 +727,7 @@ package pag_pkg;
       {3'd5, 3'd3}: rank = 6'd49;
       default:      rank = 6'(PAIR_ESCAPE);
     endcase
+    // verilog_format: on
     return rank;
   endfunction
 
@@ -672,7 +735,8 @@ package pag_pkg;
   function automatic logic [6:0] pair_len(input value_t a, input value_t b);
     logic [5:0] rank;
     rank = pair_rank(a, b);
-    if (rank == 6'(PAIR_ESCAPE)) return 7'(ub_len(12'(PAIR_ESCAPE))) + 7'(sb_len(a)) + 7'(sb_len(b));
+    if (rank == 6'(PAIR_ESCAPE))
+      return 7'(ub_len(12'(PAIR_ESCAPE))) + 7'(sb_len(a)) + 7'(sb_len(b));
     return 7'(ub_len(12'(rank)));
   endfunction
 

@@ -17,8 +17,6 @@ module pag_dec
     output latent_rec_t    dec_mode_rec
 );
 
-  localparam int ParityGroup = 8;
-  localparam int NumParity2 = NUM_HIDDEN / ParityGroup;
   localparam int GroupUnits = 4;
   localparam int NumGroups = NUM_HIDDEN / GroupUnits;
 
@@ -65,11 +63,6 @@ module pag_dec
     logic [LINE_IDX_W-1:0] line;
     line_t                 pix;
   } rec_line_t;
-
-  // rounding constant 2^(s-1), 0 for s = 0
-  function automatic sum_t half_step(input logic [SHIFT_W-1:0] shift);
-    return (shift == '0) ? '0 : sum_t'(1) <<< (shift - SHIFT_W'(1));
-  endfunction
 
   function automatic hidden_t clamp_hidden(input acc_t value);
     if (value < 0) begin
@@ -168,22 +161,9 @@ module pag_dec
     end
   end
 
-  assign first_p1 = valid_p1 && (pair_p1 == '0);
-  assign last_p1  = valid_p1 && (pair_p1 == LastPair);
-
-  // slice parity
-  always_comb begin
-    parity_error_p1 = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      for (int g = 0; g < NumParity2; g++) begin
-        parity_error_p1 |= ^{wstore_dec_l1_slice.w2.parity[i][g],
-                             wstore_dec_l1_slice.w2.weight[i][g*ParityGroup+:ParityGroup]};
-      end
-    end
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      parity_error_p1 |= ^{wstore_dec_l1_slice.shift_parity[j], wstore_dec_l1_slice.shift[j]};
-    end
-  end
+  assign first_p1        = valid_p1 && (pair_p1 == '0);
+  assign last_p1         = valid_p1 && (pair_p1 == LastPair);
+  assign parity_error_p1 = dec_l1_slice_bad(wstore_dec_l1_slice);
 
   // ==========================================================================
   // Pair stage 2: hidden accumulators
@@ -201,7 +181,7 @@ module pag_dec
   // and the copies in the later slices are only parity-checked.
   always_comb begin
     for (int j = 0; j < NUM_HIDDEN; j++) begin
-      acc_d2[j] = first_p1 ? AccW'(half_step(wstore_dec_l1_slice.shift[j])) : acc_p2[j];
+      acc_d2[j] = first_p1 ? acc_t'(round_half(wstore_dec_l1_slice.shift[j])) : acc_p2[j];
       for (int i = 0; i < 2; i++) begin
         acc_d2[j] += AccW'(product1_t'(latent_t'(latent_p1[i]))
                            * product1_t'(weight_t'(wstore_dec_l1_slice.w2.weight[i][j])));
@@ -320,13 +300,7 @@ module pag_dec
     end
   end
 
-  // slice parity
-  always_comb begin
-    parity_error_l1 = ^{wstore_dec_l2_slice.shift_parity, wstore_dec_l2_slice.shift};
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      parity_error_l1 |= ^{wstore_dec_l2_slice.w1.parity[j], wstore_dec_l2_slice.w1.weight[j]};
-    end
-  end
+  assign parity_error_l1 = dec_l2_slice_bad(wstore_dec_l2_slice);
 
   always_comb begin
     for (int c = 0; c < LINE_PIX; c++) begin
@@ -393,7 +367,7 @@ module pag_dec
 
   always_comb begin
     for (int c = 0; c < LINE_PIX; c++) begin
-      sum_d3[c] = half_step(shift_l2);
+      sum_d3[c] = sum_t'(round_half(shift_l2));
       for (int g = 0; g < NumGroups; g++) begin
         sum_d3[c] += SumW'(group_l2[c][g]);
       end

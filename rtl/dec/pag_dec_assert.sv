@@ -25,7 +25,6 @@ module pag_dec_assert
   localparam int RequestDelay = LAT_DEC_HIDDEN - 1 - LAT_LATENTS;
   localparam int PairResultDelay = LAT_LATENT_OK - LAT_LATENTS;
   localparam int RecAfterResult = LAT_LATENT_REC - LAT_LATENT_OK;
-  localparam int ParityGroup = 8;
   localparam logic [LINE_IDX_W-1:0] LastPair = LINE_IDX_W'(NUM_PAIRS - 1);
   localparam logic [LINE_IDX_W-1:0] LastLine = LINE_IDX_W'(BLK_DIM - 1);
 
@@ -64,26 +63,9 @@ module pag_dec_assert
   assign line_first = mode_dec_line.valid && (mode_dec_line.line == '0);
   assign pair_first = enc_dec_pair.valid && (enc_dec_pair.pair == '0);
 
-  // Slice parity, recomputed in each cycle that reads a slice
-  always_comb begin
-    l1_parity_error = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      for (int g = 0; g < NUM_HIDDEN / ParityGroup; g++) begin
-        l1_parity_error |= ^{wstore_dec_l1_slice.w2.parity[i][g],
-                             wstore_dec_l1_slice.w2.weight[i][g*ParityGroup+:ParityGroup]};
-      end
-    end
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      l1_parity_error |= ^{wstore_dec_l1_slice.shift_parity[j], wstore_dec_l1_slice.shift[j]};
-    end
-  end
-
-  always_comb begin
-    l2_parity_error = ^{wstore_dec_l2_slice.shift_parity, wstore_dec_l2_slice.shift};
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      l2_parity_error |= ^{wstore_dec_l2_slice.w1.parity[j], wstore_dec_l2_slice.w1.weight[j]};
-    end
-  end
+  // slice parity, recomputed in each cycle that reads a slice
+  assign l1_parity_error = dec_l1_slice_bad(wstore_dec_l1_slice);
+  assign l2_parity_error = dec_l2_slice_bad(wstore_dec_l2_slice);
 
   // histories, [k] from k + 1 cycles ago
   logic                                                            line_more_q;

@@ -38,15 +38,6 @@ module pag_enc
   typedef logic signed [LATENT_W-1:0] latent_t;
   typedef logic [NUM_HIDDEN-1:0][SHIFT_W-1:0] l1_shift_vec_t;
 
-  // rounding constants 2^(s-1), 0 for s = 0
-  function automatic l1_acc_t l1_half_step(input logic [SHIFT_W-1:0] shift);
-    return (shift == '0) ? '0 : l1_acc_t'(1) <<< (shift - SHIFT_W'(1));
-  endfunction
-
-  function automatic l2_sum_t l2_half_step(input logic [SHIFT_W-1:0] shift);
-    return (shift == '0) ? '0 : l2_sum_t'(1) <<< (shift - SHIFT_W'(1));
-  endfunction
-
   function automatic hidden_t clamp_hidden(input l1_acc_t value);
     if (value < 0) begin
       return '0;
@@ -65,29 +56,6 @@ module pag_enc
     end else begin
       return latent_t'(value);
     end
-  endfunction
-
-  // a good field XORs to 0 with its even parity bit
-  function automatic logic l1_slice_bad(input enc_l1_slice_t slice);
-    logic bad;
-    bad = 1'b0;
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      bad |= ^{slice.w1.weight[j], slice.w1.parity[j]};
-      bad |= ^{slice.shift[j], slice.shift_parity[j]};
-    end
-    return bad;
-  endfunction
-
-  function automatic logic l2_slice_bad(input enc_l2_slice_t slice);
-    logic bad;
-    bad = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      for (int g = 0; g < NumGroups; g++) begin
-        bad |= ^{slice.w2.weight[i][g*GroupSize+:GroupSize], slice.w2.parity[i][g]};
-      end
-      bad |= ^{slice.shift[i], slice.shift_parity[i]};
-    end
-    return bad;
   endfunction
 
   // ==========================================================================
@@ -162,7 +130,7 @@ module pag_enc
       if (l1_valid_s1) begin
         l1_line_s2  <= l1_line_s1;
         l1_bank_s2  <= l1_bank_s1;
-        l1_error_s2 <= l1_slice_bad(wstore_enc_l1_slice);
+        l1_error_s2 <= enc_l1_slice_bad(wstore_enc_l1_slice);
       end
     end
   end
@@ -196,7 +164,7 @@ module pag_enc
 
   always_comb begin
     for (int j = 0; j < NUM_HIDDEN; j++) begin
-      l1_acc_d3[j] = ((l1_line_s2 == '0) ? l1_half_step(l1_shift_s2[j]) : l1_acc_s3[j]) +
+      l1_acc_d3[j] = ((l1_line_s2 == '0) ? l1_acc_t'(round_half(l1_shift_s2[j])) : l1_acc_s3[j]) +
           L1AccW'(l1_group_s2[j]);
     end
   end
@@ -322,7 +290,7 @@ module pag_enc
     end
   end
 
-  assign l2_slice_error = l2_slice_bad(wstore_enc_l2_slice);
+  assign l2_slice_error = enc_l2_slice_bad(wstore_enc_l2_slice);
   assign l2_error_d2 = ((l2_pair_s1 == '0) ? hidden_error_q : l2_error_s2) | l2_slice_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,7 +329,7 @@ module pag_enc
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      l2_sum_d3[i] = l2_half_step(l2_shift_s2[i]);
+      l2_sum_d3[i] = l2_sum_t'(round_half(l2_shift_s2[i]));
       for (int g = 0; g < NumGroups; g++) begin
         l2_sum_d3[i] += L2SumW'(l2_group_s2[i][g]);
       end

@@ -42,29 +42,6 @@ module pag_enc_assert
 
   default disable iff (in_reset);
 
-  // even parity, a good field XORs to 0 with its bit
-  function automatic logic l1_slice_bad(input enc_l1_slice_t slice);
-    logic bad;
-    bad = 1'b0;
-    for (int j = 0; j < NUM_HIDDEN; j++) begin
-      bad |= ^{slice.w1.weight[j], slice.w1.parity[j]};
-      bad |= ^{slice.shift[j], slice.shift_parity[j]};
-    end
-    return bad;
-  endfunction
-
-  function automatic logic l2_slice_bad(input enc_l2_slice_t slice);
-    logic bad;
-    bad = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      for (int g = 0; g < NUM_HIDDEN / 8; g++) begin
-        bad |= ^{slice.w2.weight[i][g*8+:8], slice.w2.parity[i][g]};
-      end
-      bad |= ^{slice.shift[i], slice.shift_parity[i]};
-    end
-    return bad;
-  endfunction
-
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -86,8 +63,8 @@ module pag_enc_assert
 
   assign line_first  = mode_enc_line.valid && (mode_enc_line.line == '0);
   assign line_more   = mode_enc_line.valid && (mode_enc_line.line != LastLine);
-  assign l1_read_bad = l1_read_q && l1_slice_bad(wstore_enc_l1_slice);
-  assign l2_read_bad = l2_read_q && l2_slice_bad(wstore_enc_l2_slice);
+  assign l1_read_bad = l1_read_q && enc_l1_slice_bad(wstore_enc_l1_slice);
+  assign l2_read_bad = l2_read_q && enc_l2_slice_bad(wstore_enc_l2_slice);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -269,42 +269,15 @@ module pag_wstore_assert
   end
 
   // parity errors of a held slice, as the MAC arrays check them
-  function automatic logic w1_bad(input w1_slice_t slice);
-    logic bad;
-    bad = 1'b0;
-    for (int unit = 0; unit < NUM_HIDDEN; unit++) bad |= ^{slice.weight[unit], slice.parity[unit]};
-    return bad;
-  endfunction
-
-  function automatic logic w2_bad(input w2_slice_t slice);
-    logic bad;
-    bad = 1'b0;
-    for (int row = 0; row < 2; row++) begin
-      for (int group = 0; group < NUM_HIDDEN / 8; group++) begin
-        bad |= ^{slice.weight[row][8*group+:8], slice.parity[row][group]};
-      end
-    end
-    return bad;
-  endfunction
-
   logic enc_l1_bad;
   logic enc_l2_bad;
   logic dec_l1_bad;
   logic dec_l2_bad;
 
-  always_comb begin
-    enc_l1_bad = w1_bad(slice_enc_l1_q.w1);
-    dec_l1_bad = w2_bad(slice_dec_l1_q.w2);
-    for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-      enc_l1_bad |= ^{slice_enc_l1_q.shift[unit], slice_enc_l1_q.shift_parity[unit]};
-      dec_l1_bad |= ^{slice_dec_l1_q.shift[unit], slice_dec_l1_q.shift_parity[unit]};
-    end
-    enc_l2_bad = w2_bad(slice_enc_l2_q.w2) ||
-        (^{slice_enc_l2_q.shift[0], slice_enc_l2_q.shift_parity[0]}) ||
-        (^{slice_enc_l2_q.shift[1], slice_enc_l2_q.shift_parity[1]});
-    dec_l2_bad = w1_bad(slice_dec_l2_q.w1) ||
-        (^{slice_dec_l2_q.shift, slice_dec_l2_q.shift_parity});
-  end
+  assign enc_l1_bad = enc_l1_slice_bad(slice_enc_l1_q);
+  assign enc_l2_bad = enc_l2_slice_bad(slice_enc_l2_q);
+  assign dec_l1_bad = dec_l1_slice_bad(slice_dec_l1_q);
+  assign dec_l2_bad = dec_l2_slice_bad(slice_dec_l2_q);
 
   if (LATENT) begin : g_slices
     // The value loaded is the voted bank bits of the request's cycle, with
