@@ -419,3 +419,11 @@ result. ``pag_mode`` takes LATENT off a block with any slice error in step 5,
 counts the block and logs it at the header push. A flipped slice bit can
 therefore change a latent or a reconstruction only of a block that is not
 LATENT, which the receiver never rebuilds from those weights.
+
+The parity check of each slice type is one function of ``pag_pkg``, defined
+beside the slice types (``enc_l1_slice_bad``, ``enc_l2_slice_bad``,
+``dec_l1_slice_bad`` and ``dec_l2_slice_bad``, built on ``w1_slice_bad`` and
+``w2_slice_bad``). ``pag_enc``, ``pag_dec`` and the bound checkers of both
+units and of ``pag_wstore`` call these functions, so the design and its
+assertions check the same bits. The rounding constant 2^(s-1) of every shift
+in both MAC units is ``round_half`` of the same package.
