@@ -38,6 +38,12 @@ S3_DEFAULT = 0
 T_DEFAULT = 9
 SHIFTS_PER_WORD = 8
 SHIFT_WORDS = 11
+WEIGHTS_PER_LINE = 8
+
+# The formatter puts every element of a long concatenation on a line of its
+# own, so the two weight tables are written between format-control comments.
+FORMAT_OFF = "  // verilog_format: off  (eight weights a line)"
+FORMAT_ON = "  // verilog_format: on"
 
 
 def round_half_away(value):
@@ -84,8 +90,16 @@ def shift_words():
     return words
 
 
-def byte_row(row):
-    return "{%s}" % ", ".join("8'h%02X" % (w & 0xFF) for w in reversed(row))
+def byte_row(row, last):
+    """Lines of one concatenation, eight weights a line, highest index first."""
+    values = ["8'h%02X" % (w & 0xFF) for w in reversed(row)]
+    lines = ["    {"]
+    for start in range(0, len(values), WEIGHTS_PER_LINE):
+        chunk = ", ".join(values[start:start + WEIGHTS_PER_LINE])
+        more = start + WEIGHTS_PER_LINE < len(values)
+        lines.append("      %s%s" % (chunk, "," if more else ""))
+    lines.append("    }" if last else "    },")
+    return lines
 
 
 def main(path):
@@ -105,22 +119,26 @@ def main(path):
         "package pag_weights_pkg;",
         "",
         "  // W1[j][p], hidden unit j, pixel p = 8r + c",
+        FORMAT_OFF,
         "  localparam logic [%d:0][%d:0][7:0] DEFAULT_W1 = {" % (NUM_HIDDEN - 1, BLOCK_PIX - 1),
     ]
     for j in reversed(range(NUM_HIDDEN)):
         lines.append("    // hidden unit %d" % j)
-        lines.append("    %s%s" % (byte_row(w1[j]), "," if j else ""))
+        lines += byte_row(w1[j], j == 0)
     lines += [
         "  };",
+        FORMAT_ON,
         "",
         "  // W2[k][j], latent k, hidden unit j",
+        FORMAT_OFF,
         "  localparam logic [%d:0][%d:0][7:0] DEFAULT_W2 = {" % (NUM_LATENTS - 1, NUM_HIDDEN - 1),
     ]
     for k in reversed(range(NUM_LATENTS)):
         lines.append("    // latent %d" % k)
-        lines.append("    %s%s" % (byte_row(w2[k]), "," if k else ""))
+        lines += byte_row(w2[k], k == 0)
     lines += [
         "  };",
+        FORMAT_ON,
         "",
         "  // SH_W_SHIFT[n], shift 8n + m in bits 4m+3:4m",
         "  localparam logic [%d:0][31:0] DEFAULT_SHIFT_WORDS = {" % (SHIFT_WORDS - 1),

@@ -8,39 +8,39 @@ module pag_bcode_assert
   import pag_pkg::*;
   import pag_bcode_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input rec_t                          seq_core_rec,
-    input logic                          bcode_seq_credit,
-    input logic                          bcode_seq_frame_done,
-    input logic                          mode_bcode_hdr_valid,
-    input sym_hdr_t                      mode_bcode_hdr,
-    input logic                          mode_bcode_line_valid,
-    input ob_wr_t                        bcode_link_wr,
-    input logic     [         OCC_W-1:0] link_bcode_space,
-    input logic     [         PTR_W-1:0] fifo_used,
-    input logic     [       COUNT_W-1:0] fifo_outstanding,
-    input logic                          fifo_quiet,
-    input logic                          fifo_walk_empty,
-    input sym_hdr_t                      fifo_walk_hdr,
-    input logic                          walk_fifo_pop,
-    input logic                          walk_fifo_read,
-    input logic                          fifo_line_corrected,
-    input logic                          fifo_line_uncorrectable,
-    input logic                          fifo_refused,
-    input bcode_evt_t                    bcode_mon_evt,
-    input log_req_t                      bcode_mon_log,
-    input owe_req_t                      bcode_seq_owe,
-    input logic     [         RUN_W-1:0] walk_run,
-    input beat_t                         walk_words_beat,
-    input seg_t                          concat_pack_seg,
-    input logic                          pack_accept,
-    input logic     [        FILL_W-1:0] pack_fill,
-    input logic     [   OUT_COUNT_W-1:0] pack_words_out,
-    input logic     [        FILL_W-1:0] pack_pad_before,
-    input logic     [        FILL_W-1:0] pack_pad_after,
-    input logic     [ACC_WORD_IDX_W-1:0] pack_end_ahead,
-    input logic                          pack_end_pending
+    input logic                            clk,
+    input logic                            rst_n,
+    input rec_t                            seq_core_rec,
+    input logic                            bcode_seq_credit,
+    input logic                            bcode_seq_frame_done,
+    input logic                            mode_bcode_hdr_valid,
+    input sym_hdr_t                        mode_bcode_hdr,
+    input logic                            mode_bcode_line_valid,
+    input ob_wr_t                          bcode_link_wr,
+    input logic       [         OCC_W-1:0] link_bcode_space,
+    input logic       [         PTR_W-1:0] fifo_used,
+    input logic       [       COUNT_W-1:0] fifo_outstanding,
+    input logic                            fifo_quiet,
+    input logic                            fifo_walk_empty,
+    input sym_hdr_t                        fifo_walk_hdr,
+    input logic                            walk_fifo_pop,
+    input logic                            walk_fifo_read,
+    input logic                            fifo_line_corrected,
+    input logic                            fifo_line_uncorrectable,
+    input logic                            fifo_refused,
+    input bcode_evt_t                      bcode_mon_evt,
+    input log_req_t                        bcode_mon_log,
+    input owe_req_t                        bcode_seq_owe,
+    input logic       [         RUN_W-1:0] walk_run,
+    input beat_t                           walk_words_beat,
+    input seg_t                            concat_pack_seg,
+    input logic                            pack_accept,
+    input logic       [        FILL_W-1:0] pack_fill,
+    input logic       [   OUT_COUNT_W-1:0] pack_words_out,
+    input logic       [        FILL_W-1:0] pack_pad_before,
+    input logic       [        FILL_W-1:0] pack_pad_after,
+    input logic       [ACC_WORD_IDX_W-1:0] pack_end_ahead,
+    input logic                            pack_end_pending
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -110,10 +110,12 @@ module pag_bcode_assert
   else $error("record pushed after the quiet time of its admission");
 
   // the count is rebuilt in the first quiet cycle and holds from the next
+  // verilog_format: off  (keeps each $past term whole)
   a_quiet_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q && fifo_quiet && $past(fifo_quiet) |-> PTR_W'(fifo_outstanding) == fifo_used)
   else $error("outstanding count differs from the FIFO occupancy with the pipeline empty");
+  // verilog_format: on
 
   // Write side. A record that meets a full FIFO is refused, so no header
   // and no value line is ever written over a queued record. Lines after
@@ -322,17 +324,17 @@ module pag_bcode_assert
   // ==========================================================================
   // Twins of the place and leave proofs, for every bit at once. Places are
   // counted from the top of the accumulator, which words leave from.
-  logic [         ACC_W-1:0] acc;
-  logic [       PLACE_W-1:0] leave_bits;
-  logic                      placed_q;
-  logic [       PLACE_W-1:0] placed_end_q;
-  logic [     SEG_LEN_W-1:0] placed_len_q;
-  logic [         SEG_W-1:0] placed_bits_q;
-  logic [         ACC_W-1:0] acc_prev_q;
-  logic [       PLACE_W-1:0] kept_bits_q;
-  logic [       PLACE_W-1:0] leave_bits_q;
-  logic [         ACC_W-1:0] placed_field;
-  logic [         ACC_W-1:0] kept_change;
+  logic [    ACC_W-1:0] acc;
+  logic [  PLACE_W-1:0] leave_bits;
+  logic                 placed_q;
+  logic [  PLACE_W-1:0] placed_end_q;
+  logic [SEG_LEN_W-1:0] placed_len_q;
+  logic [    SEG_W-1:0] placed_bits_q;
+  logic [    ACC_W-1:0] acc_prev_q;
+  logic [  PLACE_W-1:0] kept_bits_q;
+  logic [  PLACE_W-1:0] leave_bits_q;
+  logic [    ACC_W-1:0] placed_field;
+  logic [    ACC_W-1:0] kept_change;
 
   assign acc        = u_pack.acc_q;
   assign leave_bits = PLACE_W'(pack_words_out) << 5;
@@ -347,6 +349,7 @@ module pag_bcode_assert
       kept_bits_q   <= '0;
       leave_bits_q  <= '0;
     end else begin
+      // verilog_format: off  (keeps the columns around the wrapped sum)
       placed_q      <= pack_accept;
       placed_end_q  <= PLACE_W'(pack_fill) - leave_bits + PLACE_W'(pack_pad_before)
                      + PLACE_W'(concat_pack_seg.len);
@@ -355,12 +358,13 @@ module pag_bcode_assert
       acc_prev_q    <= acc;
       kept_bits_q   <= PLACE_W'(pack_fill) - leave_bits;
       leave_bits_q  <= leave_bits;
+      // verilog_format: on
     end
   end
 
   assign placed_field = (acc >> (PLACE_W'(ACC_W) - placed_end_q))
                       & ((ACC_W'(1) << placed_len_q) - ACC_W'(1));
-  assign kept_change  = (acc ^ (acc_prev_q << leave_bits_q)) >> (PLACE_W'(ACC_W) - kept_bits_q);
+  assign kept_change = (acc ^ (acc_prev_q << leave_bits_q)) >> (PLACE_W'(ACC_W) - kept_bits_q);
 
   a_acc_clean :
   assert property (@(posedge clk) disable iff (in_reset) (acc << pack_fill) == '0)
@@ -485,8 +489,7 @@ module pag_bcode_assert
   // FIFO read errors
   // ==========================================================================
   a_report_with_owe :
-  assert property (@(posedge clk) disable iff (in_reset)
-      bcode_seq_owe.valid == bcode_mon_log.valid)
+  assert property (@(posedge clk) disable iff (in_reset) bcode_seq_owe.valid == bcode_mon_log.valid)
   else $error("coder FIFO report without its owed row");
 
   a_report_fields :
@@ -495,11 +498,13 @@ module pag_bcode_assert
                               bcode_mon_log.detail[BCOORD_W-1:0] == bcode_seq_owe.brow)
   else $error("coder FIFO report and owed row differ");
 
+  // verilog_format: off  (keeps each $past term whole)
   a_report_after_last_line :
   assert property (@(posedge clk) disable iff (in_reset)
       bcode_seq_owe.valid && (bcode_mon_log.detail[2*BCOORD_W+:BLK_DIM] != '0)
       |-> $past(walk_fifo_read && walk_fifo_pop, 2))
   else $error("coder FIFO report not two cycles after a block's last line");
+  // verilog_format: on
 
   a_check_flags_apart :
   assert property (@(posedge clk) disable iff (in_reset)

@@ -82,11 +82,11 @@ module pag_bcode_fifo
     logic [COUNT_W-1:0] outstanding_d;
     logic [QUIET_W-1:0] quiet;
 
-    assign write_ptr   = ptr_state[copy][2*PTR_W-1:PTR_W];
-    assign read_ptr    = ptr_state[copy][PTR_W-1:0];
-    assign read_ptr_d  = read_ptr + PTR_W'(walk_fifo_pop);
+    assign write_ptr = ptr_state[copy][2*PTR_W-1:PTR_W];
+    assign read_ptr = ptr_state[copy][PTR_W-1:0];
+    assign read_ptr_d = read_ptr + PTR_W'(walk_fifo_pop);
     assign outstanding = credit_state[copy][COUNT_W:1];
-    assign quiet       = quiet_state[copy];
+    assign quiet = quiet_state[copy];
 
     assign ptr_next[copy] = {write_ptr + PTR_W'(push), read_ptr_d};
 
@@ -221,10 +221,10 @@ module pag_bcode_fifo
   sym_hdr_t                   newest_closed;
   logic                       close_newest;
 
-  assign newest_slot   = write_ptr_q[SLOT_W-1:0] - SLOT_W'(1);
-  assign newest_hdr    = hdr_slot_q[newest_slot];
-  assign close_newest  = fifo_refused && (mode_bcode_hdr.kind == REC_BLOCK) && mode_bcode_hdr.last
-                      && (newest_hdr.kind == REC_BLOCK) && !newest_hdr.last;
+  assign newest_slot = write_ptr_q[SLOT_W-1:0] - SLOT_W'(1);
+  assign newest_hdr = hdr_slot_q[newest_slot];
+  assign close_newest = fifo_refused && (mode_bcode_hdr.kind == REC_BLOCK) && mode_bcode_hdr.last
+                     && (newest_hdr.kind == REC_BLOCK) && !newest_hdr.last;
 
   always_comb begin
     newest_closed      = newest_hdr;

@@ -77,12 +77,14 @@ module pag_tmr_assert #(
     // A wrong copy, whether left by an upset or by its own voter, must not
     // reach the two others, so at least two copies take the held or written
     // value at every edge.
+    // verilog_format: off  (keeps each $past term whole)
     a_others_follow :
     assert property (@(posedge clk) disable iff (!running) running |=> ($countones(
         {copy[0] == $past(en_i ? d_i : q_o), copy[1] == $past(en_i ? d_i : q_o),
          copy[2] == $past(en_i ? d_i : q_o)}
     ) >= 2))
     else $error("tmr: a wrong copy reached another copy");
+    // verilog_format: on
 
     for (genvar index = 0; index < 3; index++) begin : g_copy
       a_repair :
@@ -141,9 +143,9 @@ module pag_tmr_assert #(
 `ifndef FORMAL
     // Disabled until the first edge after release, as in the unit checkers
     // set from time 0, since a bench may hold rst_n low with no edge
-  /* verilator lint_off PROCASSINIT */
-  logic in_reset = 1'b1;
-  /* verilator lint_on PROCASSINIT */
+    /* verilator lint_off PROCASSINIT */
+    logic in_reset = 1'b1;
+    /* verilator lint_on PROCASSINIT */
 
     always_ff @(posedge clk or negedge rst_n_i[0]) begin
       if (!rst_n_i[0]) begin

@@ -64,12 +64,14 @@ module pag_tmr_loop_assert #(
     // ========================================================================
     // Upsets are deposited between edges, so at the next edge one copy may
     // hold a fresh one. The other two must have taken their next state.
+    // verilog_format: off  (keeps each $past term whole)
     a_others_follow :
     assert property (@(posedge clk) disable iff (!running) running |=> ($countones(
         {copy[0] == $past(expected[0]), copy[1] == $past(expected[1]),
          copy[2] == $past(expected[2])}
     ) >= 2))
     else $error("tmr loop: a wrong copy reached another copy");
+    // verilog_format: on
 
     for (genvar index = 0; index < 3; index++) begin : g_copy
       a_repair :
@@ -88,11 +90,11 @@ module pag_tmr_loop_assert #(
     // The previous cycle is held in registers. The start value only keeps a
     // proof from checking its first step.
     /* verilator lint_off PROCASSINIT */
-    logic                  past_running_q = 1'b0;
+    logic                        past_running_q = 1'b0;
     /* verilator lint_on PROCASSINIT */
-    logic [2:0][WIDTH-1:0] past_expected_q;
-    logic [WIDTH-1:0]      past_vote;
-    logic                  checked;
+    logic [      2:0][WIDTH-1:0] past_expected_q;
+    logic [WIDTH-1:0]            past_vote;
+    logic                        checked;
 
     always_ff @(posedge clk) begin
       past_running_q  <= running;

@@ -108,7 +108,7 @@ module pag_ingest_assert
   // duplicated. A flush empties both.
   localparam int QueueIndexW = QUEUE_PTR_W - 1;
 
-  slice_evt_t                   model_q      [SLICE_QUEUE];
+  slice_evt_t                   model_q       [SLICE_QUEUE];
   logic       [QUEUE_PTR_W-1:0] model_write_q;
   logic       [QUEUE_PTR_W-1:0] model_read_q;
 

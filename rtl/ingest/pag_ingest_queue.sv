@@ -27,7 +27,7 @@ module pag_ingest_queue
     logic [QUEUE_PTR_W-1:0] read;
   } pointers_t;
 
-  pointers_t                              pointers_q;
+  pointers_t                                           pointers_q;
   logic       [            2:0][$bits(pointers_t)-1:0] pointers_state;
   logic       [            2:0][$bits(pointers_t)-1:0] pointers_next;
   logic       [            2:0]                        pointers_en;
@@ -54,11 +54,11 @@ module pag_ingest_queue
       pointers_t current;
       pointers_t next;
       logic      copy_pop;
-      current         = pointers_t'(pointers_state[copy]);
+      current = pointers_t'(pointers_state[copy]);
       push_copy[copy] = row_queue_push
           && ((current.write - current.read) < QUEUE_PTR_W'(SLICE_QUEUE));
-      copy_pop        = pop && (current.write != current.read);
-      next            = current;
+      copy_pop = pop && (current.write != current.read);
+      next = current;
       if (seq_ingest_flush) begin
         next = '0;
       end else begin

@@ -48,7 +48,7 @@ module pag_wstore_crc
   // taken over the contents after the write
   assign last_read = (crc_index == LastIndex);
 
-  assign index_d = (crc_restart || last_read) ? '0 : crc_index + 1'b1;
+  assign index_d   = (crc_restart || last_read) ? '0 : crc_index + 1'b1;
 
   pag_tmr_reg #(
       .WIDTH      (BANK_INDEX_W),
