@@ -2,10 +2,11 @@
 # Makefile  Lint, elaboration, test, synthesis, formal and mutant targets
 # =============================================================================
 
-BUILD_DIR ?= build
-PYTHON    ?= python3
-VERILATOR ?= verilator
-SLANG     ?= slang
+BUILD_DIR      ?= build
+PYTHON         ?= python3
+VERILATOR      ?= verilator
+SLANG          ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
 
 TOP := pag_top
 
@@ -50,9 +51,27 @@ include tools/netlist.mk
 # Lint
 # -----------------------------------------------------------------------------
 LINT_TARGETS := $(addprefix lint-,$(BUILDS))
+RTL_SOURCES  := $(sort $(shell find rtl -name '*.sv'))
 
-.PHONY: $(LINT_TARGETS)
-lint: $(LINT_TARGETS)
+.PHONY: $(LINT_TARGETS) lint-format
+lint: lint-format $(LINT_TARGETS)
+
+# The formatter exits with 0 on a file it cannot read or parse, so a file
+# passes only with a zero exit and nothing on standard error.
+lint-format:
+	@echo "lint format"
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "error: $(VERIBLE_FORMAT) is not on PATH; lint needs it" >&2; exit 1; }
+	@[ -n "$(RTL_SOURCES)" ] || { echo "error: no RTL source found under rtl/" >&2; exit 1; }
+	@failed=0; \
+	for file in $(RTL_SOURCES); do \
+	  output=$$($(VERIBLE_FORMAT) --verify $$file 2>&1 > /dev/null && echo passed); \
+	  if [ "$$output" != passed ]; then \
+	    echo "error: $${output:-$$file: the formatter failed}" | head -n 1 >&2; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "format: $(words $(RTL_SOURCES)) files, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 $(LINT_TARGETS): lint-%:
 	@echo "lint $*"

@@ -143,7 +143,7 @@ without it.
 
 | Target    | What it does |
 |-----------|--------------|
-| `lint`    | Verilator `-Wall` and slang on each shipped build |
+| `lint`    | Verilator `-Wall` and slang on each shipped build, and Verible's format check of every `.sv` file under `rtl/` |
 | `elab`    | synthesis front end reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
 | `test`    | reference-model self-test, unit tests and top-level tests on both simulators, including the upset campaign |
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and progress, voting, the ingest row queue and the packetizer |
