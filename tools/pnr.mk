@@ -89,6 +89,25 @@ $(PNR_LAYOUT_RUNS): pnr-layout-%:
 comma      := ,
 pnr_eq_libs = $(subst $(space),$(comma)$(space),$(patsubst %,'%',$(SYNTH_LIBS)))
 
+# Job file in folder $1 for unit $2, whose inputs lie in in/ below the folder.
+# $3 is the line of hints, if any, and $4 the lines after the time budget.
+pnr_eq_job = if grep -qE '^(x|undriven|full_case|parallel_case) ' $1/in/ref.v.findings; \
+  then golden_x=dont_care; else golden_x=free; fi; \
+  printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+    "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$2'" \
+    "verilog_design2_top: '$2'" \
+    "liberty_files: [$(pnr_eq_libs)]" \
+    "mode: replace" \
+    "golden_x: $$golden_x" \
+    "coarse_cells: true" \
+    "clock: ['clk']" \
+    $3 \
+    "budget_wall_s: $(EQ_TIMEOUT)" \
+    $4 > $1/job.yaml
+
 # Units proved in two steps: the routed netlist against the netlist of
 # synthesis, then that netlist against the RTL with the stages of its own run.
 # Each step shows that every power-up of its candidate acts as one of its
@@ -104,21 +123,7 @@ $(PNR_EQ_DIRECT): pnr-eq-%:
 	@rm -f $(PNR_DIR)/$*/eq/status
 	@test -f $(call pnr_netlist,$*) || { echo "eqcheck $*: FAILED, no routed netlist"; exit 1; }
 	@cp $(call pnr_netlist,$*) $(PNR_DIR)/$*/eq/in/net.v
-	@if grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/in/ref.v.findings; \
-	then golden_x=dont_care; else golden_x=free; fi; \
-	printf '%s\n' \
-	  "input_paths:" \
-	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	  "  - ['in/net.v', 'in/ref.v.boxes']" \
-	  "verilog_design1_top: '$*'" \
-	  "verilog_design2_top: '$*'" \
-	  "liberty_files: [$(pnr_eq_libs)]" \
-	  "mode: replace" \
-	  "golden_x: $$golden_x" \
-	  "coarse_cells: true" \
-	  "clock: ['clk']" \
-	  "hints: ['in/stages']" \
-	  "budget_wall_s: $(EQ_TIMEOUT)" > $(PNR_DIR)/$*/eq/job.yaml
+	@$(call pnr_eq_job,$(PNR_DIR)/$*/eq,$*,"hints: ['in/stages']")
 	@cd $(PNR_DIR)/$*/eq && start=$$(date +%s); \
 	if timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml > eq.log 2>&1; then \
 	  result=0; echo "PASS eqcheck $* in $$(( $$(date +%s) - start )) s"; \
@@ -144,23 +149,7 @@ $(addprefix pnr-eq-,$(PNR_EQ_SPLIT)): pnr-eq-%:
 	  dir=$(PNR_DIR)/$*/eq/$$step; start=$$(date +%s); \
 	  if [ $$step = synth ]; then name="synthesis against RTL"; hints="hints: ['in/stages']"; \
 	  else name="routed against synthesis"; hints=; fi; \
-	  if grep -qE '^(x|undriven|full_case|parallel_case) ' $$dir/in/ref.v.findings; \
-	  then golden_x=dont_care; else golden_x=free; fi; \
-	  printf '%s\n' \
-	    "input_paths:" \
-	    "  - ['in/ref.v', 'in/ref.v.boxes']" \
-	    "  - ['in/net.v', 'in/ref.v.boxes']" \
-	    "verilog_design1_top: '$*'" \
-	    "verilog_design2_top: '$*'" \
-	    "liberty_files: [$(pnr_eq_libs)]" \
-	    "mode: replace" \
-	    "golden_x: $$golden_x" \
-	    "coarse_cells: true" \
-	    "clock: ['clk']" \
-	    $${hints:+"$$hints"} \
-	    "budget_wall_s: $(EQ_TIMEOUT)" \
-	    "budget_rss_gb: $(EQ_RSS_GB)" \
-	    "threads: $(EQ_THREADS)" > $$dir/job.yaml; \
+	  $(call pnr_eq_job,$$dir,$*,$${hints:+"$$hints"},"budget_rss_gb: $(EQ_RSS_GB)" "threads: $(EQ_THREADS)"); \
 	  if (cd $$dir && timeout $$(( $(EQ_TIMEOUT) + 300 )) $(EQCHECK) --config job.yaml > eq.log 2>&1); then \
 	    echo "PASS eqcheck $* $$name in $$(( $$(date +%s) - start )) s"; \
 	  else \
