@@ -374,6 +374,10 @@ probe_partial_slices           full-ROI frames between frames closed early by
                                received slice, the next header at most
                                3 x ROI-width + 8 x M cycles for M missing
                                slices, no hold after a complete frame
+probe_partial_slices_seed103   the same on seed 103, where the partly
+                               received slice of a frame closed by a held
+                               header leaves before the header is accepted
+                               (known failure, section 7)
 probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
                                flat extreme containers at every level:
                                escapes of 767, clamped reconstructions,
@@ -1230,6 +1234,16 @@ within the requirement or which build it is confined to.
        are single copies, and only the ring pointer is triplicated.
        ``upset_unprotected_latent`` measures their upsets within the
        requirement's bound (section 8.4).
+   * - Model order check on a frame closed by a held header
+     - ``probe_partial_slices_seed103`` fails with one model mismatch. The
+       testbench hands the model accepted beats only, so the model closes a
+       frame when the next header is accepted. The block closes it when that
+       header arrives and holds the header while the closing records enter
+       the queue (interface specification, section 3.5), so the partly
+       received slice can leave in a packet before the header is accepted.
+       The model then reports the slice as decoded before its input rows
+       were complete. The block follows the specification, so this
+       concerns the model and testbench alone.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the

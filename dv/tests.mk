@@ -703,6 +703,13 @@ TOP_TESTS                               += probe_partial_slices
 probe_partial_slices.timeout            := 180
 probe_partial_slices.sims               := poppy
 
+# probe_partial_slices on a seed where the partly received slice of the
+# frame closed by a held header leaves before that header is accepted
+TOP_TESTS                               += probe_partial_slices_seed103
+probe_partial_slices_seed103.seed       := 103
+probe_partial_slices_seed103.timeout    := 180
+probe_partial_slices_seed103.sims       := poppy
+
 TOP_TESTS                               += probe_swap_header_cycle
 probe_swap_header_cycle.timeout         := 120
 probe_swap_header_cycle.sims            := poppy
@@ -956,4 +963,5 @@ probe_wset_crc_race_rh0.sims            := poppy
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
+KNOWN_FAILING += probe_partial_slices_seed103  # the model takes a frame closed by a held header as open until the header is accepted (specification, section 3.5)
 

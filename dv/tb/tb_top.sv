@@ -892,6 +892,17 @@ module tb_top
     end
   end
 
+  // NAME_seedN is test NAME registered again on seed N, where that seed
+  // found a fault that the registered seed misses
+  function automatic string without_seed_suffix(input string name);
+    int digits_start;
+    digits_start = name.len();
+    while (digits_start > 0 && name[digits_start-1] >= 8'h30 && name[digits_start-1] <= 8'h39) digits_start--;
+    if (digits_start == name.len() || digits_start < 6) return name;
+    if (name.substr(digits_start - 5, digits_start - 1) != "_seed") return name;
+    return name.substr(0, digits_start - 6);
+  endfunction
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -900,6 +911,7 @@ module tb_top
     // NAME_rh0 is test NAME on a RAD_HARD=0 build, NAME_lite on a LATENT=0
     // build, and NAME_lite_rh0 on both
     base_name = test_name;
+    base_name = without_seed_suffix(base_name);
     if (base_name.len() > 7 && base_name.substr(base_name.len() - 7, base_name.len() - 1) == "_voters") begin
       base_name = base_name.substr(0, base_name.len() - 8);
 `ifndef PAG_VOTER_CHECKERS
