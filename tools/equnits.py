@@ -144,9 +144,11 @@ def check_wiring(args, design):
 # -----------------------------------------------------------------------------
 # Job wrappers
 # -----------------------------------------------------------------------------
-def write_job(name, members, design, duties, assumed, folder):
+def write_job(name, members, design, duties, assumed, folder, alone):
     """Writes both wrappers of one job. Their ports are the signals of the RTL
-    top that enter the job and the output bits that the netlist keeps."""
+    top that enter the job and the output bits that the netlist keeps. Units in
+    alone are taken in the reference from their netlist synthesized alone, as
+    module eq_alone_<unit>, which carries no parameters."""
     netlist, rtl, units, ports = design["netlist"], design["rtl"], design["units"], design["ports"]
     signals = {rtl[i][p]: len(ports[units[i][0]][p]["bits"]) for i in members for p in ports[units[i][0]]}
     inside = {s for s in signals if design["producer"].get(s, ("",))[0] in members}
@@ -260,10 +262,11 @@ def write_job(name, members, design, duties, assumed, folder):
                       f"  assign eqa_{signal} = {{{', '.join(values)}}};"]
     for instance in members:
         unit, parameters = units[instance]
-        parameters = ", ".join(f".{key}({value})" for key, value in parameters)
+        parameters = "" if unit in alone else ", ".join(f".{key}({value})" for key, value in parameters)
         connections = [f"    .{p}({'eqs_' if s in inside else 'eqa_' if s in fixed else ''}{s})"
                        for p, s in rtl[instance].items() if p in ports[unit]]
-        reference.append(f"  {unit} " + (f"#({parameters}) " if parameters else "") +
+        reference.append(f"  {'eq_alone_' + unit if unit in alone else unit} " +
+                         (f"#({parameters}) " if parameters else "") +
                          f"{escaped('u.' + instance)} (\n" + ",\n".join(connections) + "\n  );")
     reference += [f"  assign {escaped(port)} = {{{', '.join(bits)}}};" for port, _, _, bits in outputs]
     (folder / "wrapper.sv").write_text("\n".join(reference + ["endmodule"]) + "\n")
@@ -304,13 +307,14 @@ def prepare(args):
     for job in args.job:
         name, _, names = job.partition("=")
         (Path(args.dir) / name / "in").mkdir(parents=True, exist_ok=True)
-        write_job(name, [by_unit[u] for u in names.split("+")], design, duties, assumed, Path(args.dir) / name)
+        write_job(name, [by_unit[u] for u in names.split("+")], design, duties, assumed, Path(args.dir) / name,
+                  set(args.alone))
 
 
 if __name__ == "__main__":
     parser = argparse.ArgumentParser(prog="equnits.py")
     for option in ("--netlist", "--json", "--ports", "--top", "--dir", "--rtl"):
         parser.add_argument(option, required=True)
-    for option in ("--unit", "--job", "--assume"):
+    for option in ("--unit", "--job", "--assume", "--alone"):
         parser.add_argument(option, action="append", default=[])
     prepare(parser.parse_args())

@@ -86,14 +86,29 @@ eq_job    = $(call eq_name,$1)=$(subst $(eq_space),+,$(addprefix pag_,$(subst +,
 
 # Units proved in two steps through the netlist of the unit synthesized alone,
 # as for layout. Job <unit>_unit proves that netlist equal to the RTL with the
-# stages of its own run, and job <unit> proves the unit of the full netlist
-# equal to it. Each step shows that every power-up of its candidate acts as
-# one of its reference, so the two together cover the RTL. Guided by the
-# stages of the full build, which name no stages of their own for one unit,
-# the direct jobs of pag_enc and pag_dec gave no answer in 3,600 s.
-EQ_SPLIT     ?= enc dec
+# stages of its own run. The job that holds the unit takes that netlist,
+# renamed eq_alone_<unit>, in place of the unit's RTL in its reference, beside
+# the RTL of the other units of the job, and proves the netlist units equal to
+# it. Each step shows that every power-up of its candidate acts as one of its
+# reference for every input sequence, so the two together cover the RTL. The
+# checker leaves the ladder of the full build out (too many lines), and reads
+# no stage whose top lacks the ports of the job's reference, so no stage
+# guides a job of the full netlist. That way the direct jobs of pag_enc and
+# pag_dec gave no answer in 3,600 s, and that of pag_wstore with pag_mon none
+# in 1,984 s.
+EQ_SPLIT     ?= enc dec wstore
 eq_unit_dir   = $(EQ_DIR)/units/pag_$1
 eq_unit_synth = $(call eq_unit_dir,$1)/synth/pag_$1.v
+eq_alone      = $(filter $(subst +, ,$1),$(EQ_SPLIT))
+eq_rtl        = $(filter-out $(EQ_SPLIT),$(subst +, ,$1))
+
+# Reference of job $1 in folder $2: the RTL units and, renamed, the netlists of
+# the units synthesized alone
+eq_reference = $(foreach u,$(call eq_alone,$1),sed 's/^module pag_$u\b/module eq_alone_pag_$u/' \
+  $(call eq_unit_synth,$u) > $(EQ_DIR)/$2/alone_pag_$u.v &&) \
+  $(EQ_REF) --top eq_$2 -o $(EQ_DIR)/$2/in/ref.v --findings $(EQ_DIR)/$2/in/findings.txt \
+  $(foreach u,$(call eq_alone,$1),$(EQ_DIR)/$2/alone_pag_$u.v) \
+  $(if $(call eq_rtl,$1),-f $(call build_files,$(NETLIST_BUILD))) $(EQ_DIR)/$2/wrapper.sv > $(EQ_DIR)/$2/ref.log 2>&1
 EQ_NAMES     := $(foreach j,$(EQ_JOBS),$(call eq_name,$j)) $(addsuffix _unit,$(EQ_SPLIT))
 
 # Input bits that a unit of the netlist no longer reads, because synthesis
@@ -189,14 +204,13 @@ eqcheck-prepare:
 	@$(EQUNITS) --netlist $(NETLIST_SYNTH)/$(TOP).hier.v --json $(EQ_DIR)/netlist.json \
 	  --ports $(EQ_DIR)/ports.json --top $(TOP) --dir $(EQ_DIR) --rtl rtl/$(TOP).sv \
 	  $(foreach u,$(EQ_UNITS),--unit $(call eq_unit_arg,$u)) \
-	  $(foreach j,$(EQ_JOBS),--job $(call eq_job,$j)) $(addprefix --assume ,$(EQ_ASSUME))
-	@$(foreach n,$(filter-out %_unit,$(EQ_NAMES)),$(EQ_REF) --top eq_$n -o $(EQ_DIR)/$n/in/ref.v \
-	  --findings $(EQ_DIR)/$n/in/findings.txt \
-	  $(if $(filter $n,$(EQ_SPLIT)),$(call eq_unit_synth,$n),-f $(call build_files,$(NETLIST_BUILD))) \
-	  $(EQ_DIR)/$n/wrapper.sv > $(EQ_DIR)/$n/ref.log 2>&1 \
-	  || { echo "eqcheck: reference of eq_$n failed"; exit 1; }; \
-	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$n/in/stages; \
-	  $(call eq_job_file,$(EQ_DIR)/$n,eq_$n,$(call eq_keys,$n));)
+	  $(foreach j,$(EQ_JOBS),--job $(call eq_job,$j)) $(addprefix --assume ,$(EQ_ASSUME)) \
+	  $(addprefix --alone pag_,$(EQ_SPLIT))
+	@$(foreach j,$(EQ_JOBS),$(call eq_reference,$j,$(call eq_name,$j)) \
+	  || { echo "eqcheck: reference of eq_$(call eq_name,$j) failed"; exit 1; }; \
+	  rm -f $(EQ_DIR)/$(call eq_name,$j)/alone_*.v; \
+	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$(call eq_name,$j)/in/stages; \
+	  $(call eq_job_file,$(EQ_DIR)/$(call eq_name,$j),eq_$(call eq_name,$j),$(call eq_keys,$(call eq_name,$j)));)
 
 # The checker refuses paths through symbolic links, so it runs in the real
 # folder of each job. Only exit code 0 passes.
