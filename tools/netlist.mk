@@ -157,15 +157,25 @@ EQ_FROM_RESET ?= rst_sync=rst_n wstore_mon=rst_sync_n
 # differed from the RTL on pslverr only where a reset ended at an edge.
 EQ_RACE_HOLD ?= wstore_mon
 
+# Jobs run with registers paired one to one by name, for jobs whose reference
+# holds the netlist of a unit synthesized alone (enc dec wstore_mon). The
+# pairing claims more than free registers and spares the checker the search
+# for a match. Such a reference holds no x, so unknowns are not let off
+# either, and no stage fits their wrappers. Off by default: no paired job has
+# reached a verdict yet.
+EQ_PAIRED ?=
+
 EQ_REF = $(GATESYN) ref $(addprefix --lib ,$(SYNTH_LIBS)) -D PAG_SRAM_MACROS
 eq_keys = $(if $(filter $1,$(EQ_RACE_HOLD)),"race: hold") \
-          $(foreach r,$(filter $1=%,$(EQ_FROM_RESET)),"reset: {$(lastword $(subst =, ,$r)): 0}" "reset_cycles: 2")
+          $(foreach r,$(filter $1=%,$(EQ_FROM_RESET)),"reset: {$(lastword $(subst =, ,$r)): 0}" "reset_cycles: 2") \
+          $(if $(filter $1,$(EQ_PAIRED)),"registers: paired")
+eq_loose = $(if $(filter $1,$(EQ_PAIRED)),"golden_x: free","golden_x: dont_care" "hints: ['in/stages']")
 
-# Job file of top $2 in folder $1, whose inputs lie in in/ below it
+# Job file of top $2 in folder $1, whose inputs lie in in/ below it, for job $4
 eq_job_file = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" \
   "  - ['in/net.v', 'in/ref.v.boxes']" "verilog_design1_top: '$2'" "verilog_design2_top: '$2'" \
   "liberty_files: [$(subst $(eq_space),$(eq_comma) ,$(foreach l,$(SYNTH_LIBS),'$l'))]" \
-  "mode: replace" "golden_x: dont_care" "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+  "mode: replace" $(call eq_loose,$4) "coarse_cells: true" "clock: ['clk']" \
   "budget_wall_s: $(EQ_WALL)" "budget_rss_gb: $(EQ_RSS_GB)" "threads: $(EQ_THREADS)" \
   "report_json: report.json" "log_file: eqcheck.log" "trace_vcd: difference.vcd" $3 > $1/job.yaml
 
@@ -195,7 +205,7 @@ eqcheck-prepare:
 	  || { echo "eqcheck: synthesis of pag_$u alone failed, see $(EQ_DIR)/synth_$u.log"; exit 1; }; \
 	  mkdir -p $(EQ_DIR)/$(u)_unit && cp -al $(call eq_unit_dir,$u)/eq/in $(EQ_DIR)/$(u)_unit/in \
 	  && cp $(call eq_unit_synth,$u) $(EQ_DIR)/$(u)_unit/in/net.v \
-	  && $(call eq_job_file,$(EQ_DIR)/$(u)_unit,pag_$u);)
+	  && $(call eq_job_file,$(EQ_DIR)/$(u)_unit,pag_$u,,$(u)_unit);)
 	@$(GATESYN) ports $(addprefix --top pag_,$(EQ_UNITS)) $(addprefix -G ,$(call build_params,$(NETLIST_BUILD))) \
 	  -f $(call build_files,$(NETLIST_BUILD)) -o $(EQ_DIR)/ports.json > $(EQ_DIR)/ports.log 2>&1 \
 	  && $(GATESYN) json $(addprefix --lib ,$(SYNTH_LIBS)) --top $(TOP) -o $(EQ_DIR)/netlist.json \
@@ -210,7 +220,7 @@ eqcheck-prepare:
 	  || { echo "eqcheck: reference of eq_$(call eq_name,$j) failed"; exit 1; }; \
 	  rm -f $(EQ_DIR)/$(call eq_name,$j)/alone_*.v; \
 	  cp -al $(NETLIST_SYNTH)/stages $(EQ_DIR)/$(call eq_name,$j)/in/stages; \
-	  $(call eq_job_file,$(EQ_DIR)/$(call eq_name,$j),eq_$(call eq_name,$j),$(call eq_keys,$(call eq_name,$j)));)
+	  $(call eq_job_file,$(EQ_DIR)/$(call eq_name,$j),eq_$(call eq_name,$j),$(call eq_keys,$(call eq_name,$j)),$(call eq_name,$j));)
 
 # The checker refuses paths through symbolic links, so it runs in the real
 # folder of each job. Only exit code 0 passes.
