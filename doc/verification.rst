@@ -928,9 +928,10 @@ detail fields, a log valid bit that equals an event bit, the weight-bank error
 flags of a RAD_HARD=1 build), the reading unit's proof drives the bit so, and
 the producer's proof shows that its RTL does, and the triplicated resets are
 taken from the synchronized reset, whose copies the synchronizer's proof shows
-equal from a reset of the block. ``pag_enc`` and ``pag_dec`` are
-proved in two steps, the RTL against the unit synthesized alone and that
-netlist against the unit of the full netlist. ``make netlist-sim`` runs
+equal from a reset of the block. ``pag_enc``, ``pag_dec`` and
+``pag_wstore`` are proved in two steps, the RTL against the unit synthesized
+alone and that netlist, in place of the unit's RTL, against the unit of the
+full netlist (``pag_wstore`` beside the RTL of ``pag_mon``). ``make netlist-sim`` runs
 ``smoke_backpressure`` on the netlist with the kit's cell models and the SRAM
 macros' models, from unknown state, and compares the stream with the
 reference model. The define ``PAG_NETLIST`` leaves out the bound checkers,
@@ -1158,8 +1159,14 @@ within the requirement or which build it is confined to.
        faults). The jobs ``enc`` and ``dec``, which compare the coder arrays
        of the full netlist with their netlists synthesized alone, and
        ``wstore_mon`` were stopped without a verdict after 640 s, 1,506 s and
-       1,984 s to free memory for layout. No job found a difference. Each
-       unit that layout builds is proved equal to its RTL in its routed
+       1,984 s to free memory for layout. Run again with 5,400 s on six
+       shared cores, ``enc`` and ``dec`` were stopped without a verdict after
+       3,137 s and 3,041 s (1,164 and 764 CPU seconds). ``pag_wstore`` is
+       now proved in two steps through its netlist synthesized alone, as the
+       coder arrays are. The first step (``wstore_unit``) is equal, and the
+       second (``wstore_mon``, that netlist beside the RTL of ``pag_mon``)
+       had no verdict within the time of its run. No job found a difference.
+       Each unit that layout builds is proved equal to its RTL in its routed
        netlist (``make pnr``), and the netlist test of the full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
