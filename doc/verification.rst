@@ -1165,7 +1165,9 @@ within the requirement or which build it is confined to.
        now proved in two steps through its netlist synthesized alone, as the
        coder arrays are. The first step (``wstore_unit``) is equal, and the
        second (``wstore_mon``, that netlist beside the RTL of ``pag_mon``)
-       had no verdict within the time of its run. No job found a difference.
+       had no verdict in 2,700 s. With registers paired by name, ``enc`` is
+       equal (2,548 s), and ``dec`` and ``wstore_mon`` had no verdict in
+       2,700 s. No job found a difference.
        Each unit that layout builds is proved equal to its RTL in its routed
        netlist (``make pnr``), and the netlist test of the full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
