@@ -63,11 +63,15 @@ endfunction
 // The clip set is written over APB at full ROI and E = 2. Six beamline
 // frames follow, then a flat frame and a flat step of 7. Every word of the
 // stream and every pixel of the on-chip reference are checked by the model,
-// which also counts the hidden values clipped on the way.
+// which also counts the hidden values clipped on the way. A beamline frame
+// can hold a container above 4,095, so SATURATED_PIXELS is checked against
+// the containers sent.
 task automatic test_hidden_clip_weights();
   wset_t       words;
   frame_note_t total;
+  frame_c      frames[$];
   longint      clipped;
+  longint      saturated;
   int          latent_beamline;
   int          latent_flat;
   max_cycles = 400_000;
@@ -76,9 +80,16 @@ task automatic test_hidden_clip_weights();
   clip_set(8'h5D, words);
   load_shadow_set(words, "the clip set");
   request_swap();
-  send_workload(PM_WL_BEAMLINE, 0, 6, 256, 256);
-  u_source.send_frame(flat_frame(40, 256, 256));
-  u_source.send_frame(flat_frame(47, 256, 256));
+  for (int i = 0; i < 6; i++) frames.push_back(workload_frame(PM_WL_BEAMLINE, i, 256, 256));
+  frames.push_back(flat_frame(40, 256, 256));
+  frames.push_back(flat_frame(47, 256, 256));
+
+  // count each frame while the source is between frames
+  saturated = 0;
+  foreach (frames[i]) begin
+    saturated += probe_count_saturated(frames[i]);
+    u_source.send_frame(frames[i]);
+  end
   drain(8);
   latent_report();
 
@@ -91,15 +102,16 @@ task automatic test_hidden_clip_weights();
   latent_flat     = notes_check(6, 7, 8'h5D, 2);
   total           = notes_total(0, 7);
   clipped         = model_stat(HIDDEN_CLIPPED_STAT);
-  $display("clip set: LATENT blocks %0d of %0d in the beamline frames, %0d of %0d in the flat frames, %0d saturated, hidden values clipped %0d",
-           latent_beamline, 6 * 32 * 32, latent_flat, 2 * 32 * 32, total.saturated, clipped);
+  $display("clip set: LATENT blocks %0d of %0d in the beamline frames, %0d of %0d in the flat frames, %0d saturated, hidden values clipped %0d, containers above 4,095 %0d",
+           latent_beamline, 6 * 32 * 32, latent_flat, 2 * 32 * 32, total.saturated, clipped, saturated);
   check(latent_beamline > 0, "no LATENT block in the beamline frames with the clip set");
   check(latent_flat > 0, "no LATENT block in the flat step with the clip set");
   check_value("LATENT blocks in the stream against the frame notes", model_stat(PM_STAT_BLK_LATENT),
               latent_beamline + latent_flat);
   check(clipped > 0, "the model counted no clipped hidden value");
   check_value("degraded slices in the stream", model_stat(PM_STAT_DEGRADED), 0);
-  error_counters_zero();
+  counter_check(C_SATURATED_PIXELS, saturated);
+  error_counters_zero(32'(1) << C_SATURATED_PIXELS);
   irq_status_check(7'h00);
 endtask
 
