@@ -14,7 +14,9 @@ written from the specification without reading the RTL and called from the
 testbench over DPI. The top-level testbench (``dv/tb``) drives the pixel input
 from a readout-source model, drains the output through a serializer model and
 programs the block through an APB master. Its scoreboard hands every accepted
-input beat and every output word to the model. The model parses the input as
+input beat and every output word to the model, and tells it when a header is
+held, because that header has already closed the open frame (interface
+specification, section 3.5). The model parses the input as
 the specification says, decodes the packets as a receiver would, re-encodes
 every slice from the source pixels at the slice's level and compares the bits,
 checks the error bound on every pixel, and compares its decoded reference with
@@ -392,7 +394,6 @@ probe_partial_slices           full-ROI frames between frames closed early by
 probe_partial_slices_seed103   the same on seed 103, where the partly
                                received slice of a frame closed by a held
                                header leaves before the header is accepted
-                               (known failure, section 7)
 probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
                                flat extreme containers at every level:
                                escapes of 767, clamped reconstructions,
@@ -1255,16 +1256,6 @@ within the requirement or which build it is confined to.
        are single copies, and only the ring pointer is triplicated.
        ``upset_unprotected_latent`` measures their upsets within the
        requirement's bound (section 8.4).
-   * - Model order check on a frame closed by a held header
-     - ``probe_partial_slices_seed103`` fails with one model mismatch. The
-       testbench hands the model accepted beats only, so the model closes a
-       frame when the next header is accepted. The block closes it when that
-       header arrives and holds the header while the closing records enter
-       the queue (interface specification, section 3.5), so the partly
-       received slice can leave in a packet before the header is accepted.
-       The model then reports the slice as decoded before its input rows
-       were complete. The block follows the specification, so this
-       concerns the model and testbench alone.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the

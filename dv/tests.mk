@@ -970,5 +970,4 @@ probe_wset_crc_race_rh0.sims            := poppy
 # Known failures
 # -----------------------------------------------------------------------------
 KNOWN_FAILING :=
-KNOWN_FAILING += probe_partial_slices_seed103  # the model takes a frame closed by a held header as open until the header is accepted (specification, section 3.5)
 

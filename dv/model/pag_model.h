@@ -97,6 +97,7 @@ extern "C" {
 // ----------------------------------------------------------------------------
 void pm_init(int latent_build, int rad_hard);
 void pm_in_beat(int kind, const svBitVecVal* data);
+void pm_in_header_held(void);
 void pm_in_timeout(void);
 void pm_in_restart(void);
 void pm_note_ref_ded(int brow, int bcol);

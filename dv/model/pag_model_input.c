@@ -14,6 +14,7 @@
 // ----------------------------------------------------------------------------
 void pmi_in_free(pmi_inframe* f) {
   if (!f) return;
+  if (pmi.held == f) pmi.held = NULL;
   free(f->beats);
   free(f->x);
   free(f);
@@ -26,6 +27,7 @@ void pmi_in_reset(void) {
   pmi.nin           = 0;
   pmi.cap_in        = 0;
   pmi.open          = NULL;
+  pmi.held          = NULL;
   pmi.epoch         = 0;
   pmi.epoch_headers = 0;
   pmi.last_header_fn = 0;
@@ -75,6 +77,7 @@ void pm_in_beat(int kind, const svBitVecVal* data) {
     uint32_t     fn = data[0];
 
     if (pmi.open) close_frame(pmi.open, PMI_CLOSE_HEADER);
+    pmi.held        = NULL;
     f->frame_number = fn;
     f->timestamp    = (uint64_t)data[1] | ((uint64_t)(data[2] & 0xFFFFu) << 32);
     f->ordinal      = pmi.ordinal++;
@@ -102,12 +105,24 @@ void pm_in_beat(int kind, const svBitVecVal* data) {
   }
 }
 
+// A header closes the open frame when it is presented, and it is held while
+// the closing records are queued, so the partly received slice can be coded
+// before the header is accepted. No beat can follow it in the meantime.
+void pm_in_header_held(void) {
+  if (!pmi.open) return;
+  pmi.held = pmi.open;
+  close_frame(pmi.open, PMI_CLOSE_HEADER);
+}
+
 void pm_in_timeout(void) {
   if (pmi.open) close_frame(pmi.open, PMI_CLOSE_TIMEOUT);
 }
 
+// A restart behind a held header aborts the frame that the header closed.
 void pm_in_restart(void) {
   if (pmi.open) close_frame(pmi.open, PMI_CLOSE_RESTART);
+  if (pmi.held) pmi.held->close = PMI_CLOSE_RESTART;
+  pmi.held = NULL;
   pmi.epoch++;
   pmi.epoch_headers = 0;
 }

@@ -279,6 +279,7 @@ typedef struct {
   int           nin;
   int           cap_in;
   pmi_inframe*  open;
+  pmi_inframe*  held;             // closed by a header not yet accepted
   int           epoch;
   int           epoch_headers;    // headers accepted in the current epoch
   uint32_t      last_header_fn;

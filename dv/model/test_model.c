@@ -1140,6 +1140,18 @@ static void error_run(void) {
   pmi_enc_code_frame(&enc, &ef);
   fn++, frame++;
 
+  // 5b closed inside slice 2 by a header that is held, so the partly
+  // received slice is decoded before that header is accepted
+  NEXT_FRAME();
+  fs.rows_sent     = 21;
+  fs.partial_beats = 2;
+  fs.close         = PMI_CLOSE_HEADER;
+  feed_frame(&fs, &ef);
+  pm_in_header_held();
+  pmi_enc_code_frame(&enc, &ef);
+  drain(1, -1, 0);
+  fn++, frame++;
+
   // 6 line-buffer and reference double errors; ROI change
   rc.width  = 48;
   rc.height = 40;
@@ -1303,7 +1315,7 @@ static void error_run(void) {
   pm_stat(PM_STAT_ABORTED, &v);
   check(v == 2, "error scenarios: %lld aborted frames, 2 sent", v);
   pm_stat(PM_STAT_TRUNCATED, &v);
-  check(v == 3, "error scenarios: %lld truncated frames, 3 sent", v);
+  check(v == 4, "error scenarios: %lld truncated frames, 4 sent", v);
   pm_stat(PM_STAT_BLK_SUBST, &v);
   check(v == 2, "error scenarios: %lld substituted blocks, 2 planted", v);
   pm_stat(PM_STAT_SEQ_GAPS, &v);
@@ -1339,6 +1351,7 @@ typedef enum {
   BREAK_TRUNCATED,
   BREAK_CF_UNNOTED,
   BREAK_CF_NOT_OWED,
+  BREAK_EARLY,
 } break_kind;
 
 static void broken_run(break_kind what, const char* name, int expect_code) {
@@ -1356,6 +1369,11 @@ static void broken_run(break_kind what, const char* name, int expect_code) {
     frame_defaults(&ef, &rc);
     if (i == 2 && what == BREAK_MASK) fs.fault[9] = FAULT_CRC;
     if (i == 2 && what == BREAK_TRUNCATED) fs.rows_sent = 40;
+    if (i == 2 && what == BREAK_EARLY) {
+      fs.rows_sent     = 21;
+      fs.partial_beats = 2;
+      fs.close         = PMI_CLOSE_HEADER;
+    }
     feed_frame(&fs, &ef);
     ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
     if (i == 2 && what == BREAK_MASK) ef.bad_mask[1] = 0;
@@ -1550,6 +1568,7 @@ int main(void) {
   broken_run(BREAK_TRUNCATED, "truncated bit missing", PM_ERR_HEADER);
   broken_run(BREAK_CF_UNNOTED, "coder FIFO error not announced", 0);
   broken_run(BREAK_CF_NOT_OWED, "coder FIFO error without the owed refresh", PM_ERR_HEADER);
+  broken_run(BREAK_EARLY, "partly received slice decoded while its frame is open", PM_ERR_ORDER);
 
   veto_run("LATENT vetoed for a noted block", 1, 1, 0, 0);
   veto_run("LATENT kept after a veto note", 1, 0, 0, PM_ERR_CODE);

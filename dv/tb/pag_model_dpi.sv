@@ -64,6 +64,7 @@ package pag_model_dpi;
   // --------------------------------------------------------------------------
   import "DPI-C" function void pm_init(input int latent_build, input int rad_hard);
   import "DPI-C" function void pm_in_beat(input int kind, input bit [127:0] data);
+  import "DPI-C" function void pm_in_header_held();
   import "DPI-C" function void pm_in_timeout();
   import "DPI-C" function void pm_in_restart();
   import "DPI-C" function void pm_note_ref_ded(input int brow, input int bcol);

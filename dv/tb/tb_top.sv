@@ -351,6 +351,9 @@ module tb_top
           frame_open = 1'b0;
         end
       end
+      // A held header has already closed the open frame, whose partly
+      // received slice can leave before the header is accepted.
+      if (s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1 && s_axis_tuser == 2'd1) pm_in_header_held();
       if (s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1) begin
         in_stall_total++;
         if (measuring && measure_header) measure_in_stall++;
