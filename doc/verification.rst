@@ -1255,7 +1255,11 @@ within the requirement or which build it is confined to.
        microarchitecture section 4 (design review R4). The entries of both
        are single copies, and only the ring pointer is triplicated.
        ``upset_unprotected_latent`` measures their upsets within the
-       requirement's bound (section 8.4).
+       requirement's bound (section 8.4). A flipped ring valid bit can move
+       a reference write-back line off its slot and into the bank being
+       read, where ``pag_refstore`` keeps the write and hands on the bank's
+       previous read word without an ECC flag, so the block's reference
+       differs from the receiver's until the row's next refresh.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
@@ -1550,7 +1554,13 @@ switched off in this test. Verilator ignores the scope of
 The test ``upset_unprotected_latent`` strikes the single-copy state of the
 block in flight that ``upset_unprotected`` leaves out (design review R3 and
 R4). It runs on the full build from the same testbench image, judges each
-run in the same way and switches off the same checkers. Its 12 frames of
+run in the same way and switches off the same checkers. A valid bit of the
+line ring has one copy and steers the reference write-back, so the checker
+of ``pag_refstore`` is switched off as well from the first run that strikes
+the ring to the end of the test. In those runs the testbench counts, from
+that checker's admission history and bank enables, the write-back lines
+that leave their slot and the cycles with a read and a write in one bank,
+and the test reports how many strikes caused either. Its 12 frames of
 32 x 32 pixels are flat, at container levels 40, 47, 54 and 47 in turn, so
 every block after the first frame steps by 7 indices, which the default set
 codes exactly as LATENT, and only the refresh row is coded INTRA. The test

@@ -1239,6 +1239,33 @@ task automatic path_strike();
   void'(g_path_latent.target(path_target_index, 1'b1, path_bit, name, klass));
 endtask
 
+// Refstore schedule as its checker sees it, counted while the checker is
+// off for a strike into the mode line ring. A ring valid bit has one copy
+// and steers the reference write-back, so such a strike can move a
+// write-back line off its slot and onto a bank that is being read. Sampled
+// at the falling edge, where the values are those the checker samples at
+// the next rising edge.
+bit     ring_watch      = 1'b0;
+longint ring_off_slot   = 0;  // write-back lines off their slot
+longint ring_collisions = 0;  // cycles with a read and a write in one bank
+
+always @(negedge clk) begin
+  if (ring_watch && rst_n === 1'b1 && u_dut.u_refstore.u_assert.in_reset === 1'b0) begin
+    if (u_dut.u_refstore.u_assert.mode_refstore_wb.valid === 1'b1) begin
+      int line;
+      line = int'(u_dut.u_refstore.u_assert.mode_refstore_wb.line);
+      if (u_dut.u_refstore.u_assert.admit_history_q[pag_pkg::LAT_WB+line-1].writes !== 1'b1 ||
+          u_dut.u_refstore.u_assert.admit_history_q[pag_pkg::LAT_WB+line-1].brow !==
+              u_dut.u_refstore.u_assert.mode_refstore_wb.brow ||
+          u_dut.u_refstore.u_assert.admit_history_q[pag_pkg::LAT_WB+line-1].bcol !==
+              u_dut.u_refstore.u_assert.mode_refstore_wb.bcol)
+        ring_off_slot++;
+    end
+    if ((u_dut.u_refstore.u_assert.bank_read_en & u_dut.u_refstore.u_assert.bank_write_en) != 2'b00)
+      ring_collisions++;
+  end
+end
+
 // Model errors that found the on-chip reference different from the
 // receiver's, which only a wrong reconstruction or a wrong stream leaves
 function automatic int path_reference_errors();
@@ -1275,6 +1302,10 @@ task automatic test_upset_unprotected_latent();
   int     class_reference[PATH_CLASSES];
   longint latent_blocks;
   longint all_blocks;
+  int     ring_strikes;
+  int     ring_off_slot_strikes;
+  int     ring_collision_strikes;
+  int     ring_either_strikes;
   string  name;
 
   if (!RAD_HARD || !LATENT) begin
@@ -1300,8 +1331,12 @@ task automatic test_upset_unprotected_latent();
   $assertoff(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
   g_soft_latent.checkers(1'b0);
   max_cycles    = cycle + longint'(PATH_CLASSES * PATH_UPSETS + 1) * (SOFT_RUN_LIMIT + PATH_LIVE_LIMIT + 1000);
-  latent_blocks = 0;
-  all_blocks    = 0;
+  latent_blocks          = 0;
+  all_blocks             = 0;
+  ring_strikes           = 0;
+  ring_off_slot_strikes  = 0;
+  ring_collision_strikes = 0;
+  ring_either_strikes    = 0;
 
   for (int n = 0; n < PATH_CLASSES * PATH_UPSETS; n++) begin
     int     klass;
@@ -1312,6 +1347,9 @@ task automatic test_upset_unprotected_latent();
     int     span;
     int     reference_errors;
     bit     input_done;
+    bit     ring_run;
+    longint off_slot;
+    longint collisions;
     string  verdict;
     klass  = n / PATH_UPSETS;
     offset = int'(upset_below(class_bits[klass]));
@@ -1324,6 +1362,15 @@ task automatic test_upset_unprotected_latent();
     void'(g_path_latent.target(target, 1'b0, 0, name, klass));
 
     soft_start_run();
+
+    // The ring classes come last, so the refstore checker stays off from
+    // the first ring run to the end of the test.
+    ring_run = klass == PC_RING || klass == PC_VALID;
+    if (ring_run) $assertoff(0, u_dut.u_refstore.u_assert);
+    ring_off_slot     = 0;
+    ring_collisions   = 0;
+    ring_watch        = ring_run;
+
     path_target_index = target;
     path_bit          = bit_index;
     path_delay        = int'(upset_below(3 * SOFT_ROI * SOFT_ROI / 8));
@@ -1335,6 +1382,18 @@ task automatic test_upset_unprotected_latent();
       path_strike();
     join_none
     soft_finish_run(input_done);
+    ring_watch = 1'b0;
+    off_slot   = ring_off_slot;
+    collisions = ring_collisions;
+    if (ring_run) begin
+      ring_strikes++;
+      ring_off_slot_strikes  += int'(off_slot > 0);
+      ring_collision_strikes += int'(collisions > 0);
+      ring_either_strikes    += int'(off_slot > 0 || collisions > 0);
+      if (off_slot > 0 || collisions > 0)
+        $display("decoder upset %0d: %s bit %0d, refstore schedule broken: %0d write-back lines off their slot, %0d cycles with a read and a write in one bank",
+                 n, name, bit_index, off_slot, collisions);
+    end
     upset_frame    = soft_frame;
     latent_blocks += model_stat(PM_STAT_BLK_LATENT);
     all_blocks    += model_stat(PM_STAT_BLK_LATENT) + model_stat(PM_STAT_BLK_INTRA) +
@@ -1370,9 +1429,12 @@ task automatic test_upset_unprotected_latent();
   end
 
   upset_reset();
-  $asserton(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert);
+  $asserton(0, u_dut.u_mode.u_assert, u_dut.u_bcode.u_assert, u_dut.u_refstore.u_assert);
   g_soft_latent.checkers(1'b1);
   u_sink.model_rejects = 0;
+
+  $display("mode line ring strikes: %0d, %0d with a write-back off its slot, %0d with a read and a write in one bank, %0d with either",
+           ring_strikes, ring_off_slot_strikes, ring_collision_strikes, ring_either_strikes);
 
   // The stream must be LATENT-rich, or the decoder upsets prove nothing
   $display("decoder upsets: %0d of %0d blocks LATENT", latent_blocks, all_blocks);
