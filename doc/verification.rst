@@ -14,7 +14,9 @@ written from the specification without reading the RTL and called from the
 testbench over DPI. The top-level testbench (``dv/tb``) drives the pixel input
 from a readout-source model, drains the output through a serializer model and
 programs the block through an APB master. Its scoreboard hands every accepted
-input beat and every output word to the model. The model parses the input as
+input beat and every output word to the model, and tells it when a header is
+held, because that header has already closed the open frame (interface
+specification, section 3.5). The model parses the input as
 the specification says, decodes the packets as a receiver would, re-encodes
 every slice from the source pixels at the slice's level and compares the bits,
 checks the error bound on every pixel, and compares its decoded reference with
@@ -392,7 +394,6 @@ probe_partial_slices           full-ROI frames between frames closed early by
 probe_partial_slices_seed103   the same on seed 103, where the partly
                                received slice of a frame closed by a held
                                header leaves before the header is accepted
-                               (known failure, section 7)
 probe_extreme_blocks           checkerboards, stripes, ramps, full-range and
                                flat extreme containers at every level:
                                escapes of 767, clamped reconstructions,
@@ -1263,17 +1264,11 @@ within the requirement or which build it is confined to.
        microarchitecture section 4 (design review R4). The entries of both
        are single copies, and only the ring pointer is triplicated.
        ``upset_unprotected_latent`` measures their upsets within the
-       requirement's bound (section 8.4).
-   * - Model order check on a frame closed by a held header
-     - ``probe_partial_slices_seed103`` fails with one model mismatch. The
-       testbench hands the model accepted beats only, so the model closes a
-       frame when the next header is accepted. The block closes it when that
-       header arrives and holds the header while the closing records enter
-       the queue (interface specification, section 3.5), so the partly
-       received slice can leave in a packet before the header is accepted.
-       The model then reports the slice as decoded before its input rows
-       were complete. The block follows the specification, so this
-       concerns the model and testbench alone.
+       requirement's bound (section 8.4). A flipped ring valid bit can move
+       a reference write-back line off its slot and into the bank being
+       read, where ``pag_refstore`` keeps the write and hands on the bank's
+       previous read word without an ECC flag, so the block's reference
+       differs from the receiver's until the row's next refresh.
    * - Missing slices only at the end of a frame
      - Rows are counted by arrival, so a source can only leave slices
        missing at the end of a frame. A slice missing in the middle of the
@@ -1568,7 +1563,13 @@ switched off in this test. Verilator ignores the scope of
 The test ``upset_unprotected_latent`` strikes the single-copy state of the
 block in flight that ``upset_unprotected`` leaves out (design review R3 and
 R4). It runs on the full build from the same testbench image, judges each
-run in the same way and switches off the same checkers. Its 12 frames of
+run in the same way and switches off the same checkers. A valid bit of the
+line ring has one copy and steers the reference write-back, so the checker
+of ``pag_refstore`` is switched off as well from the first run that strikes
+the ring to the end of the test. In those runs the testbench counts, from
+that checker's admission history and bank enables, the write-back lines
+that leave their slot and the cycles with a read and a write in one bank,
+and the test reports how many strikes caused either. Its 12 frames of
 32 x 32 pixels are flat, at container levels 40, 47, 54 and 47 in turn, so
 every block after the first frame steps by 7 indices, which the default set
 codes exactly as LATENT, and only the refresh row is coded INTRA. The test
