@@ -87,7 +87,7 @@ task automatic test_hidden_clip_weights();
   // count each frame while the source is between frames
   saturated = 0;
   foreach (frames[i]) begin
-    saturated += probe_count_saturated(frames[i]);
+    saturated += count_saturated(frames[i]);
     u_source.send_frame(frames[i]);
   end
   drain(8);

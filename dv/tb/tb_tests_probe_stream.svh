@@ -267,26 +267,12 @@ endtask
 // ----------------------------------------------------------------------------
 // The beamline workload can hold a container above 4,095, which counts in
 // SATURATED_PIXELS, so the containers of every frame sent are counted first.
-// The workload generator is shared with the source, so a frame is counted
-// only while the source is between frames.
+// Saturated containers sent
 longint probe_saturated_sent = 0;
-
-function automatic longint probe_count_saturated(input frame_c f);
-  /* verilator no_inline_task */
-  longint n;
-  n = 0;
-  if (f.content == CONTENT_WORKLOAD) pm_wl_frame(f.kind, f.seed, f.index, f.width, f.height);
-  for (int y = 0; y <= f.rows && y < f.height; y++) begin
-    int columns;
-    columns = (y < f.rows) ? f.width : 8 * f.partial_beats;
-    for (int x = 0; x < columns && x < f.width; x++) n += (u_source.container(f, y, x) > 4095);
-  end
-  return n;
-endfunction
 
 task automatic probe_send(input frame_c f);
   /* verilator no_inline_task */
-  probe_saturated_sent += probe_count_saturated(f);
+  probe_saturated_sent += count_saturated(f);
   u_source.send_frame(f);
 endtask
 
@@ -1234,7 +1220,7 @@ task automatic test_probe_swap_header_cycle();
   reg_write(A_SH_ROI, (32'd48 << 16) | 32'd32);
   reg_write(A_SH_CODING, 32'd3);
   f = workload_frame(PM_WL_BEAMLINE, 1, 64, 64);
-  probe_saturated_sent += probe_count_saturated(f);
+  probe_saturated_sent += count_saturated(f);
   probe_header_against_swap(f, 0, write_edge, beat_edge);
   check_value("cycle of frame 1's header against the swap request", beat_edge, write_edge);
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP after a header in the request's cycle");
@@ -1247,7 +1233,7 @@ task automatic test_probe_swap_header_cycle();
   reg_write(A_SH_ROI, (32'd16 << 16) | 32'd40);
   reg_write(A_SH_CODING, 32'd0);
   f = workload_frame(PM_WL_BEAMLINE, 3, 40, 16);
-  probe_saturated_sent += probe_count_saturated(f);
+  probe_saturated_sent += count_saturated(f);
   probe_header_against_swap(f, 1, write_edge, beat_edge);
   check_value("cycle of frame 3's header after the swap request", beat_edge, write_edge + 1);
   reg_check(A_COMMAND, 32'h0, "COMMAND.SWAP after a header one cycle after the request");
@@ -1677,7 +1663,7 @@ function automatic longint probe_count_rows(input frame_c f, input int rows);
   longint n;
   kept   = f.rows;
   f.rows = rows;
-  n      = probe_count_saturated(f);
+  n      = count_saturated(f);
   f.rows = kept;
   return n;
 endfunction

@@ -755,6 +755,21 @@ module tb_top
     end
   endtask
 
+  // Containers above 4,095 in a frame. The workload generator is shared with
+  // the source, so a frame is counted only while the source is between frames.
+  function automatic longint count_saturated(input frame_c f);
+    /* verilator no_inline_task */
+    longint n;
+    n = 0;
+    if (f.content == CONTENT_WORKLOAD) pm_wl_frame(f.kind, f.seed, f.index, f.width, f.height);
+    for (int y = 0; y <= f.rows && y < f.height; y++) begin
+      int columns;
+      columns = (y < f.rows) ? f.width : 8 * f.partial_beats;
+      for (int x = 0; x < columns && x < f.width; x++) n += (u_source.container(f, y, x) > 4095);
+    end
+    return n;
+  endfunction
+
   // Waits until the link has sent every packet: nothing in the output buffer
   // and no packet for longer than the flush timeout and the pipeline.
   task automatic drain(input int frames_expected = -1, input bit keep_ready = 1'b0);
