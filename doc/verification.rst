@@ -1069,17 +1069,29 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 ==============
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
-outside CI. ``make synth`` ran on all four builds of the hidden-layer RTL
-(``lite_rh`` before its triplication count was made cheaper, section 7), and
-``make netlist-sim`` passed on its full build. The units whose RTL the
-hidden layer changed (``pag_enc``, ``pag_dec``, ``pag_wstore``,
-``pag_mode``, ``pag_bcode`` and ``pag_mon``) were laid out again with ``make
-pnr-<unit>``, each routed netlist was proved equal to its RTL, and the
-triplication check passed on each unit that has one. The other layouts and
-their checks are those of release 1.0, whose RTL of those units is unchanged
-or changed in comments only. ``make eqcheck`` proved 8 of its 11 jobs
-(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
-LVS, simulation of a routed netlist and a netlist upset run are not run.
+outside CI. ``make synth`` ran on all four builds of this tree, and ``make
+netlist-sim`` passed on its full build. ``make pnr`` laid out every unit from
+this tree's RTL, and ``make pnr-report`` passed: every routed netlist is
+proved equal to its RTL, and the triplication check passed on each of the
+nine units that hold triplicated registers. The layouts of ``pag_bcode``,
+``pag_mon`` and ``pag_wstore`` were made before the white-space formatting
+of some of their files and the new slice-check functions of the package,
+which change no logic of theirs. ``make eqcheck`` was not run on this tree's
+netlist (section 7). The netlist test is one test at a 32 x 32 ROI. KLayout
+DRC and LVS, simulation of a routed netlist and a netlist upset run are not
+run.
+
+The randomized top-level tests were also run outside CI on new seeds, on the
+team's simulator: 311 runs over the four builds, among them 375 further
+upsets of the campaign, none of which changed an output bit. Nine runs
+failed, none of them on a design fault. Three faults of the verification
+environment were found and fixed: ``hidden_clip_weights`` expected no
+saturated pixel where its seed 102 stimulus holds one, the model took a
+frame closed by a held header (interface section 3.5) as still open, and
+``upset_unprotected_latent`` left the reference store's checker on for
+strikes into the mode line ring (section 8.4). The seed that showed the
+second fault is kept as ``probe_partial_slices_seed103``. Two runs of the
+upset campaign reached their wall-clock limit on the loaded machine.
 
 The concurrent assertions of the bound checkers are switched off during
 ``upset_unprotected`` and ``upset_unprotected_latent``, on Verilator for the
@@ -1151,51 +1163,40 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On the hidden-layer RTL the estimate leaves 0.28 ns in the
-       full build on the reference read path of ``pag_refstore``, 0.07 ns in
-       the RAD_HARD=0 full build on the bank-error flag of ``pag_wstore``,
-       0.05 ns in the RAD_HARD=1 lite build on the bus word of a weight
-       bank, and 0.08 ns in the RAD_HARD=0 lite build on the bank-error flag.
-       With ideal clocks before repair the reference SRAM to SECDED flag
-       path misses its budget of the period less 1 ns by 0.17 ns (full) and
-       0.72 ns (RAD_HARD=1 lite). The figures move by a few tenths of a
-       nanosecond from run to run, and the README gives the figures of each
-       build. Laid out unit by unit (``make pnr``), every laid-out unit
-       meets both corners. ``pag_wstore`` keeps 0.07 ns of setup slack at
-       the slow corner and every other unit at least 2.39 ns (``pag_enc``),
-       and the reference read path of
-       ``pag_refstore`` keeps 3.33 ns. The top level is not laid out as one
-       block, so this is a margin to watch at top-level layout and neither a
-       data corruption nor a hang.
-   * - ``make synth-lite_rh`` not run again end to end
-     - The triplication count of ``make synth-lite_rh`` ran out of the
-       synthesis tool's budget of script steps after the netlist and reports
-       were written, because its walk back from each copy flop visited about
-       1,600 cells per weight word in the RAD_HARD=1 lite build. The count now
-       walks forward from each feedback voter. Run by the synthesis tool on
-       that written netlist, it passed (45,463 bits, three copy flops each),
-       and on ``full_rh`` it gave the same figures as before. The whole
-       target was not run again since, for lack of memory beside the layout.
-       It concerns sign-off.
-   * - ``make eqcheck`` not complete on the hidden-layer RTL
-     - On the synthesized full build of the hidden-layer RTL, ``make
-       eqcheck`` proved 8 of its 11 jobs (``rst_sync``,
-       ``ingest_blockscan``, ``seq``, ``refstore``, ``mode``, ``bcode_link``,
-       ``enc_unit``, ``dec_unit``) and the top's wiring (8,486 port bits, 0
-       faults). The jobs ``enc`` and ``dec``, which compare the coder arrays
-       of the full netlist with their netlists synthesized alone, and
-       ``wstore_mon`` were stopped without a verdict after 640 s, 1,506 s and
-       1,984 s to free memory for layout. Run again with 5,400 s on six
-       shared cores, ``enc`` and ``dec`` were stopped without a verdict after
-       3,137 s and 3,041 s (1,164 and 764 CPU seconds). ``pag_wstore`` is
-       now proved in two steps through its netlist synthesized alone, as the
-       coder arrays are. The first step (``wstore_unit``) is equal, and the
-       second (``wstore_mon``, that netlist beside the RTL of ``pag_mon``)
-       had no verdict in 2,700 s. With registers paired by name, ``enc`` is
-       equal (2,548 s), and ``dec`` and ``wstore_mon`` had no verdict in
-       2,700 s. No job found a difference.
-       Each unit that layout builds is proved equal to its RTL in its routed
-       netlist (``make pnr``), and the netlist test of the full build passed.
+       path. On this tree the estimate leaves 0.05 ns in the full build on
+       a weight-bank word of ``pag_wstore`` from its slice request register,
+       0.08 ns in the RAD_HARD=0 full build and 0.39 ns in the RAD_HARD=0
+       lite build on the path from the packer's write limit in ``pag_bcode``
+       into the coder's word stage, and 0.17 ns in the RAD_HARD=1 lite build on
+       the APB error output of ``pag_wstore``. With ideal clocks
+       before repair the reference SRAM to SECDED flag path of
+       ``pag_refstore`` misses its budget of the period less 1 ns by 0.73 ns
+       in the full build, and the packer's write limit to the coder's word
+       stage of ``pag_bcode`` misses the period by 0.33 ns. The figures move
+       by a few tenths of a nanosecond from run to run (0.17 ns and 0.28 ns
+       for the same reference path in the run before), and the README gives
+       the figures of each build. Laid out unit by unit (``make pnr``), every
+       unit meets both corners. ``pag_wstore`` keeps 0.07 ns of setup slack
+       at the slow corner and every other unit at least 2.39 ns
+       (``pag_enc``), ``pag_bcode`` 4.05 ns and the reference read path of
+       ``pag_refstore`` 3.33 ns. The top level is not laid out as one block,
+       so this is a margin to watch at top-level layout and neither a data
+       corruption nor a hang.
+   * - ``make eqcheck`` not complete
+     - ``make eqcheck`` was not run on the synthesized full build of this
+       tree, whose ``pag_link`` logic changed with design review finding 74
+       and whose ``pag_mode``, ``pag_enc`` and ``pag_dec`` were restructured
+       without a change of logic. On the netlist of the hidden-layer RTL
+       before those changes it proved 10 of its 12 jobs and the top's wiring
+       (8,485 port bits, 0 faults): ``rst_sync``, ``ingest_blockscan``,
+       ``seq``, ``refstore``, ``mode``, ``bcode_link``, ``enc_unit``,
+       ``dec_unit``, ``wstore_unit`` and, with registers paired by name,
+       ``enc`` (2,548 s). ``pag_wstore`` is proved in two steps through its
+       netlist synthesized alone, as the coder arrays are. The jobs ``dec``
+       and ``wstore_mon`` had no verdict in 2,700 s on six shared cores,
+       with registers paired or free. No job found a difference. Every unit
+       is proved equal to its RTL in its routed netlist (``make pnr``), and
+       the netlist test of this tree's full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist
@@ -1215,31 +1216,26 @@ within the requirement or which build it is confined to.
        and the slack and unrouted-net report (``pnr/signoff.tcl``).
        They concern the layout flow alone.
    * - Two-core CI time over 60 minutes
-     - ``.ci/run`` does not finish within 60 minutes on two cores. A
-       clean-clone run of the hidden-layer tree on two cores (``taskset -c
-       0,1``, empty ``HOME``), with synthesis on the machine's other six
-       cores, passed every target in 4,598 s (76.6 minutes), against
-       3,989 s for release 1.0. The larger weight store and the new tests
-       made each top-level Verilator image larger; a testbench function
-       that computed the default weight set at every call had multiplied
-       the compiled testbench (156 MB of C++ for one image) and now runs
-       once, out of line (59 MB). The reduced builds' images carry cover
-       points that no full-build run reaches, so their Verilator runs stay.
-       It concerns the test flow alone.
-       The final tree adds 46 runs on the team's simulator (the
-       ``probe_hidden_``, ``probe_wset_`` and ``probe_stall_`` tests and
-       ``upset_unprotected_latent``) and builds its Verilator images one at a
-       time when less than 12 GB of memory is free. Its clean-clone run on
-       two cores, with a second CI run, synthesis and equivalence checks on
-       the other six, passed every target in 6,025 s (100.4 minutes), with
-       316 test runs. Of the 9,011 CPU seconds of
-       the earlier run, about 3,900 went to compiling the 32 Verilator
-       images, 2,275 to the runs on the team's simulator and 1,445 to the
-       Verilator runs. Verilator copies the testbench's register-access tasks
-       into each of their call sites (58,000 for one bus transfer task), which
-       is 63 % of the C++ of a top-level image, so a register access that
-       leaves a short request at each call site is the change that would
-       shorten the run most.
+     - ``.ci/run`` does not finish within the 60 minutes aimed at on two
+       cores. Verilator had copied each testbench task and function into
+       every place that called it (11,442 copies of one failure report and
+       3,027 of the bus transfer in the product build's image), which made
+       the top-level images 100.7 MB (product build) and 148 MB (LATENT=0)
+       of C++ and took 6 to 8 GB to build. The testbench now keeps its
+       helpers out of line (section 10), which brings the images to 17 to
+       35 MB, Verilator's own step from 172 s to 53 s and its peak memory
+       under 0.5 GB. The unit images are compiled as one C++ file each (922
+       against 401 CPU seconds for the 22 smaller ones) and take no build
+       slot, tests that differ only in seed share an image, the mutant
+       runner takes the design's verdict of each test from ``make test``
+       instead of running it again, and the longest builds and runs start
+       first. A clean-clone run on two cores (``taskset -c 0,1``, empty
+       ``HOME``), with layout, synthesis and tests on the other six cores,
+       passed every target in 3,850 s (64.2 minutes), with 316 test runs,
+       against 6,025 s (100.4 minutes) before these changes. That run was of
+       this tree before its changes to ``pag_link``, ``pag_mode``,
+       ``pag_enc`` and ``pag_dec`` and its last test fixes, which add two
+       test runs. It concerns the test flow alone.
    * - Single-copy paths of the decoder
      - The latents that go to the stream are held in ``pag_dec`` apart
        from the copy that the decoder rebuilds the block from, and the
@@ -1895,8 +1891,8 @@ that ends in a return.
 9.3 Results
 -----------
 
-The following table gives the figures that ``make coverage`` printed in the
-clean-clone two-core run of the hidden-layer tree, merged from its Verilator
+The following table gives the figures that ``make coverage`` printed in a
+clean-clone CI run of this tree on six cores, merged from its Verilator
 runs (the unit runs and the top-level runs of the four builds), after the
 exclusions. The target passed, and every cover point of section 4 was hit
 with every legal bin (19 of 19).
@@ -1907,27 +1903,25 @@ Unit       Lines            %         Branches         %
 bcode      337 of 338       99.7      522 of 528       98.9
 blockscan  96 of 96         100.0     174 of 174       100.0
 common     74 of 74         100.0     91 of 91         100.0
-dec        193 of 199       97.0      338 of 338       100.0
-enc        170 of 176       96.6      242 of 242       100.0
+dec        180 of 180       100.0     334 of 334       100.0
+enc        151 of 151       100.0     234 of 234       100.0
 ingest     265 of 265       100.0     381 of 387       98.4
-link       178 of 178       100.0     284 of 291       97.6
-mode       494 of 494       100.0     1,294 of 1,304   99.2
+link       220 of 221       99.5      341 of 348       98.0
+mode       494 of 494       100.0     1,222 of 1,232   99.2
 mon        146 of 146       100.0     172 of 173       99.4
 refstore   120 of 120       100.0     228 of 228       100.0
 seq        157 of 157       100.0     282 of 282       100.0
-wstore     227 of 227       100.0     294 of 301       97.7
-total      2,457 of 2,470   99.5      4,302 of 4,339   99.1
+wstore     226 of 226       100.0     294 of 301       97.7
+total      2,466 of 2,468   99.9      4,275 of 4,312   99.1
 ========== ================ ========= ================ =========
 
 The lines and branches left are guards that only an upset or a transient
 reaches on the Verilator images (the cut of an over-long segment length in
 the packer, the refusal and empty-read guards of the output buffer and
 packet ring, a default arm of the packetizer, the out-of-range arm of the
-weight CRC read), since the deposit tests run on the team's simulator, and
-in ``pag_enc`` and ``pag_dec`` the six lines of each hidden clamp function,
-whose arms end in a return and are never counted by the simulator. They
-were excluded after this run (section 9.2). The figures of the unit tests
-alone were taken on release 1.0 and were not taken again.
+weight CRC read), since the deposit and strike tests run on the team's
+simulator. The figures of the unit tests alone were taken on release 1.0 and
+were not taken again.
 
 9.4 Cost
 --------
@@ -1990,7 +1984,7 @@ workload_20_lite               The LATENT=0 image is compiled without
                                simulator. The other four top-level tests of
                                that build run on both, and the coverage was
                                the same without it.
-the 36 probe tests             They check registers, alarms, the log and the
+the 82 probe tests             They check registers, alarms, the log and the
 (``probe_*``)                  stream at the block's ports, which the team's
                                simulator checks in full. The line and branch
                                coverage that ``make coverage`` requires is
@@ -1998,11 +1992,7 @@ the 36 probe tests             They check registers, alarms, the log and the
                                and no cover point lists a probe test. Each
                                build keeps its other top-level tests on both
                                simulators: 60 of the full build, 13 of
-                               RAD_HARD=0, 5 of LATENT=0 and 3 of both. The
-                               30 Verilator runs are put at 350 to 700 CPU
-                               seconds, from ``probe_apb_sweep_lite``, which
-                               took 16 s on Verilator and 10 s on the team's
-                               simulator.
+                               RAD_HARD=0, 5 of LATENT=0 and 3 of both.
 wdog_reset_recovery,           Each runs past the reset WDOG_LIMIT of 65,536
 wdog_reset_pausing_link,       cycles at full ROI, in 99 s or less on the
 wdog_reset_link_held,          team's simulator. The watchdog's count, hold
@@ -2017,3 +2007,17 @@ link_guard_read                The strike forces a net inside the packetizer
                                the team's simulator does in this testbench.
 ============================== =================================================
 
+
+Verilator copies a task or function into every place that calls it, unless
+it is marked to stay out of line. The testbench marks its helpers that the
+tests call many times (register access, checks, counter and log checks,
+frame builders, weight-set helpers), so that each is compiled once. Tasks
+that drive the design's ports or reset, force a signal or deposit into the
+design stay inline, with every task that calls one of them, because a task
+out of line that forced a signal did not compile. A task out of line that
+reads or writes variables outside itself draws Verilator's IMPURE warning,
+which is switched off in the four testbench files that hold such tasks.
+Verilator may then schedule the task's access to those variables a little
+differently, and every top-level test passed on both simulators with them.
+The team's simulator reads the same source, and the marks are comments to
+it.

@@ -38,18 +38,20 @@ neither.
 The following checks are incomplete or were not run, and each is in the
 known-issues list:
 
-- `make eqcheck` proved 8 of its 11 jobs on the synthesized full build and
-  its top-level wiring. The jobs that compare the coder arrays of the full
-  netlist with their netlists synthesized alone, and the job of `pag_wstore`
-  with `pag_mon`, were stopped without a verdict to free memory for layout.
-  Every laid-out unit's routed netlist is proved equal to its RTL.
-- `make synth-lite_rh` was not run again end to end after its triplication
-  count, which had run out of the synthesis tool's step budget, was made
-  cheaper. The count passed on the netlist that the target wrote.
-- `.ci/run` took 76.6 minutes on two cores on the hidden-layer tree before
-  this release's 46 new probe and upset runs, against the 60 that CI aims at
-  on a two-core machine. The final tree took 100.4 minutes on two cores with
-  the other six cores busy, and passed every target.
+- `make eqcheck` was not run on this tree's synthesized full build. On the
+  netlist before this tree's change to `pag_link` and the restructuring of
+  `pag_mode`, `pag_enc` and `pag_dec`, it proved 10 of its 12 jobs and the
+  top-level wiring, and the jobs that compare the decoder array and the
+  weight store of the full netlist with their netlists synthesized alone
+  gave no verdict in 2,700 s. No job found a difference. Every unit's
+  routed netlist is proved equal to its RTL (`make pnr`).
+- `.ci/run` takes longer than the 60 minutes that CI aims at on a two-core
+  machine. With the testbench's helpers compiled out of line, which made
+  each top-level Verilator image a third of its size, and a new order of
+  the builds and runs, a clean clone took 64.2 minutes on two cores and
+  passed every target, against 100.4 minutes before. That run was of this
+  tree before its changes to `pag_link`, `pag_mode`, `pag_enc` and `pag_dec`
+  and its last test fixes, which add two test runs.
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
   the top level is not laid out as one block, and KLayout DRC and LVS,
   simulation of a routed netlist and a netlist upset run were not run.
@@ -62,7 +64,10 @@ three copies of a register share wherever such a transient could hang the
 input, overflow a queue or outlast that bound. Those registers compute each
 copy's next state on its own, and every queue refuses a write while it is
 full. A flip in a weight slice register takes LATENT off its block, which is
-counted and logged (`latent_slice_parity`). The watchdog restart is armed
+counted and logged (`latent_slice_parity`). A one-cycle transient on the
+packetizer's read enable corrupts at most the packet in flight, because
+every packet starts at the buffer word that its header offset counts from
+(`link_guard_read`). The watchdog restart is armed
 from reset (CTRL.WDOG_RESTART_EN resets to 1 and WDOG_LIMIT to 65,536
 cycles, 54 times the bound of 1,200 on the longest legal stall that it
 counts), and output
@@ -183,11 +188,10 @@ from the full build unless the row says otherwise.
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Frames decoded wrong beyond the refresh period plus one frame after a one-cycle transient on the packetizer's read enable, in six places | 0 of 6 runs (at most 2 frames wrong, those of the struck packet) | 0 | `make test` (test `link_guard_read`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/` | 99.9 % of lines (2,456 of 2,457), 99.1 % of branches (4,302 of 4,339), every unit at least 99.7 % of lines and 97.6 % of branches | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.9 % of lines (2,466 of 2,468), 99.1 % of branches (4,275 of 4,312), every unit at least 99.5 % of lines and 97.7 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 19 of 19 (9 coverpoints of 8 covergroups, 10 cover properties) | all | `make coverage` |
-| `.ci/run` on eight cores, clean clone, empty HOME, on the same earlier tree | 34.9 minutes (2,093 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 30 minutes on eight aimed | `bash .ci/run` |
-| `.ci/run` on two cores, clean clone, empty HOME, with synthesis on the other six cores, on the same earlier tree | 76.6 minutes (4,598 s), every target passed: 270 test runs, 6 proofs, 37 mutants and 2 waived, coverage | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on two cores, clean clone of this release, empty HOME, with a second CI run, synthesis and equivalence checks on the other six cores | 100.4 minutes (6,025 s), every target passed: 316 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on six cores (`taskset -c 2-7`), clean clone of this tree before its last testbench commit, empty HOME, with synthesis beside it | 30.1 minutes (1,804 s), every target passed: 318 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 30 minutes aimed | `bash .ci/run` |
+| `.ci/run` on two cores, clean clone of this tree before the changes to `pag_link`, `pag_mode`, `pag_enc` and `pag_dec` and its last test fixes, empty HOME, with layout, synthesis and tests on the other six cores | 64.2 minutes (3,850 s), every target passed: 316 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
 | Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 (6 new rows in `pag_enc`, `pag_dec` and `pag_wstore`) | at most 2 waived | `make mutants` |
 
@@ -199,25 +203,22 @@ reference SRAMs are budgeted at the clock period less 1 ns
 
 | Build     | Cells     | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|-----------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 1,972,042 | 166,954    | 27          | 28.34      | +0.28                             | -0.17 (reference read budget)          |
-| `full_nr` | 873,709   | 91,664     | 29          | 16.54      | +0.07                             | +0.49                                  |
-| `lite_rh` | 1,519,504 | 150,256    | 27          | 23.18      | +0.05                             | -0.72 (reference read budget)          |
-| `lite_nr` | 475,587   | 74,943     | 29          | 11.87      | +0.08                             | +1.75                                  |
+| `full_rh` | 1,974,190 | 167,251    | 27          | 28.27      | +0.05                             | -0.73 (reference read budget)          |
+| `full_nr` | 878,466   | 91,763     | 29          | 16.61      | +0.08                             | +0.96                                  |
+| `lite_rh` | 1,522,115 | 150,553    | 27          | 23.19      | +0.17                             | +0.04                                  |
+| `lite_nr` | 476,178   | 75,042     | 29          | 11.88      | +0.39                             | +1.93                                  |
 
 Every build meets 64 MHz by the estimate, but not every path keeps the 1 ns
 of margin that layout should have: the reference read paths against their
-budget and the register-bus paths of `pag_wstore` (bus words, the APB error
-and the RAD_HARD=0 bank-error flag). These are listed in the known-issues
-list, and their figures move by a few tenths of a nanosecond from run to
-run. The triplication check of `make synth` passed on `full_rh`. On
-`lite_rh` the synthesis script ran out of its budget of steps in that check,
-after writing the netlist and the reports above; the check, since made
-cheaper, passed on that netlist (45,463 bits, three copy flops each). The
-LATENT=1 builds were synthesized again after the slice parity of
-`pag_wstore` moved ahead of its request multiplexers; the LATENT=0 builds
-hold no slice logic, and `lite_nr` gave the same figures again. The two
-weight banks of 652 words, triplicated with a feedback voter per copy, are
-three quarters of the full build's area (`pag_wstore`, 1,501,463 cells), and
+budget, the weight-bank word paths of `pag_wstore` from its slice request
+register, and the paths of the packer's write limit into the coder's word
+stage in the RAD_HARD=0 builds. These are listed in the known-issues list,
+and their figures move by a few tenths of a nanosecond from run to run. Laid
+out unit by unit, each of these units meets the clock at the slow corner
+(see Layout below). The triplication check of `make synth` passed on `full_rh`
+(45,562 bits, three copy flops each) and on `lite_rh` (45,562 bits). The two weight banks
+of 652 words, triplicated with a feedback voter per copy, are three
+quarters of the full build's area (`pag_wstore`, 1,499,024 cells), and
 LATENT=0 builds keep them too.
 
 ## Layout
@@ -226,48 +227,49 @@ LATENT=0 builds keep them too.
 lays it out with the stock OpenROAD-flow-scripts flow on IHP SG13G2 at 64 MHz,
 from one `pnr/config.mk` and one `pnr/pag_unit.sdc`, at the slow (1.08 V) and
 fast (1.32 V) corners with a hold margin of 0.2 ns. The SRAM macros come from
-the kit and get a power grid of their own. The following table gives the
-figures of `make pnr-report` for each unit (slack in ns, worst of all end
-points; no unit has negative slack). The units whose RTL the hidden layer
-changed were laid out again from the RTL of this tree (`make pnr-<unit>`);
-the others keep their layout of release 1.0.
+the kit and get a power grid of their own. Every unit is laid out whole. The
+following table gives the figures of `make
+pnr-report` for each unit (slack in ns, worst of all end points). The target
+passed: every unit routed with no negative slack, its routed netlist proved
+equal to its RTL, and, in the nine units with triplicated registers, the
+triplication check of the routed netlist passed (three flip-flops for every
+protected bit after layout repair, each fed by a feedback voter of its own).
 
-| Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Laid out from |
+| Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Triplication |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
-| `pag_enc`       | 151,999 | 0  | 20.5 % | +2.39 | +0.48 | +5.50 | +0.20 | 0 | 0 | yes | this tree |
-| `pag_dec`       | 155,670 | 0  | 21.1 % | +3.27 | +0.45 | +5.19 | +0.19 | 0 | 0 | yes | this tree |
-| `pag_mode`      | 53,034  | 0  | 53.9 % | +6.30 | +0.44 | +9.06 | +0.14 | 0 | 0 | yes | this tree |
-| `pag_bcode`     | 44,425  | 3  | 36.2 % | +4.05 | +0.42 | +5.32 | +0.18 | 0 | 0 | yes | this tree |
-| `pag_mon`       | 13,843  | 0  | 53.7 % | +2.54 | +0.47 | +4.75 | +0.19 | 0 | 0 | yes | this tree |
-| `pag_wstore`    | 1,405,899 | 0 | 42.1 % | +0.07 | +0.40 | +4.47 | +0.20 | 0 | 0 | yes | this tree |
-| `pag_ingest`    | 11,293  | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | release 1.0 |
-| `pag_blockscan` | 6,004   | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | release 1.0 |
-| `pag_refstore`  | 35,003  | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | release 1.0 |
-| `pag_link`      | 16,492  | 8  | 31.0 % | +4.97 | +0.43 | +8.50 | +0.17 | 0 | 0 | yes | this tree |
-| `pag_seq`       | 27,089  | 0  | 53.8 % | +3.53 | +0.48 | +5.10 | +0.20 | 0 | 0 | yes | release 1.0 |
+| `pag_ingest`    | 11,293    | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | 278 bits, pass |
+| `pag_blockscan` | 6,004     | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | 64 bits, pass |
+| `pag_refstore`  | 35,003    | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | 1,024 bits, pass |
+| `pag_enc`       | 151,999   | 0  | 20.5 % | +2.39 | +0.48 | +5.50 | +0.20 | 0 | 0 | yes | none held |
+| `pag_dec`       | 155,670   | 0  | 21.1 % | +3.27 | +0.45 | +5.19 | +0.19 | 0 | 0 | yes | none held |
+| `pag_mode`      | 53,034    | 0  | 53.9 % | +6.30 | +0.44 | +9.06 | +0.14 | 0 | 0 | yes | 9 bits, pass |
+| `pag_bcode`     | 44,425    | 3  | 36.2 % | +4.05 | +0.42 | +5.32 | +0.18 | 0 | 0 | yes | 727 bits, pass |
+| `pag_link`      | 16,492    | 8  | 31.0 % | +4.97 | +0.43 | +8.50 | +0.17 | 0 | 0 | yes | 307 bits, pass |
+| `pag_wstore`    | 1,405,899 | 0  | 42.1 % | +0.07 | +0.40 | +4.47 | +0.20 | 0 | 0 | yes | 42,168 bits, pass |
+| `pag_seq`       | 28,621    | 0  | 53.9 % | +2.89 | +0.50 | +4.83 | +0.20 | 0 | 0 | yes | 939 bits, pass |
+| `pag_mon`       | 13,843    | 0  | 53.7 % | +2.54 | +0.47 | +4.75 | +0.19 | 0 | 0 | yes | 46 bits, pass |
 
-The RTL of `pag_refstore` and `pag_seq` changed in comments only, and that of
-`pag_ingest` and `pag_blockscan` not at all. `pag_link` was laid out again
-after its packetizer's read side was made to step per copy and to start
-every packet at the packet's first buffer word (design review finding 74).
-Its first layout failed the triplication check of the routed netlist,
-because timing repair had rebuilt the write pointer's next-state logic for
-copies 0 and 1 from gates shared with feedback voter 2 (9 of 307 protected
-bits). With pins left unswapped in `pag_link`, as in `pag_wstore`, the
-second layout passes it, in 815 s on six cores of a shared machine. Every
-unit is laid out whole. `pag_wstore`, two triplicated banks of 652 words, took 49 minutes
-on four cores and up to 14 GB. Its first layout missed setup at the slow
-corner by 0.49 ns on the decoder layer-1 slice register, from the request
-port through the slice parity tree (design review R7). With the parity of
-every slice formed ahead of the request multiplexers, the second layout,
-above, meets both corners. The routed netlists of `pag_enc`, `pag_dec` and
-`pag_wstore` are proved equal to the RTL in two steps, the routed netlist
-against the unit's netlist of synthesis and that netlist against the RTL,
-because a direct proof gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or
-outgrew the machine's memory (`pag_wstore`). The triplication check passed
-on the routed netlists of `pag_wstore`, `pag_mode`, `pag_bcode`, `pag_mon`
-and `pag_link`: three flip-flops for every protected bit after layout repair,
-each fed by a feedback voter of its own.
+`pag_wstore`, two triplicated banks of 652 words, took 49 minutes on four
+cores and up to 14 GB. Its first layout missed setup at the slow corner by
+0.49 ns on the decoder layer-1 slice register, from the request port through
+the slice parity tree (design review R7). With the parity of every slice
+formed ahead of the request multiplexers, the second layout, above, meets both
+corners. The first layout of `pag_link`, after its packetizer's read side was
+made to step per copy and to start every packet at its first buffer word
+(design review finding 74), failed the triplication check, because timing
+repair had rebuilt the write pointer's next-state logic of two copies from
+gates shared with the third copy's feedback voter (9 of 307 bits). With pins
+left unswapped in `pag_link`, as in `pag_wstore`, the second layout, above,
+passes it. The routed netlists of `pag_enc`, `pag_dec` and `pag_wstore` are
+proved equal to the RTL in two steps, the routed netlist against the unit's
+netlist of synthesis and that netlist against the RTL, because a direct proof
+gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or outgrew the machine's
+memory (`pag_wstore`). The RTL of `pag_enc` and `pag_dec` was proved equal to
+its earlier form after their slice checks moved into the package, and the
+split `pag_mode` to the unit before the split, in netlists of synthesis and
+of layout. The layouts of `pag_bcode`, `pag_mon` and `pag_wstore` were made
+before this tree's white-space formatting of some of their files and the
+new package functions, which change no logic of theirs.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own, or by next-state logic
