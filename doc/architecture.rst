@@ -344,7 +344,7 @@ can lose, repeat or replace a word, and the next packet starts at the word
 that its header offset counts from, so the receiver resynchronizes there.
 
 In the full build the triplication check of ``make synth`` lists 13
-registers of 176 bits apart as written in every cycle without a feedback
+registers of 178 bits apart as written in every cycle without a feedback
 voter of their own. Eleven are loaded from one voter: the packetizer's quiet
 count and port-open flag, and the weight store's port-open flag and, in each
 bank, the bus and CRC read words and the CRC index and pending flags. The
