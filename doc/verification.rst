@@ -1076,8 +1076,8 @@ proved equal to its RTL, and the triplication check passed on each of the
 nine units that hold triplicated registers. The layouts of ``pag_bcode``,
 ``pag_mon`` and ``pag_wstore`` were made before the white-space formatting
 of some of their files and the new slice-check functions of the package,
-which change no logic of theirs. ``make eqcheck`` was not run on this tree's
-netlist (section 7). The netlist test is one test at a 32 x 32 ROI. KLayout
+which change no logic of theirs. ``make eqcheck`` proved 9 of its 12 jobs
+on this tree's netlist (section 7). The netlist test is one test at a 32 x 32 ROI. KLayout
 DRC and LVS, simulation of a routed netlist and a netlist upset run are not
 run.
 
@@ -1183,20 +1183,22 @@ within the requirement or which build it is confined to.
        so this is a margin to watch at top-level layout and neither a data
        corruption nor a hang.
    * - ``make eqcheck`` not complete
-     - ``make eqcheck`` was not run on the synthesized full build of this
-       tree, whose ``pag_link`` logic changed with design review finding 74
-       and whose ``pag_mode``, ``pag_enc`` and ``pag_dec`` were restructured
-       without a change of logic. On the netlist of the hidden-layer RTL
-       before those changes it proved 10 of its 12 jobs and the top's wiring
-       (8,485 port bits, 0 faults): ``rst_sync``, ``ingest_blockscan``,
-       ``seq``, ``refstore``, ``mode``, ``bcode_link``, ``enc_unit``,
-       ``dec_unit``, ``wstore_unit`` and, with registers paired by name,
-       ``enc`` (2,548 s). ``pag_wstore`` is proved in two steps through its
-       netlist synthesized alone, as the coder arrays are. The jobs ``dec``
-       and ``wstore_mon`` had no verdict in 2,700 s on six shared cores,
-       with registers paired or free. No job found a difference. Every unit
-       is proved equal to its RTL in its routed netlist (``make pnr``), and
-       the netlist test of this tree's full build passed.
+     - On the synthesized full build of this tree, ``make eqcheck`` proved
+       9 of its 12 jobs and the top's wiring (8,487 port bits, 0 faults):
+       ``rst_sync``, ``ingest_blockscan``, ``seq``, ``refstore``, ``mode``,
+       ``bcode_link``, ``enc_unit``, ``dec_unit`` and, with registers paired
+       by name, ``enc`` (983 s). ``pag_wstore`` is proved in two steps
+       through its netlist synthesized alone, as the coder arrays are. The
+       job ``wstore_mon`` (that netlist beside the RTL of ``pag_mon``, with
+       registers paired) ended without a verdict after 1,536 s, on a port
+       or register that rests on a register without a partner. The jobs
+       ``dec`` and ``wstore_unit`` had not ended when this list was written.
+       On the netlist before this tree's change to ``pag_link``,
+       ``wstore_unit`` was equal, and ``dec`` and ``wstore_mon`` had no
+       verdict in 2,700 s with registers paired or free. No job found a
+       difference. Every unit is proved equal to its RTL in its routed
+       netlist (``make pnr``), and the netlist test of this tree's full build
+       passed.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist

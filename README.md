@@ -38,13 +38,13 @@ neither.
 The following checks are incomplete or were not run, and each is in the
 known-issues list:
 
-- `make eqcheck` was not run on this tree's synthesized full build. On the
-  netlist before this tree's change to `pag_link` and the restructuring of
-  `pag_mode`, `pag_enc` and `pag_dec`, it proved 10 of its 12 jobs and the
-  top-level wiring, and the jobs that compare the decoder array and the
-  weight store of the full netlist with their netlists synthesized alone
-  gave no verdict in 2,700 s. No job found a difference. Every unit's
-  routed netlist is proved equal to its RTL (`make pnr`).
+- `make eqcheck` proved 9 of its 12 jobs on this tree's synthesized full
+  build and its top-level wiring. The job that compares the weight store of
+  the full netlist, beside the RTL of the monitor, with its netlist
+  synthesized alone gave no verdict, and the jobs of the decoder array and
+  of the weight store alone against its RTL had not ended when this was
+  written. No job found a difference. Every unit's routed netlist is proved
+  equal to its RTL (`make pnr`).
 - `.ci/run` takes longer than the 60 minutes that CI aims at on a two-core
   machine. With the testbench's helpers compiled out of line, which made
   each top-level Verilator image a third of its size, and a new order of
