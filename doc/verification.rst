@@ -1217,27 +1217,6 @@ within the requirement or which build it is confined to.
        reset out of the floorplan's timing repair (``pnr/floorplan.tcl``),
        and the slack and unrouted-net report (``pnr/signoff.tcl``).
        They concern the layout flow alone.
-   * - Two-core CI time over 60 minutes
-     - ``.ci/run`` does not finish within the 60 minutes aimed at on two
-       cores. Verilator had copied each testbench task and function into
-       every place that called it (11,442 copies of one failure report and
-       3,027 of the bus transfer in the product build's image), which made
-       the top-level images 100.7 MB (product build) and 148 MB (LATENT=0)
-       of C++ and took 6 to 8 GB to build. The testbench now keeps its
-       helpers out of line (section 10), which brings the images to 17 to
-       35 MB, Verilator's own step from 172 s to 53 s and its peak memory
-       under 0.5 GB. The unit images are compiled as one C++ file each (922
-       against 401 CPU seconds for the 22 smaller ones) and take no build
-       slot, tests that differ only in seed share an image, the mutant
-       runner takes the design's verdict of each test from ``make test``
-       instead of running it again, and the longest builds and runs start
-       first. A clean-clone run on two cores (``taskset -c 0,1``, empty
-       ``HOME``), with layout, synthesis and tests on the other six cores,
-       passed every target in 3,850 s (64.2 minutes), with 316 test runs,
-       against 6,025 s (100.4 minutes) before these changes. That run was of
-       this tree before its changes to ``pag_link``, ``pag_mode``,
-       ``pag_enc`` and ``pag_dec`` and its last test fixes, which add two
-       test runs. It concerns the test flow alone.
    * - Single-copy paths of the decoder
      - The latents that go to the stream are held in ``pag_dec`` apart
        from the copy that the decoder rebuilds the block from, and the
@@ -2023,3 +2002,21 @@ Verilator may then schedule the task's access to those variables a little
 differently, and every top-level test passed on both simulators with them.
 The team's simulator reads the same source, and the marks are comments to
 it.
+
+The two-core time was brought under the 60 minutes aimed at. Verilator had
+copied each testbench task and function into every place that called it
+(11,442 copies of one failure report and 3,027 of the bus transfer in the
+product build's image), which made the top-level images 100.7 MB (product
+build) and 148 MB (LATENT=0) of C++ and took 6 to 8 GB to build. With the
+helpers out of line the images are 17 to 35 MB, Verilator's own step takes
+53 s against 172 s, and a build peaks under 0.5 GB. The unit images are
+compiled as one C++ file each (401 against 922 CPU seconds for the 22
+smaller ones) and take no build slot, tests that differ only in seed share
+an image, the mutant runner takes the design's verdict of each test from
+``make test`` instead of running it again, and the longest builds and runs
+start first. A clean-clone run of this tree on two cores (``taskset -c
+0,1``, empty ``HOME``) passed every target in 3,537 s (59.0 minutes), with
+318 test runs, while equivalence checks ran on the other six cores. An
+earlier run of the same changes, before this tree's last RTL and test
+fixes, took 3,850 s (64.2 minutes) with layout, synthesis and tests on the
+other six cores, and the tree before them took 6,025 s (100.4 minutes).

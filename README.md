@@ -45,13 +45,6 @@ known-issues list:
   of the weight store alone against its RTL had not ended when this was
   written. No job found a difference. Every unit's routed netlist is proved
   equal to its RTL (`make pnr`).
-- `.ci/run` takes longer than the 60 minutes that CI aims at on a two-core
-  machine. With the testbench's helpers compiled out of line, which made
-  each top-level Verilator image a third of its size, and a new order of
-  the builds and runs, a clean clone took 64.2 minutes on two cores and
-  passed every target, against 100.4 minutes before. That run was of this
-  tree before its changes to `pag_link`, `pag_mode`, `pag_enc` and `pag_dec`
-  and its last test fixes, which add two test runs.
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
   the top level is not laid out as one block, and KLayout DRC and LVS,
   simulation of a routed netlist and a netlist upset run were not run.
@@ -190,6 +183,7 @@ from the full build unless the row says otherwise.
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/` | 99.9 % of lines (2,466 of 2,468), 99.1 % of branches (4,275 of 4,312), every unit at least 99.5 % of lines and 97.7 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 19 of 19 (9 coverpoints of 8 covergroups, 10 cover properties) | all | `make coverage` |
+| `.ci/run` on two cores (`taskset -c 0,1`), clean clone of this tree's RTL and tests, empty HOME, with equivalence checks on the other six cores | 59.0 minutes (3,537 s), every target passed: 318 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | `.ci/run` on six cores (`taskset -c 2-7`), clean clone of this tree before its last testbench commit, empty HOME, with synthesis beside it | 30.1 minutes (1,804 s), every target passed: 318 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 30 minutes aimed | `bash .ci/run` |
 | `.ci/run` on two cores, clean clone of this tree before the changes to `pag_link`, `pag_mode`, `pag_enc` and `pag_dec` and its last test fixes, empty HOME, with layout, synthesis and tests on the other six cores | 64.2 minutes (3,850 s), every target passed: 316 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
