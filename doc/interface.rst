@@ -309,7 +309,10 @@ The end-of-frame word is laid out as in the following table.
 Bits     Field
 ======== ================================================================
 31:24    tag 8'hE0
-23:18    0
+23:20    0
+19       frame not measured for the latent-norm flag (section 7.4), 1 in
+         every LATENT=0 build
+18       latent-norm flag, the frame is outlying (section 7.4)
 17       aborted by a restart
 16       truncated at the input
 15:0     frame number bits 15:0
@@ -513,7 +516,8 @@ encoder hidden values                   A+15
 latent pair m to the decoder            A+18+m m = 0 to 7
 decoder hidden values                   A+28
 block result (bound met, latents)       A+39   LATENT veto and step 5 read here
-weight-bank error state (RAD_HARD=0)    A+40   section 11
+weight-bank error state (RAD_HARD=0)    A+40   section 11, also the norm
+                                               exclusion of section 7.4
 reconstructed line r                    A+41+r last line A+48, 44 cycles
                                                after the first line in
 reference write request of line r       A+43+r
@@ -578,6 +582,93 @@ descriptor that the occupancy is greater than or equal to. All blocks of the
 slice use that level. A slice coded with L above 0 is degraded, carries the
 flag in its header and is counted (DEGRADED_SLICES). The receiver takes L from
 the slice header, so only the encoder needs the occupancy.
+
+7.4 Latent-norm flag
+--------------------
+
+Every end-of-frame word tells whether the frame departs from the limits set
+for ordinary frames (a beam loss, a saturated frame, a detector fault or a
+sample change), so that a receiver can act on it without decoding. The
+measure is taken from the latents that the encoder forms for every block,
+whatever mode the block is coded in, so a SKIP block counts with its own
+latents.
+
+The norm of a block is n = sum of abs(z_k) over its 16 latents after INT8
+saturation (section 6.1), 0 to 2,048, with abs(-128) = 128. A block is
+outlying when n is greater than NORM_BLOCK_LIMIT.
+
+A block is measured unless one of the following holds, in which case it is
+left out of every statistic of its frame.
+
+================================= ============================================
+Exclusion                         Condition
+================================= ============================================
+substituted line                  the slice's bad-row mask is not 0, or a
+                                  line of the block was zero-filled after a
+                                  line-buffer read error (substituted INTRA)
+fresh row                         the fresh bit of the block's row (section
+                                  8.3) was set when the block was issued,
+                                  which holds for the last block of the
+                                  slice that clears it
+uncorrectable reference           a reference read of the block reported an
+                                  uncorrectable word, or its poison bit was
+                                  set
+slice parity                      a weight slice of the block had a parity
+                                  error (section 11.2)
+bank in error                     the frame's weight bank was in error in
+                                  the cycle in which step 5 of the decision
+                                  reads its state (RAD_HARD=0, sections 6.3
+                                  and 11), whatever the block's mode
+filler block                      the block was issued to close an aborted
+                                  frame (section 10.3)
+================================= ============================================
+
+Over the measured blocks of a frame, C is the number of outlying blocks (0 to
+1,024) and S is the sum of n over every measured block, outlying or not (0 to
+2,097,152, 22 bits). A frame is not measured when any of the
+following holds:
+
+- its frame header carries cause bit 8, 9 or 10 (first after reset, first
+  after a restart, ROI change), because its reference is not the previous
+  frame;
+- none of its blocks was measured, which includes a frame of missing slices
+  only;
+- NORM_FRAME_LIMIT is 0.
+
+A frame that is not measured has bit 19 of its end-of-frame word set and bit
+18 clear. A measured frame has bit 19 clear and bit 18 set when C is at least
+NORM_FRAME_LIMIT. Aborted and truncated frames are judged by these rules like
+any other.
+
+NORM_BLOCK_LIMIT and NORM_FRAME_LIMIT belong to the weight set, because the
+latents scale with the weights. They are the NORM_LIMITS word of each weight
+bank (section 12.5), and a frame is judged with the word of the bank that its
+descriptor names, for every block and at its end. The default set's word is
+0, which turns the flag off, so after reset every frame is not measured.
+
+The limits recommended for the default set are NORM_BLOCK_LIMIT = 800 and
+NORM_FRAME_LIMIT = 16 (NORM_LIMITS = 0x0010_0320). They were chosen on the
+model's synthetic beamline workload (200 full-ROI frames at E=1, as in the
+test plan). An ordinary frame has at most one block above 800 there, because
+only a block that a Bragg peak enters or leaves comes near it, while the
+beam-off frame, the saturated frame and the frame after each of them have 67
+to 71. The frame after an anomalous frame is flagged as well, because its
+reference is the anomalous picture. A frame that changes every block by a
+small amount (a saturated frame without peaks, n about 135 a block) is not
+flagged at these limits, although its S is several times that of an ordinary
+frame.
+
+The norm is formed in ``pag_mode`` from the encoder's latents, so an error in
+the coder's input FIFO (section 11) does not change it. In the core a frame's
+end record is issued after its last block record and
+before the first record of the next frame, and passes the decision stage
+at least one slot after the frame's last block. The frame's last norm is
+therefore counted before its end is judged, and the statistics of the next
+frame start from zero. A measured frame publishes C, S, its flag and its
+frame number as one snapshot (section 12.7) with the coder push of its end
+record, and a frame that is not measured publishes none. LATENT=0 builds
+form no latents: every end-of-frame word has bit 18 clear and bit 19 set,
+and no snapshot is published.
 
 8. Forced INTRA
 ===============
@@ -937,8 +1028,9 @@ The chip can also be reset and configured again. A restart (section 10.3)
 keeps configuration and weights, so it repairs neither.
 
 A flipped weight bank is kept out of the LATENT path in RAD_HARD=0 builds.
-Every byte of the bank's 652 register words (section 12.5) has its own parity
-bit, and SH_W_SHIFT[10] and SET_ID count as one byte each. A byte is in error from
+Every byte of the bank's 653 register words (section 12.5) has its own parity
+bit, and SH_W_SHIFT[10] and SET_ID count as one byte each. NORM_LIMITS counts
+as four bytes, its bits 7:0, 11:8, 23:16 and 26:24. A byte is in error from
 the cycle after its parity error is first seen until it is written, which
 leaves its parity good. A write of its word with the byte's strobe low does
 not clear it, and neither does a second flip that makes its parity good
@@ -962,18 +1054,21 @@ in the following order.
    frame using the flagged bank, which is now the shadow bank. Frames
    accepted before the swap still use it, and every write to it returns
    pslverr until they are coded (section 12.1).
-3. It rewrites all 652 words of the flagged bank with every byte strobe
+3. It rewrites all 653 words of the flagged bank with every byte strobe
    set, after which STATUS bit 4 or 5 reads 0.
 
 The parity error itself is counted, logged and raises IRQ bit 1 as any
-register parity error. The 2,602 error flags of each bank carry no parity
+register parity error. The 2,606 error flags of each bank carry no parity
 of their own. A flag set by an upset stops LATENT for the bank's frames and
 shows in STATUS bit 4 or 5, without a count, log entry or interrupt, and it
 never lets a wrong weight through. A flag cleared by an upset matters only
 after an earlier weight parity error, which was already reported, so it
 needs two upsets. Software that finds STATUS bit 4 or 5 set without a
 logged register parity error clears it with the same repair. In RAD_HARD=1
-builds the weights are triplicated and STATUS bits 4 and 5 read 0.
+builds the weights are triplicated and STATUS bits 4 and 5 read 0. In
+LATENT=0 builds a bank holds its set ID alone, which is then its only byte
+with a parity bit, and an error in it shows in STATUS bit 4 or 5 and changes
+no coding.
 
 The slice events that the parser queues for the sequencer are triplicated
 registers (parity in RAD_HARD=0 builds), so an upset in a queued event is
@@ -1120,11 +1215,11 @@ W1C    write 1 to a bit to clear it
 ====== =====================================================================
 
 An access to an address not listed returns pslverr, reads 0 and has no effect.
-A shadow weight-bank write (address 0x100 to 0x12C, 0x0800 to 0x0FFC, 0x1800
-to 0x19FC) while the shadow bank's frame count is not zero returns pslverr and
-has no effect. Every shadow write (0x040 to 0x054, 0x100 to 0x12C, 0x0800 to
-0x0FFC, 0x1800 to 0x19FC) while a swap request is pending returns pslverr and
-has no effect. ``paddr[1:0]`` is ignored. The map covers 8 KB
+A shadow weight-bank write (address 0x100 to 0x12C, 0x134, 0x0800 to 0x0FFC,
+0x1800 to 0x19FC) while the shadow bank's frame count is not zero returns
+pslverr and has no effect. Every shadow write (0x040 to 0x054, 0x100 to 0x12C,
+0x134, 0x0800 to 0x0FFC, 0x1800 to 0x19FC) while a swap request is pending
+returns pslverr and has no effect. ``paddr[1:0]`` is ignored. The map covers 8 KB
 (``paddr[12:0]``) in every build.
 
 12.2 Map
@@ -1171,12 +1266,21 @@ Address  Name               Type Reset         Fields
                                                section 12.5
 0x12C    SH_W_SET_ID        RW   0x0000_0000   [7:0] weight-set ID
 0x130    SH_W_CRC           RO   see 12.5      CRC-32 of the shadow set
+0x134    SH_W_NORM_LIMITS   RW   0x0000_0000   [11:0] NORM_BLOCK_LIMIT,
+                                               [26:16] NORM_FRAME_LIMIT,
+                                               section 7.4
 0x140    ACT_W_SHIFT[0..10] RO   see 12.5      active copy of SH_W_SHIFT[n]
 0x16C    ACT_W_SET_ID       RO   0x0000_0000   active copy of SH_W_SET_ID
 0x170    ACT_W_CRC          RO   see 12.5      CRC-32 of the active set
+0x174    ACT_W_NORM_LIMITS  RO   0x0000_0000   active copy of SH_W_NORM_LIMITS
 0x180    IRQ_STATUS         W1C  0x0000_0000   alarm causes, section 12.4
 0x184    IRQ_MASK           RW   0x0000_0007   1 enables the cause onto irq
-0x200    COUNTER[0..30]     RO   0x0000_0000   event counters, section 12.3,
+0x190    NORM_SNAP_COUNT    RO   0x0000_0000   [10:0] C, [16] flag, [31] valid,
+                                               latches the next two,
+                                               section 12.7
+0x194    NORM_SNAP_SUM      RO   0x0000_0000   [21:0] S, as latched
+0x198    NORM_SNAP_FRAME    RO   0x0000_0000   frame number, as latched
+0x200    COUNTER[0..31]     RO   0x0000_0000   event counters, section 12.3,
                                                at 0x200 + 4n
 0x280    COUNTER_CLEAR      W1S  0x0000_0000   [0] clears every counter
 0x300    LOG[0..15]         RO   0x0000_0000   error log, two words per entry
@@ -1242,6 +1346,8 @@ n   Name                     Counts
 29  CF_UNCORRECTABLE         coder FIFO words uncorrectable
 30  SLICE_PARITY             blocks with a weight slice parity error
                              (section 11.2), 0 in LATENT=0 builds
+31  NORM_FLAGGED_FRAMES      end-of-frame words written with bit 18 set
+                             (section 7.4), 0 in LATENT=0 builds
 === ======================== ====================================================
 
 12.4 Alarm and error log
@@ -1264,6 +1370,8 @@ Bit  Name                    Set by
 5    RESTART_DONE            a restart completed
 6    SEU_CORRECTED           a corrected SRAM word, a voter mismatch or a
                              weight slice parity error
+7    NORM_FLAG               an end-of-frame word written with bit 18 set
+                             (section 7.4), off in IRQ_MASK at reset
 ==== ======================= =================================================
 
 The error log holds the first 16 errors since reset or LOG_CLEAR. Entry n is
@@ -1303,10 +1411,10 @@ its words in error.
 -----------------
 
 Two weight banks are held, each a full weight set of section 6.1: W1, W2, the
-81 shifts and the set ID. One bank is active and used by new frames, the
-other is the shadow bank, written by software. A set is 652 register words,
-listed in the following table with their bank index, which gives the CRC
-order.
+81 shifts, the set ID and the latent-norm limits. One bank is active and used
+by new frames, the other is the shadow bank, written by software. A set is
+653 register words, listed in the following table with their bank index,
+which gives the CRC order.
 
 =========== ============= =====================================================
 Bank index  Shadow word   Contents
@@ -1318,16 +1426,25 @@ Bank index  Shadow word   Contents
                           (q = 32 to 47), s3_0 to s3_31 (q = 48 to 79) and t
                           (q = 80)
 651         SH_W_SET_ID   [7:0] set ID
+652         SH_W_NORM_    [11:0] NORM_BLOCK_LIMIT, [26:16] NORM_FRAME_LIMIT
+            LIMITS
 =========== ============= =====================================================
 
 SH_W_SHIFT[10] holds t in bits 3:0. Its bits 31:4 read 0 and ignore writes,
-and so do bits 31:8 of SH_W_SET_ID. The active words (ACT_W1, ACT_W2,
-ACT_W_SHIFT, ACT_W_SET_ID) have the same layout. Both banks reset to the
+and so do bits 31:8 of SH_W_SET_ID and bits 15:12 and 31:27 of
+SH_W_NORM_LIMITS. The active words (ACT_W1, ACT_W2, ACT_W_SHIFT,
+ACT_W_SET_ID, ACT_W_NORM_LIMITS) have the same layout. Both banks reset to the
 default set of section 6.2, so SH_W_SHIFT[0..3] reset to 0x9999_9999,
 SH_W_SHIFT[4..9] to 0 and SH_W_SHIFT[10] to 0x0000_0009.
 
-In LATENT=0 builds both banks and their windows, CRCs and locks work as in
-LATENT=1 builds, but no block reads them.
+LATENT=0 builds hold no weights. Each bank keeps its set ID, and the set ID,
+the configuration, the swap and the frame-count lock work as in LATENT=1
+builds. Every other word of the weight windows (SH_W1, ACT_W1, SH_W2, ACT_W2,
+SH_W_SHIFT, ACT_W_SHIFT, SH_W_NORM_LIMITS, ACT_W_NORM_LIMITS) reads 0, and a
+write to a shadow word among them is accepted and ignored. A write there
+returns pslverr exactly where a LATENT=1 build would refuse it: while the
+shadow bank's frame count is not zero or a swap request is pending. SH_W_CRC
+and ACT_W_CRC read 0.
 
 Each bank has a frame count: the number of frames that use it, from the
 acceptance of the frame's header until the frame's end record has been coded or
@@ -1345,7 +1462,7 @@ COMMAND.SWAP to read 0 before it writes the next set. A second request while
 one is pending has no further effect, and neither has a request written in the
 cycle in which a header takes the pending one.
 
-The CRC registers hold CRC-32 (section 3.2) of the set's 652 register words
+The CRC registers hold CRC-32 (section 3.2) of the set's 653 register words
 in bank index order, each word taken least significant byte first. Each bank
 has its own pass over its words, and a write to the bank starts its pass
 again, so writes closer together than one pass delay the result. SH_W_CRC
@@ -1355,7 +1472,7 @@ most 1,400 cycles after the last write to it. A swap taken before the
 written bank's pass completes therefore shows, in ACT_W_CRC, the CRC of that
 bank's earlier content until the pass completes, and software that checks
 ACT_W_CRC waits 1,400 cycles after its last shadow write. After reset both
-banks hold the default set and both registers read its CRC (0x4A2F_3E55)
+banks hold the default set and both registers read its CRC (0x7777_78F5)
 from the first access.
 
 12.6 Meeting requests
@@ -1382,8 +1499,24 @@ counter clear and event                event counted after the clear
 IRQ W1C and the cause                  bit stays set
 weight byte write and the byte's       byte not in error afterwards
 parity error (RAD_HARD=0)              (section 11)
+NORM_SNAP_COUNT read and a snapshot    read returns the earlier snapshot and
+published                              latches it, the new one is read next
 log clear and an error                 log empty afterwards, error not logged
 restart write and an input beat        beat accepted in the write's cycle is
                                        processed, later beats wait
 restart and frames in flight           section 10.3
 ====================================== ========================================
+
+12.7 Latent-norm snapshot
+-------------------------
+
+Each measured frame publishes its statistics (section 7.4) into the snapshot
+registers in the cycle of its end record's coder push. A snapshot takes three
+registers, and at a small ROI a frame ends every few hundred cycles, so a read
+of NORM_SNAP_COUNT returns the latest snapshot's C, flag and valid bit and
+latches its S and frame number into NORM_SNAP_SUM and NORM_SNAP_FRAME. Those
+two return the latched values until NORM_SNAP_COUNT is read again, whatever
+frames end in between, so software reads NORM_SNAP_COUNT first and then the
+other two. The valid bit is set by the first snapshot published after reset.
+After reset, and in LATENT=0 builds at all times, the three registers read 0.
+A restart keeps them.

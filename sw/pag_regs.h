@@ -92,9 +92,11 @@
 #define PAG_SH_W_SHIFT(n)         (0x100u + 4u * (unsigned)(n))
 #define PAG_SH_W_SET_ID           0x12Cu
 #define PAG_SH_W_CRC              0x130u
+#define PAG_SH_W_NORM_LIMITS      0x134u
 #define PAG_ACT_W_SHIFT(n)        (0x140u + 4u * (unsigned)(n))
 #define PAG_ACT_W_SET_ID          0x16Cu
 #define PAG_ACT_W_CRC             0x170u
+#define PAG_ACT_W_NORM_LIMITS     0x174u
 #define PAG_SH_W1(j)              (0x0800u + 4u * (unsigned)(j))
 #define PAG_ACT_W1(j)             (0x1000u + 4u * (unsigned)(j))
 #define PAG_SH_W2(j)              (0x1800u + 4u * (unsigned)(j))
@@ -103,7 +105,12 @@
 #define PAG_W1_WORDS              512u
 #define PAG_W2_WORDS              128u
 #define PAG_W_SHIFT_WORDS         11u
-#define PAG_SET_WORDS             652u
+#define PAG_SET_WORDS             653u
+
+/* bank indices of the words after W1 and W2, in CRC order */
+#define PAG_W_SHIFT_INDEX(n)      (640u + (unsigned)(n))
+#define PAG_W_SET_ID_INDEX        651u
+#define PAG_W_NORM_LIMITS_INDEX   652u
 
 /* word of W1[j][p] (hidden unit j, pixel p), byte p % 4 */
 #define PAG_W1_WORD(j, p)         (16u * (unsigned)(j) + (unsigned)(p) / 4u)
@@ -120,10 +127,21 @@
 #define PAG_W_SHIFT(word, q)      (((word) >> (4u * ((unsigned)(q) % 8u))) & 0xFu)
 #define PAG_W_SET_ID_MASK         0xFFu
 
+/* latent-norm limits word, 0 turns the flag off */
+#define PAG_NORM_LIMITS(block, frame) (((unsigned)(frame) << 16) | (unsigned)(block))
+#define PAG_NORM_BLOCK_LIMIT(v)   ((v) & 0xFFFu)
+#define PAG_NORM_FRAME_LIMIT(v)   (((v) >> 16) & 0x7FFu)
+#define PAG_NORM_LIMITS_MASK      0x07FF0FFFu
+
+/* limits for the default set on the beamline workload at E = 1 */
+#define PAG_NORM_BLOCK_LIMIT_RECOMMENDED 800u
+#define PAG_NORM_FRAME_LIMIT_RECOMMENDED 16u
+
 /* reset values of both banks, the default set */
 #define PAG_W_SHIFT_RESET(n)      ((n) < 4 ? 0x99999999u : (n) == 10 ? 0x00000009u : 0u)
 #define PAG_W_SET_ID_RESET        0x00000000u
-#define PAG_W_CRC_RESET           0x4A2F3E55u
+#define PAG_W_NORM_LIMITS_RESET   0x00000000u
+#define PAG_W_CRC_RESET           0x777778F5u
 
 /* ---------------------------------------------------------------------------
  * Alarm
@@ -138,7 +156,8 @@
 #define PAG_IRQ_LOG_OVERFLOW      (1u << 4)
 #define PAG_IRQ_RESTART_DONE      (1u << 5)
 #define PAG_IRQ_SEU_CORRECTED     (1u << 6)
-#define PAG_IRQ_ALL               0x7Fu
+#define PAG_IRQ_NORM_FLAG         (1u << 7)
+#define PAG_IRQ_ALL               0xFFu
 #define PAG_IRQ_MASK_RESET        0x00000007u
 
 /* ---------------------------------------------------------------------------
@@ -179,7 +198,21 @@
 #define PAG_CNT_CF_CORRECTED         28
 #define PAG_CNT_CF_UNCORRECTABLE     29
 #define PAG_CNT_SLICE_PARITY         30
-#define PAG_NUM_COUNTERS             31
+#define PAG_CNT_NORM_FLAGGED_FRAMES  31
+#define PAG_NUM_COUNTERS             32
+
+/* ---------------------------------------------------------------------------
+ * Latent-norm snapshot
+ * ------------------------------------------------------------------------- */
+/* a read of NORM_SNAP_COUNT latches the other two words */
+#define PAG_NORM_SNAP_COUNT       0x190u
+#define PAG_NORM_SNAP_SUM         0x194u
+#define PAG_NORM_SNAP_FRAME       0x198u
+
+#define PAG_NORM_SNAP_C(v)        ((v) & 0x7FFu)
+#define PAG_NORM_SNAP_FLAG        (1u << 16)
+#define PAG_NORM_SNAP_VALID       (1u << 31)
+#define PAG_NORM_SNAP_S(v)        ((v) & 0x3FFFFFu)
 
 /* ---------------------------------------------------------------------------
  * Error log
@@ -234,5 +267,16 @@
 #define PAG_LOG_REG_PARITY        0x0Cu
 #define PAG_LOG_CF_UNCORRECTABLE  0x0Du
 #define PAG_LOG_SLICE_PARITY      0x0Eu
+
+/* ---------------------------------------------------------------------------
+ * End-of-frame word of the coded stream
+ * ------------------------------------------------------------------------- */
+#define PAG_EOF_TAG(w)            (((w) >> 24) & 0xFFu)
+#define PAG_EOF_TAG_VALUE         0xE0u
+#define PAG_EOF_NOT_MEASURED      (1u << 19)
+#define PAG_EOF_NORM_FLAG         (1u << 18)
+#define PAG_EOF_ABORTED           (1u << 17)
+#define PAG_EOF_TRUNCATED         (1u << 16)
+#define PAG_EOF_FRAME(w)          ((w) & 0xFFFFu)
 
 #endif /* PAG_REGS_H */
