@@ -107,6 +107,9 @@ package pag_pkg;
   localparam int LAT_LATENT_REC = LAT_WB - 2;
   localparam int LATENT_W       = 8;
   localparam int BOUND_W        = 7;   // slice bound, at most 64
+  localparam int NORM_W         = 12;  // block norm, 0 to 2,048
+  localparam int NORM_COUNT_W   = 11;  // outlying blocks of a frame, 0 to 1,024
+  localparam int NORM_SUM_W     = 22;  // norm sum of a frame, 0 to 2,097,152
 
   // --------------------------------------------------------------------------
   // Output
@@ -136,7 +139,7 @@ package pag_pkg;
   localparam int WDOG_LIMIT_W   = 24;
   localparam int BANK_COUNT_W   = 4;
 
-  localparam int NUM_COUNTERS   = 31;
+  localparam int NUM_COUNTERS   = 32;
   localparam int COUNTER_W      = 32;
   localparam int LOG_ENTRIES    = 16;
 
@@ -172,6 +175,7 @@ package pag_pkg;
   localparam int CNT_CF_CORRECTED        = 28;
   localparam int CNT_CF_UNCORRECTABLE    = 29;
   localparam int CNT_SLICE_PARITY        = 30;
+  localparam int CNT_NORM_FLAGGED_FRAMES = 31;
 
   // error log codes
   localparam logic [7:0] LOG_ROW_CRC          = 8'h01;
@@ -202,7 +206,8 @@ package pag_pkg;
   localparam int IRQ_LOG_OVERFLOW      = 4;
   localparam int IRQ_RESTART_DONE      = 5;
   localparam int IRQ_SEU_CORRECTED     = 6;
-  localparam int IRQ_W                 = 7;
+  localparam int IRQ_NORM_FLAG         = 7;
+  localparam int IRQ_W                 = 8;
 
   // register addresses
   localparam logic [APB_ADDR_W-1:0] REG_ID               = 13'h0000;
@@ -229,11 +234,16 @@ package pag_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SH_W_SHIFT_BASE  = 13'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_SH_W_SET_ID      = 13'h012C;
   localparam logic [APB_ADDR_W-1:0] REG_SH_W_CRC         = 13'h0130;
+  localparam logic [APB_ADDR_W-1:0] REG_SH_W_NORM_LIMITS = 13'h0134;
   localparam logic [APB_ADDR_W-1:0] REG_ACT_W_SHIFT_BASE = 13'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_ACT_W_SET_ID     = 13'h016C;
   localparam logic [APB_ADDR_W-1:0] REG_ACT_W_CRC        = 13'h0170;
+  localparam logic [APB_ADDR_W-1:0] REG_ACT_W_NORM_LIMITS = 13'h0174;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS       = 13'h0180;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_MASK         = 13'h0184;
+  localparam logic [APB_ADDR_W-1:0] REG_NORM_SNAP_COUNT  = 13'h0190;
+  localparam logic [APB_ADDR_W-1:0] REG_NORM_SNAP_SUM    = 13'h0194;
+  localparam logic [APB_ADDR_W-1:0] REG_NORM_SNAP_FRAME  = 13'h0198;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE     = 13'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTER_CLEAR    = 13'h0280;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_BASE         = 13'h0300;
@@ -253,7 +263,7 @@ package pag_pkg;
     12'd2000, 12'd1920, 12'd1792, 12'd1664, 12'd1472, 12'd1280, 12'd1024
   };
   localparam logic [SHIFT_W-1:0] SHIFT_RESET  = 4'd9;
-  localparam logic [IRQ_W-1:0] IRQ_MASK_RESET = 7'h07;
+  localparam logic [IRQ_W-1:0] IRQ_MASK_RESET = 8'h07;
 
   // --------------------------------------------------------------------------
   // Configuration
@@ -265,6 +275,12 @@ package pag_pkg;
     logic [E_W-1:0]                         e;
     logic [NUM_THRESH-1:0][THRESH_W-1:0]    rc_thresh;     // [0] is T1
   } frame_cfg_t;
+
+  // latent-norm limits of a weight bank, its NORM_LIMITS word
+  typedef struct packed {
+    logic [NORM_COUNT_W-1:0] frame_limit;  // flagged at C >= limit, 0 turns the flag off
+    logic [NORM_W-1:0]       block_limit;  // outlying at n > limit
+  } norm_limits_t;
 
   // what a header accepted in this cycle captures
   typedef struct packed {
@@ -284,10 +300,12 @@ package pag_pkg;
   // --------------------------------------------------------------------------
   // Weight slices, pag_wstore to pag_enc and pag_dec
   // --------------------------------------------------------------------------
-  // A MAC unit names a bank and an index in cycle X and reads the slice from
-  // the store's register in cycle X+1. The index is a block line r on the two
-  // W1 ports and a latent pair m on the two W2 ports. Each parity bit is the
-  // even parity of the bits it covers, so a good field XORs to 0 with it.
+  // A MAC unit names a bank and an index in cycle X-1 and reads the slice from
+  // the store's register in cycle X+1. The store registers the decoded select
+  // in cycle X-1 and the slice in cycle X, which keeps the request ports off
+  // the bank multiplexers. The index is a block line r on the two W1 ports
+  // and a latent pair m on the two W2 ports. Each parity bit is the even
+  // parity of the bits it covers, so a good field XORs to 0 with it.
   typedef struct packed {
     logic                  valid;
     logic                  bank;
@@ -479,6 +497,7 @@ package pag_pkg;
 
   // one block line, every line of every block record
   typedef struct packed {
+    wslice_req_t           next;   // the line of the next cycle, for the W1 request
     logic                  valid;
     logic [LINE_IDX_W-1:0] line;
     logic                  bank;   // weight bank of the block's frame
@@ -490,6 +509,7 @@ package pag_pkg;
 
   // latent pair m of one block, pag_enc to pag_dec, in cycle A+LAT_LATENTS+m
   typedef struct packed {
+    wslice_req_t                      next;         // the pair of the next cycle, for the W2 request
     logic                             valid;
     logic [LINE_IDX_W-1:0]            pair;         // m, latents 2m and 2m+1
     logic                             bank;
@@ -533,7 +553,18 @@ package pag_pkg;
     logic [BLK_DIM-1:0]    subst_lines;
     logic                  truncated;
     logic                  aborted;
+    logic                  norm_flag;        // REC_FRAME_END, end-of-frame bit 18
+    logic                  norm_unmeasured;  // REC_FRAME_END, end-of-frame bit 19
   } sym_hdr_t;
+
+  // latent-norm statistics of a measured frame, pag_mode to pag_wstore
+  typedef struct packed {
+    logic                    valid;  // one cycle, with the end record's coder push
+    logic [NORM_COUNT_W-1:0] count;  // C
+    logic                    flag;
+    logic [NORM_SUM_W-1:0]   sum;    // S
+    logic [FRAME_NUM_W-1:0]  frame_number;
+  } norm_snap_t;
 
   // --------------------------------------------------------------------------
   // Output-buffer write, pag_bcode to pag_link
@@ -600,6 +631,7 @@ package pag_pkg;
 
   typedef struct packed {
     logic frame_out;
+    logic frame_flagged;  // end-of-frame word with the latent-norm flag
     logic missing_slice;
     logic degraded_slice;
     logic cf_corrected;
