@@ -5,4 +5,5 @@ rtl/mode/pag_mode_level.sv
 rtl/mode/pag_mode_decide.sv
 rtl/mode/pag_mode_ring.sv
 rtl/mode/pag_mode_latent.sv
+rtl/mode/pag_mode_norm.sv
 rtl/mode/pag_mode.sv

@@ -30,6 +30,7 @@ module pag_mode
     input  latent_result_t                dec_mode_result,
     input  latent_rec_t                   dec_mode_rec,
     input  logic           [         1:0] wstore_mode_bank_error,
+    input  norm_limits_t   [         1:0] wstore_mode_norm_limits,
     // reconstruction
     output wb_t                           mode_refstore_wb,
     // coder
@@ -39,7 +40,9 @@ module pag_mode
     output value_line_t                   mode_bcode_line,
     // monitor
     output mode_evt_t                     mode_mon_evt,
-    output log_req_t                      mode_mon_log
+    output log_req_t                      mode_mon_log,
+    // latent-norm snapshot
+    output norm_snap_t                    mode_wstore_norm_snap
 );
 
   // slot cycles, counted from the record (cycle A)
@@ -128,10 +131,12 @@ module pag_mode
   // Records are at least a slot apart, so each context register is read for
   // at most the eight cycles after it loads and hands on before it is reused.
   // The decision is ready from cycle A+20. The LATENT comparison, taken in
-  // cycles A+39 and A+40, enters in the last hand-on in cycle A+41.
+  // cycles A+39 and A+40, enters in the last hand-on in cycle A+41, and so
+  // does the latent-norm judgement of an end record.
   slot_ctx_t                    ctx_d3;
   slot_ctx_t                    ctx_s3;
   slot_ctx_t                    ctx_s11;
+  slot_ctx_t                    ctx_d19;
   slot_ctx_t                    ctx_s19;
   slot_ctx_t                    ctx_d27;
   slot_ctx_t                    ctx_s27;
@@ -144,6 +149,9 @@ module pag_mode
   logic                         decide_forced;
   logic      [BLOCK_BITS_W-1:0] decide_bits;
   logic                         latent_wins;
+  logic                         count_norm_skip_s17;
+  logic                         norm_flag;
+  logic                         norm_unmeasured;
 
   always_comb begin
     ctx_d3               = '0;
@@ -161,6 +169,15 @@ module pag_mode
     if (rec_s1.kind == REC_BLOCK) begin
       ctx_d3.hdr.level  = level_a2;
       ctx_d3.abort_skip = rec_s1.abort_skip;
+      ctx_d3.norm_skip  = rec_s1.ecc_ignore || rec_s1.abort_skip || (rec_s1.bad_rows != '0);
+    end
+  end
+
+  // reference and line-buffer causes of the counting pass
+  always_comb begin
+    ctx_d19 = ctx_s11;
+    if (ctx_s11.hdr.kind == REC_BLOCK) begin
+      ctx_d19.norm_skip = ctx_s11.norm_skip || count_norm_skip_s17;
     end
   end
 
@@ -177,6 +194,10 @@ module pag_mode
     ctx_d42 = ctx_s35;
     if (latent_wins) begin
       ctx_d42.hdr.mode = MODE_LATENT;
+    end
+    if (ctx_s35.hdr.kind == REC_FRAME_END) begin
+      ctx_d42.hdr.norm_flag       = norm_flag;
+      ctx_d42.hdr.norm_unmeasured = norm_unmeasured;
     end
   end
 
@@ -198,7 +219,7 @@ module pag_mode
         ctx_s11 <= ctx_s3;
       end
       if (slot_q[HandCycle2]) begin
-        ctx_s19 <= ctx_s11;
+        ctx_s19 <= ctx_d19;
       end
       if (slot_q[DecisionCycle]) begin
         ctx_s27 <= ctx_d27;
@@ -331,6 +352,16 @@ module pag_mode
       .ded_o       (count_ded),
       .poison_o    (count_poison)
   );
+
+  // The counts change with the next block's first line, so the causes that
+  // leave the block out of the latent norm are kept for the hand-on of A+18.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_norm_skip_s17 <= 1'b0;
+    end else if (count_done) begin
+      count_norm_skip_s17 <= count_ded || count_poison || (count_zeroed != '0);
+    end
+  end
 
   // ==========================================================================
   // Decision (cycles A+16 to A+19)
@@ -483,6 +514,7 @@ module pag_mode
   line_t              out_pix;
   logic               slice_report;
   logic        [23:0] slice_detail;
+  logic               norm_err;
 
   assign out_mode = ctx_s42.hdr.mode;
   assign out_intra = (out_mode == MODE_INTRA) || (out_mode == MODE_SUBST);
@@ -548,7 +580,7 @@ module pag_mode
       mode_mon_evt.substituted_block  <= slot_q[HeaderCycle] && (ctx_s42.hdr.kind == REC_BLOCK)
                                       && (out_mode == MODE_SUBST);
       mode_mon_evt.slice_parity <= slice_report;
-      mode_mon_evt.tmr_error <= level_err || ring_err;
+      mode_mon_evt.tmr_error <= level_err || ring_err || norm_err;
 
       mode_mon_log.valid <= slice_report;
       if (slice_report) begin
@@ -559,8 +591,10 @@ module pag_mode
   end
 
   // ==========================================================================
-  // LATENT path
+  // LATENT path and latent norm
   // ==========================================================================
+  norm_acc_t norm_state;
+
   if (LATENT) begin : g_latent
     pag_mode_latent u_latent (
         .clk             (clk),
@@ -594,15 +628,44 @@ module pag_mode
         .values_o        (latent_values_s42),
         .pix_o           (latent_rec_s42)
     );
+
+    pag_mode_norm #(
+        .RAD_HARD(RAD_HARD)
+    ) u_norm (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .rst_tmr_n     (rst_tmr_n),
+        .desc_i        (seq_core_desc),
+        .limits_i      (wstore_mode_norm_limits),
+        .ctx_i         (ctx_s35),
+        .result_cycle_i(slot_q[LAT_LATENT_OK]),
+        .result_i      (dec_mode_result),
+        .bank_error_i  (wstore_mode_bank_error),
+        .flag_o        (norm_flag),
+        .unmeasured_o  (norm_unmeasured),
+        .header_ctx_i  (ctx_s42),
+        .header_cycle_i(slot_q[HeaderCycle]),
+        .snap_o        (mode_wstore_norm_snap),
+        .state_o       (norm_state),
+        .err_o         (norm_err)
+    );
   end else begin : g_no_latent
-    assign mode_latent_line  = '0;
-    assign latent_wins       = 1'b0;
-    assign latent_values_s42 = '0;
-    assign latent_rec_s42    = '0;
-    assign slice_error_s42   = '0;
+    assign mode_latent_line      = '0;
+    assign latent_wins           = 1'b0;
+    assign latent_values_s42     = '0;
+    assign latent_rec_s42        = '0;
+    assign slice_error_s42       = '0;
+
+    // no latents, so every frame is not measured
+    assign norm_flag             = 1'b0;
+    assign norm_unmeasured       = 1'b1;
+    assign mode_wstore_norm_snap = '0;
+    assign norm_state            = '0;
+    assign norm_err              = 1'b0;
 
     logic unused_latent;
-    assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits, wstore_mode_bank_error};
+    assign unused_latent = ^{dec_mode_result, dec_mode_rec, decide_bits, wstore_mode_bank_error,
+                             wstore_mode_norm_limits, ctx_s42.norm_skip};
   end
 
   // ==========================================================================
@@ -615,7 +678,7 @@ module pag_mode
 
   always_comb begin
     unused_inputs = blockscan_mode_line_valid ^ refstore_mode_line_valid ^ rec_s1.valid
-                  ^ rec_s1.half ^ rec_s1.ecc_ignore;
+                  ^ rec_s1.half;
     for (int t = 0; t < NUM_TAGS; t++) begin
       unused_inputs ^= ^{seq_core_desc[t].hdr.cfg.roi_w_blocks, seq_core_desc[t].hdr.cfg.roi_h_blocks,
                          seq_core_desc[t].hdr.bank, seq_core_desc[t].hdr.set_id,
@@ -625,6 +688,6 @@ module pag_mode
   end
 
   assign unused_taps = ^{count_valid_s6, count_line_s6, count_level_s6, count_quant_s6,
-                         count_ref_s6};
+                         count_ref_s6, norm_state};
 
 endmodule

@@ -10,6 +10,7 @@ module pag_mode_assert
 ) (
     input logic                              clk,
     input logic                              rst_n,
+    input logic           [     SLOT_SPAN:1] slot_q,
     input rec_t                              seq_core_rec,
     input frame_desc_t    [    NUM_TAGS-1:0] seq_core_desc,
     input logic           [             1:0] wstore_mode_bank_error,
@@ -20,6 +21,8 @@ module pag_mode_assert
     input latent_result_t                    dec_mode_result,
     input latent_rec_t                       dec_mode_rec,
     input slot_ctx_t                         ctx_s3,
+    input slot_ctx_t                         ctx_s35,
+    input norm_acc_t                         norm_state,
     input logic                              count_done,
     input logic           [BLOCK_BITS_W-1:0] count_raw_pairs,
     input logic           [BLOCK_BITS_W-1:0] count_intra_pairs,
@@ -30,7 +33,8 @@ module pag_mode_assert
     input logic                              mode_bcode_line_valid,
     input value_line_t                       mode_bcode_line,
     input mode_evt_t                         mode_mon_evt,
-    input log_req_t                          mode_mon_log
+    input log_req_t                          mode_mon_log,
+    input norm_snap_t                        mode_wstore_norm_snap
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -350,6 +354,81 @@ module pag_mode_assert
   )) && (mode_mon_log.detail[23:12] == '0));
 
   // ==========================================================================
+  // Latent norm
+  // ==========================================================================
+  // One pair of accumulators serves every frame, so at the decision stage
+  // (A+40) every frame's records pass in order, from its start record to its
+  // end record, and no record of the next frame comes in between.
+  localparam int NormStage = LAT_LATENT_OK + 1;
+
+  logic             norm_stage;
+  logic             frame_open_q;
+  logic [TAG_W-1:0] frame_tag_q;
+  logic             frame_counted_q;
+
+  assign norm_stage = slot_q[NormStage];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_open_q    <= 1'b0;
+      frame_tag_q     <= '0;
+      frame_counted_q <= 1'b0;
+    end else if (norm_stage) begin
+      unique case (ctx_s35.hdr.kind)
+        REC_FRAME_START: begin
+          frame_open_q    <= 1'b1;
+          frame_tag_q     <= ctx_s35.hdr.tag;
+          frame_counted_q <= 1'b0;
+        end
+        REC_FRAME_END: begin
+          frame_open_q <= 1'b0;
+        end
+        REC_BLOCK: begin
+          frame_counted_q <= 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  a_norm_start_after_end :
+  assert property (norm_stage && (ctx_s35.hdr.kind == REC_FRAME_START) |-> !frame_open_q);
+
+  a_norm_record_in_frame :
+  assert property (norm_stage && (ctx_s35.hdr.kind != REC_FRAME_START)
+                   |-> frame_open_q && (ctx_s35.hdr.tag == frame_tag_q));
+
+  a_norm_first_block_clear :
+  assert property (norm_stage && (ctx_s35.hdr.kind == REC_BLOCK) && !frame_counted_q
+                   |-> norm_state == '0);
+
+  a_norm_bits_end_only :
+  assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.kind != REC_FRAME_END)
+                   |-> !mode_bcode_hdr.norm_flag && !mode_bcode_hdr.norm_unmeasured);
+
+  a_norm_flag_measured :
+  assert property (mode_bcode_hdr_valid && mode_bcode_hdr.norm_flag
+                   |-> !mode_bcode_hdr.norm_unmeasured);
+
+  if (LATENT) begin : g_norm
+    a_norm_snap_with_end :
+    assert property (mode_wstore_norm_snap.valid
+                     == (mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_FRAME_END)
+                         && !mode_bcode_hdr.norm_unmeasured));
+
+    a_norm_snap_flag :
+    assert property (mode_wstore_norm_snap.valid
+                     |-> mode_wstore_norm_snap.flag == mode_bcode_hdr.norm_flag);
+  end else begin : g_no_norm
+    a_norm_off :
+    assert property (mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_FRAME_END)
+                     |-> mode_bcode_hdr.norm_unmeasured && !mode_bcode_hdr.norm_flag);
+
+    a_norm_no_snap :
+    assert property (mode_wstore_norm_snap == '0);
+  end
+
+  // ==========================================================================
   // Cover points
   // ==========================================================================
   // Conditions are built from plain history registers so that hit counts can
@@ -388,6 +467,8 @@ module pag_mode_assert
   logic cov_back_to_back;
   logic cov_mode_latent;
   logic cov_slice_parity;
+  logic cov_norm_flagged;
+  logic cov_norm_measured;
 
   assign cov_tie_to_intra      = mode_bcode_hdr_valid && tie_hist_q[CountToHeader-1]
                               && (mode_bcode_hdr.mode == MODE_INTRA);
@@ -403,6 +484,9 @@ module pag_mode_assert
   assign cov_back_to_back = rec_block && block_hist_q[SLOT_CYCLES-1];
   assign cov_mode_latent = mode_bcode_hdr_valid && (mode_bcode_hdr.mode == MODE_LATENT);
   assign cov_slice_parity = mode_mon_evt.slice_parity;
+  assign cov_norm_flagged = mode_bcode_hdr_valid && mode_bcode_hdr.norm_flag;
+  assign cov_norm_measured = mode_bcode_hdr_valid && (mode_bcode_hdr.kind == REC_FRAME_END)
+                          && !mode_bcode_hdr.norm_unmeasured && !mode_bcode_hdr.norm_flag;
 
   c_tie_to_intra :
   cover property (cov_tie_to_intra);
@@ -424,6 +508,10 @@ module pag_mode_assert
   cover property (cov_mode_latent);
   c_slice_parity :
   cover property (cov_slice_parity);
+  c_norm_flagged :
+  cover property (cov_norm_flagged);
+  c_norm_measured :
+  cover property (cov_norm_measured);
 
   int unsigned hits_tie_to_intra;
   int unsigned hits_intra_by_one_step;
@@ -435,6 +523,8 @@ module pag_mode_assert
   int unsigned hits_back_to_back;
   int unsigned hits_mode_latent;
   int unsigned hits_slice_parity;
+  int unsigned hits_norm_flagged;
+  int unsigned hits_norm_measured;
 
   // Counts run on through resets, so a testbench sees every hit of the run
   initial begin
@@ -448,6 +538,8 @@ module pag_mode_assert
     hits_back_to_back      = 0;
     hits_mode_latent       = 0;
     hits_slice_parity      = 0;
+    hits_norm_flagged      = 0;
+    hits_norm_measured     = 0;
   end
 
   always @(posedge clk) begin
@@ -462,6 +554,8 @@ module pag_mode_assert
       hits_back_to_back      <= hits_back_to_back + cov_back_to_back;
       hits_mode_latent       <= hits_mode_latent + cov_mode_latent;
       hits_slice_parity      <= hits_slice_parity + cov_slice_parity;
+      hits_norm_flagged      <= hits_norm_flagged + cov_norm_flagged;
+      hits_norm_measured     <= hits_norm_measured + cov_norm_measured;
     end
   end
 

@@ -37,7 +37,17 @@ package pag_mode_pkg;
     sym_hdr_t hdr;         // mode and subst_lines set by the decision
     logic     abort_skip;  // SKIP without write-back
     logic     forced;      // coded INTRA by a forcing cause
+    logic     norm_skip;   // block left out of the latent norm before step 5
   } slot_ctx_t;
+
+  // --------------------------------------------------------------------------
+  // Latent-norm statistics of the frame in flight
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                    measured;  // a block of the frame was measured
+    logic [NORM_COUNT_W-1:0] count;     // C, outlying blocks
+    logic [NORM_SUM_W-1:0]   total;     // S, sum of the norms
+  } norm_acc_t;
 
   // --------------------------------------------------------------------------
   // Per-line tags of the counting pass

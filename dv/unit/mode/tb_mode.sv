@@ -64,8 +64,19 @@ module tb_mode;
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     frame_cfg_t       cfg;
-    logic             bank;
   } desc_drive_t;
+
+  // descriptor fields held from a frame's start record until it retires
+  typedef struct packed {
+    logic                   bank;
+    frame_causes_t          causes;
+    logic [FRAME_NUM_W-1:0] frame_number;
+  } held_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    held_t            held;
+  } held_drive_t;
 
   // expected line to the MAC arrays; abort blocks present no line data
   typedef struct packed {
@@ -93,6 +104,7 @@ module tb_mode;
   latent_result_t                dec_mode_result;
   latent_rec_t                   dec_mode_rec;
   logic           [         1:0] wstore_mode_bank_error;
+  norm_limits_t   [         1:0] wstore_mode_norm_limits;
   wb_t                           mode_refstore_wb;
   logic                          mode_bcode_hdr_valid;
   sym_hdr_t                      mode_bcode_hdr;
@@ -100,6 +112,7 @@ module tb_mode;
   value_line_t                   mode_bcode_line;
   mode_evt_t                     mode_mon_evt;
   log_req_t                      mode_mon_log;
+  norm_snap_t                    mode_wstore_norm_snap;
 
   pag_mode #(
       .LATENT  (LATENT),
@@ -122,13 +135,15 @@ module tb_mode;
       .dec_mode_result           (dec_mode_result),
       .dec_mode_rec              (dec_mode_rec),
       .wstore_mode_bank_error    (wstore_mode_bank_error),
+      .wstore_mode_norm_limits   (wstore_mode_norm_limits),
       .mode_refstore_wb          (mode_refstore_wb),
       .mode_bcode_hdr_valid      (mode_bcode_hdr_valid),
       .mode_bcode_hdr            (mode_bcode_hdr),
       .mode_bcode_line_valid     (mode_bcode_line_valid),
       .mode_bcode_line           (mode_bcode_line),
       .mode_mon_evt              (mode_mon_evt),
-      .mode_mon_log              (mode_mon_log)
+      .mode_mon_log              (mode_mon_log),
+      .mode_wstore_norm_snap     (mode_wstore_norm_snap)
   );
 
   bind pag_mode pag_mode_assert #(.LATENT(LATENT)) u_assert (.*);
@@ -396,6 +411,9 @@ module tb_mode;
   latent_result_t             result_sched         [int];
   latent_rec_t                dec_rec_sched        [int];
   logic           [      1:0] bank_error_sched     [int];
+  held_drive_t                held_sched           [int];
+  norm_limits_t   [      1:0] limits_sched         [int];
+  norm_snap_t                 exp_snap             [int];
 
   int                         next_cycle;
   int                         slice_level;
@@ -445,17 +463,85 @@ module tb_mode;
     return a;
   endfunction
 
-  task automatic add_control(input rec_kind_e kind, input int extra);
+  // ==========================================================================
+  // Frames and the latent-norm model
+  // ==========================================================================
+  // Records come in frames, a start record, the frame's blocks and missing
+  // slices, then its end record, each frame with the next tag. The model
+  // follows the statistics record by record, in issue order.
+  typedef enum int {
+    EXCLUDE_NONE,
+    EXCLUDE_FRESH,
+    EXCLUDE_ABORT,
+    EXCLUDE_BAD_ROWS,
+    EXCLUDE_ZEROED,
+    EXCLUDE_DED,
+    EXCLUDE_POISON,
+    EXCLUDE_ENC_PARITY,
+    EXCLUDE_DEC_PARITY,
+    EXCLUDE_BANK_ERROR,
+    EXCLUDE_COUNT
+  } exclude_e;
+
+  bit                       frame_open;
+  logic         [TAG_W-1:0] frame_tag;
+  held_t                    frame_held;
+  norm_limits_t [      1:0] model_limits;
+  bit                       model_measured;
+  int                       model_count;
+  int                       model_total;
+  int                       cause_percent;  // frames with cause bit 8, 9 or 10
+  int                       fresh_choice;  // ecc_ignore of the next blocks, -1 at random
+  bit                       bank_error_next;  // the next block's bank in error at step 5
+  int                       checked_snaps;
+  int                       norm_measured_frames;
+  int                       norm_flagged_frames;
+  int                       norm_unmeasured_frames;
+  int                       norm_measured_blocks;
+
+  function automatic int model_norm(input block_in_t blk);
+    int n;
+    n = 0;
+    for (int k = 0; k < Latents; k++) n += (blk.latent[k] < 0) ? -blk.latent[k] : blk.latent[k];
+    return n;
+  endfunction
+
+  function automatic void model_clear();
+    model_measured = 1'b0;
+    model_count    = 0;
+    model_total    = 0;
+  endfunction
+
+  function automatic held_t random_held(input int bank);
+    held_t held;
+    held.bank         = (bank < 0) ? 1'($urandom) : 1'(bank);
+    held.causes       = '0;
+    held.causes.gap   = 1'($urandom);
+    held.frame_number = $urandom;
+    if (urand_range(0, 99) < cause_percent) begin
+      case (urand_range(
+          0, 2
+      ))
+        0: held.causes.reset = 1'b1;
+        1: held.causes.restart = 1'b1;
+        default: held.causes.roi_change = 1'b1;
+      endcase
+    end
+    return held;
+  endfunction
+
+  // one control record of the frame in flight
+  task automatic put_control(input rec_kind_e kind, input int extra, output int a);
     rec_t     rec;
     sym_hdr_t hdr;
-    int       a;
 
     a                 = take_slot(extra);
     rec               = rec_t'($bits(rec_t)'({$urandom, $urandom}));
     rec.valid         = 1'b1;
     rec.kind          = kind;
+    rec.tag           = frame_tag;
     rec_sched[a]      = rec;
-    desc_sched[a]     = '{tag: rec.tag, cfg: default_cfg(urand_range(0, 3)), bank: 1'($urandom)};
+    desc_sched[a]     = '{tag: rec.tag, cfg: default_cfg(urand_range(0, 3))};
 
     hdr               = '0;
     hdr.kind          = kind;
@@ -471,6 +557,72 @@ module tb_mode;
     hdr.aborted       = rec.aborted;
     exp_hdr[a+LAT_WB] = hdr;
     exp_evt[a+LAT_WB] = '0;
+  endtask
+
+  // The next frame's descriptor fields take effect with its start record,
+  // which is at least four frames after the last use of its tag.
+  task automatic open_frame(input held_t held, input int extra);
+    int a;
+    if (frame_open) close_frame(0);
+    frame_tag  = frame_tag + 1'b1;
+    frame_held = held;
+    put_control(REC_FRAME_START, extra, a);
+    held_sched[a] = '{tag: frame_tag, held: held};
+    model_clear();
+    frame_open = 1'b1;
+  endtask
+
+  task automatic close_frame(input int extra);
+    int           a;
+    bit           unmeasured;
+    bit           flag;
+    norm_limits_t limits;
+    norm_snap_t   snap;
+
+    if (!frame_open) open_frame(random_held(-1), 0);
+    put_control(REC_FRAME_END, extra, a);
+    limits = model_limits[frame_held.bank];
+    unmeasured = !LATENT || frame_held.causes.reset || frame_held.causes.restart
+        || frame_held.causes.roi_change || !model_measured || (limits.frame_limit == '0);
+    flag = !unmeasured && (model_count >= int'(limits.frame_limit));
+    exp_hdr[a+LAT_WB].norm_flag = flag;
+    exp_hdr[a+LAT_WB].norm_unmeasured = unmeasured;
+    if (!unmeasured) begin
+      snap.valid         = 1'b1;
+      snap.count         = NORM_COUNT_W'(model_count);
+      snap.flag          = flag;
+      snap.sum           = NORM_SUM_W'(model_total);
+      snap.frame_number  = frame_held.frame_number;
+      exp_snap[a+LAT_WB] = snap;
+      norm_measured_frames++;
+      if (flag) norm_flagged_frames++;
+    end else begin
+      norm_unmeasured_frames++;
+    end
+    model_clear();
+    frame_open = 1'b0;
+  endtask
+
+  task automatic add_control(input rec_kind_e kind, input int extra);
+    int a;
+    case (kind)
+      REC_FRAME_START: open_frame(random_held(-1), extra);
+      REC_FRAME_END:   close_frame(extra);
+      default: begin
+        if (!frame_open) open_frame(random_held(-1), 0);
+        put_control(kind, extra, a);
+      end
+    endcase
+  endtask
+
+  // New limits for both banks, after the last end record has been judged
+  // (A+41) and before the next record
+  task automatic set_limits(input norm_limits_t bank0, input norm_limits_t bank1);
+    if (frame_open) close_frame(0);
+    model_limits[0]                        = bank0;
+    model_limits[1]                        = bank1;
+    limits_sched[next_cycle+LAT_LATENT_OK] = model_limits;
+    next_cycle                             = next_cycle + LAT_WB;
   endtask
 
   // one block record; `occupancy` is used only when `first` is set
@@ -489,19 +641,23 @@ module tb_mode;
     int          a;
     logic        bank;
     bit          slice_error;
+    bit          measured;
 
+    if (!frame_open) open_frame(random_held(-1), 0);
     a              = take_slot(extra);
     rec            = rec_t'($bits(rec_t)'({$urandom, $urandom}));
     rec.valid      = 1'b1;
     rec.kind       = REC_BLOCK;
+    rec.tag        = frame_tag;
     rec.first      = first;
     rec.last       = last;
     rec.owed       = owed;
     rec.bad_rows   = bad_rows;
     rec.abort_skip = abort_skip;
+    rec.ecc_ignore = (fresh_choice < 0) ? (urand_range(0, 3) == 0) : 1'(fresh_choice);
     rec_sched[a]   = rec;
-    bank           = 1'($urandom);
-    desc_sched[a]  = '{tag: rec.tag, cfg: cfg, bank: bank};
+    bank           = frame_held.bank;
+    desc_sched[a]  = '{tag: rec.tag, cfg: cfg};
     if (first) begin
       occ_sched[a] = OCC_W'(occupancy);
       slice_level  = model_level(occupancy, cfg);
@@ -526,6 +682,7 @@ module tb_mode;
     // Step 5 samples the bank error in cycle A+40 alone. Every other cycle
     // drives a random value, so a read in another cycle shows.
     bank_error_sched[a+LAT_LATENT_OK+1] = bank_error_test ? 2'($urandom) : 2'b00;
+    if (bank_error_next) bank_error_sched[a+LAT_LATENT_OK+1][bank] = 1'b1;
     blk.bank_error = bank_error_sched[a+LAT_LATENT_OK+1][bank];
     out = model_block(blk, slice_level, int'(cfg.e), abort_skip, owed, bad_rows);
     if (blk.bank_error && out.mode != MODE_LATENT) begin
@@ -652,6 +809,19 @@ module tb_mode;
         end
         exp_wb[a+LAT_WB+r] = wb;
       end
+    end
+
+    // latent norm, from the rules of the specification
+    measured = LATENT && blk.latent_valid && !rec.ecc_ignore && !abort_skip && (bad_rows == '0)
+        && !blk.poison && !blk.enc_error && !blk.dec_error && !blk.bank_error;
+    for (int r = 0; r < BLK_DIM; r++) measured = measured && !blk.zeroed[r] && !blk.ded[r];
+    if (measured) begin
+      int n;
+      n = model_norm(blk);
+      model_measured = 1'b1;
+      model_total += n;
+      if (n > int'(model_limits[bank].block_limit)) model_count++;
+      norm_measured_blocks++;
     end
   endtask
 
@@ -1095,6 +1265,7 @@ module tb_mode;
     bank_error_test = 1'b1;
     for (int n = 0; n < 64; n++) begin
       block_in_t blk;
+      if (n % 8 == 0) add_control(REC_FRAME_START, 0);
       blk = random_block(2);
       set_latents(blk, 2 * urand_range(18, 24), 1'b1);
       add_block(blk, default_cfg(urand_range(0, 3)), occupancy_for(0), 1'b1, 1'b1, 1'b0, '0, 1'b0,
@@ -1119,9 +1290,194 @@ module tb_mode;
     end
   endtask
 
-  // Reset in mid-traffic: the records still in flight are dropped, and the
-  // next record comes in the first cycle after the reset. It continues a
-  // slice, so it shows the reset value of the slice level.
+  // Latents with a given norm, signs at random, -128 only for a magnitude
+  // of 128
+  function automatic void set_norm(inout block_in_t blk, input int n);
+    /* verilator no_inline_task */
+    int remaining;
+    remaining = n;
+    for (int k = 0; k < Latents; k++) begin
+      int left;
+      int low;
+      int high;
+      int magnitude;
+      left          = Latents - 1 - k;
+      low           = remaining - 128 * left;
+      low           = (low < 0) ? 0 : low;
+      high          = (remaining < 128) ? remaining : 128;
+      magnitude     = urand_range(low, high);
+      blk.latent[k] = (magnitude == 128 || $urandom % 2 == 1) ? -magnitude : magnitude;
+      remaining -= magnitude;
+    end
+    blk.latent_valid = 1'b1;
+    blk.latent_ok    = 1'($urandom);
+    blk.enc_error    = 1'b0;
+    blk.dec_error    = 1'b0;
+  endfunction
+
+  // one block of its own slice, left out by one cause at most
+  task automatic norm_add(input block_in_t blk, input exclude_e exclude, input int extra);
+    logic [BLK_DIM-1:0] bad_rows;
+    bit                 abort_skip;
+    bad_rows        = '0;
+    abort_skip      = 1'b0;
+    fresh_choice    = (exclude == EXCLUDE_FRESH);
+    bank_error_next = (exclude == EXCLUDE_BANK_ERROR);
+    case (exclude)
+      EXCLUDE_ABORT:      abort_skip = 1'b1;
+      EXCLUDE_BAD_ROWS:   bad_rows[urand_range(0, BLK_DIM-1)] = 1'b1;
+      EXCLUDE_ZEROED:     blk.zeroed[urand_range(0, BLK_DIM-1)] = 1'b1;
+      EXCLUDE_DED:        blk.ded[urand_range(0, BLK_DIM-1)] = 1'b1;
+      EXCLUDE_POISON:     blk.poison = 1'b1;
+      EXCLUDE_ENC_PARITY: blk.enc_error = 1'b1;
+      EXCLUDE_DEC_PARITY: blk.dec_error = 1'b1;
+      default:            ;
+    endcase
+    add_block(blk, default_cfg(urand_range(0, 3)), occupancy_for(urand_range(0, NUM_THRESH)), 1'b1,
+              1'b1, 1'b0, bad_rows, abort_skip, extra);
+    fresh_choice    = -1;
+    bank_error_next = 1'b0;
+  endtask
+
+  task automatic norm_block(input int n, input exclude_e exclude, input int extra);
+    block_in_t blk;
+    blk = random_block(urand_range(0, 5));
+    set_norm(blk, n);
+    norm_add(blk, exclude, extra);
+  endtask
+
+  function automatic norm_limits_t limits_of(input int frame_limit, input int block_limit);
+    return '{frame_limit: NORM_COUNT_W'(frame_limit), block_limit: NORM_W'(block_limit)};
+  endfunction
+
+  int lost_end_starts[$];
+  int lost_start_from[$];
+  int lost_start_to  [$];
+
+  // Flag and statistics against the rules: norms at and one above the block
+  // limit, C at and one below the frame limit, every exclusion, the causes,
+  // a frame limit of 0, extreme latents, limits changed between frames and
+  // a full frame of outlying blocks
+  task automatic test_norm();
+    held_t held;
+
+    cause_percent = 0;
+    set_limits(limits_of(2, 300), limits_of(0, 5));
+    for (int outlying = 0; outlying <= 2; outlying++) begin
+      open_frame(random_held(0), 0);
+      norm_block(300, EXCLUDE_NONE, 0);
+      for (int b = 0; b < outlying; b++) norm_block(301, EXCLUDE_NONE, 0);
+      norm_block(0, EXCLUDE_NONE, 0);
+      close_frame(0);
+    end
+
+    // an excluded outlying block beside a measured one, then a frame of
+    // excluded blocks only
+    set_limits(limits_of(1, 300), limits_of(0, 5));
+    for (int e = EXCLUDE_FRESH; e < EXCLUDE_COUNT; e++) begin
+      open_frame(random_held(0), 0);
+      if (e % 2 == 1) norm_block(urand_range(0, 300), EXCLUDE_NONE, 0);
+      norm_block(urand_range(301, 2048), exclude_e'(e), 0);
+      if (e % 2 == 0) norm_block(urand_range(0, 300), EXCLUDE_NONE, 0);
+      close_frame(0);
+      open_frame(random_held(0), 0);
+      for (int b = 0; b < 3; b++) norm_block(urand_range(301, 2048), exclude_e'(e), 0);
+      close_frame(0);
+    end
+
+    // A frame end lost ahead of pag_mode, as by an upset: the next frame's
+    // statistics start from zero, and the order checker flags the start.
+    open_frame(random_held(0), 0);
+    for (int b = 0; b < 4; b++) norm_block(2048, EXCLUDE_NONE, 0);
+    frame_open = 1'b0;
+    lost_end_starts.push_back(next_cycle);
+    open_frame(random_held(0), 0);
+    norm_block(10, EXCLUDE_NONE, 0);
+    close_frame(0);
+
+    // a frame start lost the same way
+    open_frame(random_held(0), 0);
+    for (int b = 0; b < 4; b++) norm_block(2048, EXCLUDE_NONE, 0);
+    close_frame(0);
+    frame_tag = frame_tag + 1'b1;
+    frame_held = random_held(0);
+    held_sched[next_cycle] = '{tag: frame_tag, held: frame_held};
+    frame_open = 1'b1;
+    lost_start_from.push_back(next_cycle);
+    norm_block(10, EXCLUDE_NONE, 0);
+    norm_block(20, EXCLUDE_NONE, 0);
+    close_frame(0);
+    lost_start_to.push_back(next_cycle);
+
+    // missing slices only, and no record between start and end
+    open_frame(random_held(0), 0);
+    add_control(REC_MISSING, 0);
+    add_control(REC_MISSING, 1);
+    close_frame(0);
+    open_frame(random_held(0), 0);
+    close_frame(0);
+
+    // bits 8, 9 and 10 leave an outlying frame out, bit 11 does not
+    for (int c = 0; c < 4; c++) begin
+      held        = random_held(0);
+      held.causes = frame_causes_t'(4'b0001 << c);
+      open_frame(held, 0);
+      norm_block(2048, EXCLUDE_NONE, 0);
+      norm_block(urand_range(301, 2047), EXCLUDE_NONE, 0);
+      close_frame(0);
+    end
+
+    // frame limit 0 on bank 1
+    open_frame(random_held(1), 0);
+    norm_block(2048, EXCLUDE_NONE, 0);
+    close_frame(0);
+
+    // all latents -128 (2,048) and all +127 (2,032)
+    set_limits(limits_of(1, 2040), limits_of(2, 2031));
+    for (int bank = 0; bank < 2; bank++) begin
+      open_frame(random_held(bank), 0);
+      for (int b = 0; b < 2; b++) begin
+        block_in_t blk;
+        blk = random_block(2);
+        set_norm(blk, 0);
+        for (int k = 0; k < Latents; k++) blk.latent[k] = (b == 0) ? LatentMin : LatentMax;
+        norm_add(blk, EXCLUDE_NONE, 0);
+      end
+      close_frame(0);
+    end
+
+    // random limits, changed every third frame, frames on both banks
+    for (int f = 0; f < 24; f++) begin
+      int blocks;
+      if (f % 3 == 0) begin
+        set_limits(limits_of(urand_range(0, 3), urand_range(100, 900)), limits_of(
+                   urand_range(0, 3), urand_range(100, 900)));
+      end
+      open_frame(random_held(f % 2), urand_range(0, 1));
+      blocks = urand_range(0, 6);
+      for (int b = 0; b < blocks; b++) begin
+        norm_block(urand_range(0, 1200), (urand_range(0, 3) == 0) ? exclude_e'(urand_range(
+                   1, EXCLUDE_COUNT - 1)) : EXCLUDE_NONE, urand_range(0, 1));
+      end
+      close_frame(urand_range(0, 1));
+    end
+
+    // the largest statistics, C = 1,024 and S = 2,097,152
+    set_limits(limits_of(1024, 2047), limits_of(1025, 0));
+    for (int bank = 0; bank < 2; bank++) begin
+      open_frame(random_held(bank), 0);
+      for (int b = 0; b < MAX_BLOCKS * MAX_BLOCKS; b++) norm_block(2048, EXCLUDE_NONE, 0);
+      close_frame(0);
+    end
+
+    cause_percent = 25;
+    set_limits(limits_of(2, 400), limits_of(1, 250));
+  endtask
+
+  // Reset in mid-traffic: the records still in flight are dropped, and a
+  // new frame's start record comes in the first cycle after the reset. The
+  // block after it continues a slice, so it shows the reset value of the
+  // slice level, and the frame's statistics start from the reset value.
   localparam int FirstRelease = 5;
   localparam int ResetCycles = 5;
 
@@ -1161,12 +1517,17 @@ module tb_mode;
     foreach (dec_rec_sched[c]) if (c >= reset_assert) drop.push_back(c);
     foreach (drop[n]) dec_rec_sched.delete(drop[n]);
     drop.delete();
+    foreach (exp_snap[c]) if (c >= reset_assert) drop.push_back(c);
+    foreach (drop[n]) exp_snap.delete(drop[n]);
+    drop.delete();
     // the line sources are reset too
     foreach (line_sched[c]) if (c >= reset_assert) drop.push_back(c);
     foreach (drop[n]) line_sched.delete(drop[n]);
 
     next_cycle  = reset_release;
     slice_level = 0;
+    frame_open  = 1'b0;
+    model_clear();
     add_block(random_block(2), default_cfg(0), OB_DEPTH, 1'b0, 1'b0, 1'b0, '0, 1'b0, 0);
     add_block(random_block(0), default_cfg(0), OB_DEPTH, 1'b0, 1'b1, 1'b0, '0, 1'b0, 0);
     test_random(10);
@@ -1175,8 +1536,10 @@ module tb_mode;
   // ==========================================================================
   // Drive
   // ==========================================================================
-  int cycle;
-  int last_cycle;
+  int                 cycle;
+  int                 last_cycle;
+  held_t              held_now   [NUM_TAGS];
+  norm_limits_t [1:0] limits_now;
 
   function automatic frame_desc_t random_desc();
     frame_desc_t desc;
@@ -1210,12 +1573,20 @@ module tb_mode;
     if (rec_sched.exists(next)) rec = rec_sched[next];
     seq_core_rec <= rec;
 
-    for (int t = 0; t < NUM_TAGS; t++) desc[t] = random_desc();
-    if (desc_sched.exists(next)) begin
-      desc[desc_sched[next].tag].hdr.cfg  = desc_sched[next].cfg;
-      desc[desc_sched[next].tag].hdr.bank = desc_sched[next].bank;
+    // bank, causes and frame number are held for the frame, the rest is
+    // valid in the record's cycle only
+    if (held_sched.exists(next)) held_now[held_sched[next].tag] = held_sched[next].held;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      desc[t]              = random_desc();
+      desc[t].hdr.bank     = held_now[t].bank;
+      desc[t].causes       = held_now[t].causes;
+      desc[t].frame_number = held_now[t].frame_number;
     end
+    if (desc_sched.exists(next)) desc[desc_sched[next].tag].hdr.cfg = desc_sched[next].cfg;
     for (int t = 0; t < NUM_TAGS; t++) seq_core_desc[t] <= desc[t];
+
+    if (limits_sched.exists(next)) limits_now = limits_sched[next];
+    wstore_mode_norm_limits <= limits_now;
 
     link_mode_occupancy <= occ_sched.exists(next) ? occ_sched[next] : OCC_W'($urandom % 2049);
 
@@ -1254,17 +1625,21 @@ module tb_mode;
   // so outputs stay as expected, and the monitor must report the mismatch.
   localparam int UpsetPointerCycle = 2000;
   localparam int UpsetLevelCycle = 3000;
+  localparam int UpsetNormCycle = 3500;
   localparam int UpsetCompareCycle = 4000;
   localparam int UpsetWindow = 8;
 
-  bit                    upset_pointer_seen;
-  bit                    upset_level_seen;
-  logic [RING_PTR_W-1:0] upset_pointer;
-  logic [   LEVEL_W-1:0] upset_level;
+  bit                                       upset_pointer_seen;
+  bit                                       upset_level_seen;
+  bit                                       upset_norm_seen;
+  pag_mode_pkg::norm_acc_t                  upset_norm;
+  logic                    [RING_PTR_W-1:0] upset_pointer;
+  logic                    [   LEVEL_W-1:0] upset_level;
 
   initial begin
     upset_pointer_seen = 1'b0;
     upset_level_seen   = 1'b0;
+    upset_norm_seen    = 1'b0;
   end
 
   function automatic bit in_upset_window(input int upset_cycle);
@@ -1318,6 +1693,18 @@ module tb_mode;
     end
   end
 
+  // every bit of one copy of the frame statistics
+  if (RAD_HARD && LATENT) begin : g_norm_upset
+    initial begin
+      wait (rst_n && cycle == UpsetNormCycle);
+      @(negedge clk);
+      upset_norm = ~u_dut.g_latent.u_norm.u_acc.g_tmr.copy0_q;
+      force u_dut.g_latent.u_norm.u_acc.g_tmr.copy0_q = upset_norm;
+      @(negedge clk);
+      release u_dut.g_latent.u_norm.u_acc.g_tmr.copy0_q;
+    end
+  end
+
   // ==========================================================================
   // Check
   // ==========================================================================
@@ -1330,7 +1717,8 @@ module tb_mode;
     if (!rst_n) begin
       if (mode_bcode_hdr_valid !== 1'b0 || mode_bcode_line_valid !== 1'b0
           || mode_refstore_wb.valid !== 1'b0 || mode_mon_evt !== '0
-          || mode_mon_log.valid !== 1'b0 || mode_latent_line.valid !== 1'b0) begin
+          || mode_mon_log.valid !== 1'b0 || mode_latent_line.valid !== 1'b0
+          || mode_wstore_norm_snap.valid !== 1'b0) begin
         fail("outputs active in reset");
       end
     end else begin
@@ -1373,7 +1761,21 @@ module tb_mode;
         latent_exp_t  expected;
         latent_line_t actual;
         expected = exp_latent[cycle];
-        actual   = mode_latent_line;
+        actual = mode_latent_line;
+        // The W1 request names the line of the next cycle. Its other fields
+        // are free while it is not valid, and a reset drops the next line.
+        expected.line.next = '0;
+        if (exp_latent.exists(cycle + 1)) begin
+          expected.line.next.valid = 1'b1;
+          expected.line.next.bank  = exp_latent[cycle+1].line.bank;
+          expected.line.next.index = exp_latent[cycle+1].line.line;
+        end
+        if (cycle + 1 == reset_assert) begin
+          actual.next = expected.line.next;
+        end else if (!actual.next.valid) begin
+          actual.next.bank  = expected.line.next.bank;
+          actual.next.index = expected.line.next.index;
+        end
         if (!expected.data_known) begin
           actual.diff    = '0;
           actual.cur     = '0;
@@ -1396,6 +1798,10 @@ module tb_mode;
           upset_level_seen   = upset_level_seen | (mode_mon_evt.tmr_error === 1'b1);
           expected.tmr_error = mode_mon_evt.tmr_error;
         end
+        if (LATENT && in_upset_window(UpsetNormCycle)) begin
+          upset_norm_seen    = upset_norm_seen | (mode_mon_evt.tmr_error === 1'b1);
+          expected.tmr_error = mode_mon_evt.tmr_error;
+        end
         if (mode_mon_evt !== expected) begin
           fail($sformatf("monitor event %b, expected %b", mode_mon_evt, expected));
         end
@@ -1406,6 +1812,19 @@ module tb_mode;
              "log request valid %b, expected %b", mode_mon_log.valid, exp_log.exists(cycle)));
       end else if (mode_mon_log.valid && mode_mon_log !== exp_log[cycle]) begin
         fail($sformatf("log request %p, expected %p", mode_mon_log, exp_log[cycle]));
+      end
+
+      if (!LATENT) begin
+        if (mode_wstore_norm_snap !== '0) fail($sformatf("snapshot %p", mode_wstore_norm_snap));
+      end else if (mode_wstore_norm_snap.valid !== exp_snap.exists(cycle)) begin
+        fail($sformatf(
+             "snapshot valid %b, expected %b", mode_wstore_norm_snap.valid, exp_snap.exists(cycle)
+             ));
+      end else if (mode_wstore_norm_snap.valid) begin
+        checked_snaps++;
+        if (mode_wstore_norm_snap !== exp_snap[cycle]) begin
+          fail($sformatf("snapshot %p, expected %p", mode_wstore_norm_snap, exp_snap[cycle]));
+        end
       end
     end
   end
@@ -1457,6 +1876,22 @@ module tb_mode;
     slice_error_refused  = 0;
     for (int m = 0; m < 5; m++) mode_count[m] = 0;
 
+    frame_open             = 1'b0;
+    frame_tag              = TAG_W'(NUM_TAGS - 1);
+    cause_percent          = 25;
+    fresh_choice           = -1;
+    bank_error_next        = 1'b0;
+    checked_snaps          = 0;
+    norm_measured_frames   = 0;
+    norm_flagged_frames    = 0;
+    norm_unmeasured_frames = 0;
+    norm_measured_blocks   = 0;
+    model_limits[0]        = limits_of(2, 400);
+    model_limits[1]        = limits_of(1, 250);
+    limits_now             = model_limits;
+    foreach (held_now[t]) held_now[t] = '0;
+    model_clear();
+
     reset_assert  = 0;
     reset_release = 0;
     rst_n         = 1'b0;
@@ -1475,9 +1910,26 @@ module tb_mode;
     test_latent_extremes();
     test_latent_bank_error();
     test_latent_slice_error();
+    test_norm();
     test_random(150);
     test_reset_in_traffic();
     last_cycle = next_cycle + LAT_WB + BLK_DIM + 4;
+
+    // the records after a lost frame record break the record order
+    fork
+      foreach (lost_end_starts[n]) begin
+        wait (cycle == lost_end_starts[n] + LAT_LATENT_OK - 4);
+        $assertoff(0, u_dut.u_assert.a_norm_start_after_end);
+        wait (cycle == lost_end_starts[n] + LAT_LATENT_OK + 6);
+        $asserton(0, u_dut.u_assert.a_norm_start_after_end);
+      end
+      foreach (lost_start_from[n]) begin
+        wait (cycle == lost_start_from[n] + LAT_LATENT_OK - 4);
+        $assertoff(0, u_dut.u_assert.a_norm_record_in_frame);
+        wait (cycle == lost_start_to[n] + LAT_LATENT_OK + 6);
+        $asserton(0, u_dut.u_assert.a_norm_record_in_frame);
+      end
+    join_none
 
     while (cycle < last_cycle) @(posedge clk);
     @(negedge clk);
@@ -1492,6 +1944,17 @@ module tb_mode;
         mode_count[MODE_LATENT], mode_count[MODE_SUBST], tie_count, intra_step_count,
         raw_step_count);
     check_covers();
+    $display(
+        "%s: latent norm: %0d frames measured (%0d flagged), %0d not, %0d blocks measured, %0d snapshots checked",
+        Name, norm_measured_frames, norm_flagged_frames, norm_unmeasured_frames,
+        norm_measured_blocks, checked_snaps);
+    if (LATENT) begin
+      $display("%s: cover latent-norm flag: %0d, measured and not flagged: %0d", Name,
+               u_dut.u_assert.hits_norm_flagged, u_dut.u_assert.hits_norm_measured);
+      if (u_dut.u_assert.hits_norm_flagged == 0 || u_dut.u_assert.hits_norm_measured == 0)
+        fail("latent-norm cover points not reached");
+      if (checked_snaps == 0 || norm_flagged_frames == 0) fail("no latent-norm snapshot checked");
+    end
     if (LATENT) begin
       $display("%s: cover LATENT: %0d, %0d extreme latents coded", Name,
                u_dut.u_assert.hits_mode_latent, latent_extremes);
@@ -1508,6 +1971,7 @@ module tb_mode;
     end
     if (RAD_HARD && !upset_pointer_seen) fail("ring pointer upset not reported");
     if (RAD_HARD && !upset_level_seen) fail("slice level upset not reported");
+    if (RAD_HARD && LATENT && !upset_norm_seen) fail("latent-norm statistics upset not reported");
     if (errors == 0 && checked_hdrs > 0) begin
       $display("PASS %s", Name);
     end else begin
