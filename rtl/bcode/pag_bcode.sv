@@ -56,6 +56,7 @@ module pag_bcode
   logic                             walk_tmr_error;
   pairs_t                           words_concat_pairs;
   seg_t                             concat_pack_seg;
+  logic                             pack_frame_flagged;
   logic                             pack_missing_slice;
   logic                             pack_degraded_slice;
   logic                             pack_tmr_error;
@@ -150,6 +151,7 @@ module pag_bcode
       .link_bcode_space        (link_bcode_space),
       .bcode_seq_frame_done    (bcode_seq_frame_done),
       .bcode_seq_frame_done_tag(bcode_seq_frame_done_tag),
+      .pack_frame_flagged      (pack_frame_flagged),
       .pack_missing_slice      (pack_missing_slice),
       .pack_degraded_slice     (pack_degraded_slice),
       .pack_tmr_error          (pack_tmr_error),
@@ -334,6 +336,7 @@ module pag_bcode
   end
 
   assign bcode_mon_evt.frame_out        = bcode_seq_frame_done;
+  assign bcode_mon_evt.frame_flagged    = pack_frame_flagged;
   assign bcode_mon_evt.missing_slice    = pack_missing_slice;
   assign bcode_mon_evt.degraded_slice   = pack_degraded_slice;
   assign bcode_mon_evt.cf_corrected     = cf_corrected_q;

@@ -281,6 +281,11 @@ module pag_bcode_assert
   assert property (@(posedge clk) disable iff (in_reset) bcode_seq_frame_done |=> !bcode_seq_frame_done)
   else $error("frame retirement longer than one cycle");
 
+  a_flagged_with_done :
+  assert property (@(posedge clk) disable iff (in_reset)
+      bcode_mon_evt.frame_flagged |-> bcode_seq_frame_done)
+  else $error("flagged frame event without a frame retirement");
+
   // ==========================================================================
   // Packer conservation
   // ==========================================================================

@@ -20,6 +20,7 @@ module pag_bcode_pack
     // frame retirement and events
     output logic                        bcode_seq_frame_done,
     output logic   [         TAG_W-1:0] bcode_seq_frame_done_tag,
+    output logic                        pack_frame_flagged,
     output logic                        pack_missing_slice,
     output logic                        pack_degraded_slice,
     output logic                        pack_tmr_error,
@@ -237,12 +238,18 @@ module pag_bcode_pack
   logic [ACC_WORD_IDX_W-1:0] end_ahead_d;
   logic [         TAG_W-1:0] end_tag_q;
   logic [         TAG_W-1:0] end_tag_d;
+  logic                      end_flagged_q;
+  logic                      end_flagged_d;
   logic                      end_pending_d;
   logic                      end_out;
   logic                      end_written_q;
   logic [         TAG_W-1:0] end_written_tag_q;
+  logic                      written_flagged_q;
+  logic [               1:0] flags_d;
+  logic [               1:0] flags_q;
   logic                      done_q;
   logic [         TAG_W-1:0] done_tag_q;
+  logic                      done_flagged_q;
   logic                      end_tmr_error;
   logic                      done_en;
   logic                      done_tmr_error;
@@ -254,10 +261,12 @@ module pag_bcode_pack
     end_pending_d = end_pending_q;
     end_ahead_d   = end_ahead_q;
     end_tag_d     = end_tag_q;
+    end_flagged_d = end_flagged_q;
     if (pack_accept && seg.ctl.frame_end) begin
       end_pending_d = 1'b1;
       end_ahead_d   = padded_words;
       end_tag_d     = seg.ctl.tag;
+      end_flagged_d = seg.ctl.flagged;
     end else if (end_out) begin
       end_pending_d = 1'b0;
       end_ahead_d   = '0;
@@ -267,30 +276,32 @@ module pag_bcode_pack
   end
 
   pag_tmr_reg #(
-      .WIDTH      (1 + ACC_WORD_IDX_W + TAG_W),
+      .WIDTH      (2 + ACC_WORD_IDX_W + TAG_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_end_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (end_pending_q || pack_accept),
-      .d_i    ({end_pending_d, end_ahead_d, end_tag_d}),
-      .q_o    ({end_pending_q, end_ahead_q, end_tag_q}),
+      .d_i    ({end_pending_d, end_ahead_d, end_tag_d, end_flagged_d}),
+      .q_o    ({end_pending_q, end_ahead_q, end_tag_q, end_flagged_q}),
       .err_o  (end_tmr_error)
   );
 
   assign done_en = end_out || end_written_q || done_q;
+  assign flags_d = {end_flagged_q, written_flagged_q};
+  assign {written_flagged_q, done_flagged_q} = flags_q;
 
   pag_tmr_reg #(
-      .WIDTH      (2 + 2 * TAG_W),
+      .WIDTH      (4 + 2 * TAG_W),
       .RESET_VALUE('0),
       .RAD_HARD   (RAD_HARD)
   ) u_done_reg (
       .clk    (clk),
       .rst_n_i(rst_tmr_n),
       .en_i   (done_en),
-      .d_i    ({end_out, end_tag_q, end_written_q, end_written_tag_q}),
-      .q_o    ({end_written_q, end_written_tag_q, done_q, done_tag_q}),
+      .d_i    ({flags_d, end_out, end_tag_q, end_written_q, end_written_tag_q}),
+      .q_o    ({flags_q, end_written_q, end_written_tag_q, done_q, done_tag_q}),
       .err_o  (done_tmr_error)
   );
 
@@ -308,6 +319,7 @@ module pag_bcode_pack
 
   assign bcode_seq_frame_done     = done_q;
   assign bcode_seq_frame_done_tag = done_tag_q;
+  assign pack_frame_flagged       = done_q && done_flagged_q;
 
   // ==========================================================================
   // Checker view

@@ -98,13 +98,15 @@ package pag_bcode_pkg;
     logic [BLK_DIM-1:0]  bad_rows;
     logic                truncated;
     logic                aborted;
-    logic [RUN_W-1:0]    run;          // skip run closed here, 0 for none
+    logic                norm_flag;
+    logic                norm_unmeasured;
+    logic [RUN_W-1:0]    run;              // skip run closed here, 0 for none
     logic                mode_word;
     mode_e               mode;
     logic [BLK_DIM-1:0]  subst_lines;
-    logic                values;       // a value line follows
-    logic                latent;       // single signed words, no pairs
-    logic                pad;          // pad to the word boundary after
+    logic                values;           // a value line follows
+    logic                latent;           // single signed words, no pairs
+    logic                pad;              // pad to the word boundary after
   } beat_t;
 
   // segment handling, carried to the packer
@@ -113,6 +115,7 @@ package pag_bcode_pkg;
     logic             pad;
     logic             hdr_start;
     logic             frame_end;
+    logic             flagged;    // end-of-frame word with the latent-norm flag
     logic [TAG_W-1:0] tag;
     logic             missing;
     logic             degraded;

@@ -107,8 +107,10 @@ module pag_bcode_walk
         run_d         = '0;
       end
       REC_FRAME_END: begin
-        beat.head = HEAD_END;
-        run_d     = '0;
+        beat.head            = HEAD_END;
+        beat.norm_flag       = hdr.norm_flag;
+        beat.norm_unmeasured = hdr.norm_unmeasured;
+        run_d                = '0;
       end
       default: begin
         beat.head = (first_beat && hdr.first) ? HEAD_SLICE : HEAD_NONE;

@@ -66,7 +66,15 @@ module pag_bcode_words
     beat.bad_rows
   };
 
-  assign end_word = {FRAME_END_TAG, 6'h00, beat.aborted, beat.truncated, desc.frame_number[15:0]};
+  assign end_word = {
+    FRAME_END_TAG,
+    4'h0,
+    beat.norm_unmeasured,
+    beat.norm_flag,
+    beat.aborted,
+    beat.truncated,
+    desc.frame_number[15:0]
+  };
 
   assign run_minus_one = beat.run - RUN_W'(1);
   assign run_length_word = (2 * RUN_W)'(ub_word(K_W'(run_minus_one)));
@@ -134,6 +142,7 @@ module pag_bcode_words
     words_d.ctl.pad       = beat.pad || (beat.head == HEAD_END);
     words_d.ctl.hdr_start = (beat.head == HEAD_SLICE) || (beat.head == HEAD_FRAME);
     words_d.ctl.frame_end = (beat.head == HEAD_END);
+    words_d.ctl.flagged   = (beat.head == HEAD_END) && beat.norm_flag;
     words_d.ctl.tag       = beat.tag;
     words_d.ctl.missing   = (beat.head == HEAD_SLICE) && beat.missing;
     words_d.ctl.degraded  = (beat.head == HEAD_SLICE) && (beat.level != '0);

@@ -128,6 +128,8 @@ module tb_bcode;
     int          height;
     bit          truncated;
     bit          aborted;
+    bit          norm_flag;
+    bit          norm_unmeasured;
     tb_slice     slices     [$];
     longint      done_cycle;
   endclass
@@ -177,6 +179,7 @@ module tb_bcode;
 
   // events
   int                 frame_out_events;
+  int                 flagged_events;
   int                 missing_events;
   int                 degraded_events;
   int                 tmr_events;
@@ -290,6 +293,9 @@ module tb_bcode;
     frame.desc.hdr.cfg.roi_h_blocks = BCOUNT_W'(frame.height);
     frame.truncated                 = chance(20);
     frame.aborted                   = chance(10);
+    // every pair of latent-norm bits that the decision can give
+    frame.norm_unmeasured           = chance(40);
+    frame.norm_flag                 = !frame.norm_unmeasured && chance(50);
 
     for (int s = 0; s < frame.height; s++) begin
       slice         = new();
@@ -379,12 +385,14 @@ module tb_bcode;
       end
     end
 
-    record               = new();
-    record.hdr           = junk_hdr();
-    record.hdr.kind      = REC_FRAME_END;
-    record.hdr.tag       = TAG_W'(frame.tag);
-    record.hdr.truncated = frame.truncated;
-    record.hdr.aborted   = frame.aborted;
+    record                     = new();
+    record.hdr                 = junk_hdr();
+    record.hdr.kind            = REC_FRAME_END;
+    record.hdr.tag             = TAG_W'(frame.tag);
+    record.hdr.truncated       = frame.truncated;
+    record.hdr.aborted         = frame.aborted;
+    record.hdr.norm_flag       = frame.norm_flag;
+    record.hdr.norm_unmeasured = frame.norm_unmeasured;
     records.push_back(record);
   endfunction
 
@@ -534,6 +542,12 @@ module tb_bcode;
       end
       if (bcode_link_wr.count > 3'(OB_WR_PORTS)) fail("write count above four");
 
+      if (bcode_mon_evt.frame_flagged
+          != (bcode_seq_frame_done && in_flight.size() != 0 && in_flight[0].norm_flag)) begin
+        fail($sformatf("frame_flagged %0d at a frame done of %0d", bcode_mon_evt.frame_flagged,
+                       bcode_seq_frame_done));
+      end
+      if (bcode_mon_evt.frame_flagged) flagged_events++;
       if (bcode_seq_frame_done) begin
         if (in_flight.size() == 0) begin
           fail("frame done with no frame in flight");
@@ -833,7 +847,9 @@ module tb_bcode;
       end_word = read_word;
       word = read_header_word({where, " end word"}, 1'b0);
       expect_field({where, " end tag"}, int'(word[31:24]), EndTag);
-      expect_field({where, " end zero bits"}, int'(word[23:18]), 0);
+      expect_field({where, " end zero bits"}, int'(word[23:20]), 0);
+      expect_field({where, " not measured"}, int'(word[19]), int'(frame.norm_unmeasured));
+      expect_field({where, " latent-norm flag"}, int'(word[18]), int'(frame.norm_flag));
       expect_field({where, " aborted"}, int'(word[17]), int'(frame.aborted));
       expect_field({where, " truncated"}, int'(word[16]), int'(frame.truncated));
       expect_field({where, " end frame number"}, int'(word[15:0]),
@@ -870,7 +886,7 @@ module tb_bcode;
   // forced values must be static
   logic [4:0] upset_credit;
   logic [9:0] upset_pointers;
-  logic [6:0] upset_end;
+  logic [7:0] upset_end;
   logic       upset_bit;
 
   // one copy of a queued end record's header, by slot
@@ -932,7 +948,7 @@ module tb_bcode;
               #1 release dut.u_fifo.u_ptr_reg.g_tmr.copy2_q;
             end
             2: begin
-              upset_end = dut.u_pack.u_end_reg.g_tmr.copy0_q ^ 7'(1 << rand_range(0, 6));
+              upset_end = dut.u_pack.u_end_reg.g_tmr.copy0_q ^ 8'(1 << rand_range(0, 7));
               force dut.u_pack.u_end_reg.g_tmr.copy0_q = upset_end;
               #1 release dut.u_pack.u_end_reg.g_tmr.copy0_q;
             end
@@ -1580,6 +1596,7 @@ module tb_bcode;
     skip_slots        = 0;
     closed_slice      = null;
     frame_out_events  = 0;
+    flagged_events    = 0;
     missing_events    = 0;
     degraded_events   = 0;
     expected_missing  = 0;
@@ -1592,10 +1609,16 @@ module tb_bcode;
   task automatic check_epoch(input string label);
     decode_stream();
     expect_field({label, " frame_out events"}, frame_out_events, frames.size());
+    begin
+      int flagged;
+      flagged = 0;
+      foreach (frames[f]) flagged += int'(frames[f].norm_flag);
+      expect_field({label, " frame_flagged events"}, flagged_events, flagged);
+    end
     expect_field({label, " missing_slice events"}, missing_events, expected_missing);
     expect_field({label, " degraded_slice events"}, degraded_events, expected_degraded);
-    $display("%s: %s: %0d frames, %0d words, %0d slots lost to credit", Name, label, frames.size(),
-             got_words.size(), lost_slots);
+    $display("%s: %s: %0d frames (%0d flagged), %0d words, %0d slots lost to credit", Name, label,
+             frames.size(), flagged_events, got_words.size(), lost_slots);
   endtask
 
   initial begin
