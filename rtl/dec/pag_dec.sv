@@ -123,33 +123,28 @@ module pag_dec
   // ==========================================================================
   // Layer 1 slice request
   // ==========================================================================
-  assign dec_wstore_l1_req.valid = enc_dec_pair.valid;
-  assign dec_wstore_l1_req.bank  = enc_dec_pair.bank;
-  assign dec_wstore_l1_req.index = enc_dec_pair.pair;
+  // formed by the encoder a cycle ahead of the pair
+  assign dec_wstore_l1_req = enc_dec_pair.next;
 
   // ==========================================================================
   // Pair stage 1: the pair beside its slice
   // ==========================================================================
   logic                                valid_p1;
   logic [LINE_IDX_W-1:0]               pair_p1;
-  logic                                bank_p1;
   logic                                enc_error_p1;
   logic [           1:0][LATENT_W-1:0] latent_p1;
   logic                                first_p1;
-  logic                                last_p1;
   logic                                parity_error_p1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p1     <= 1'b0;
       pair_p1      <= '0;
-      bank_p1      <= 1'b0;
       enc_error_p1 <= 1'b0;
     end else begin
       valid_p1 <= enc_dec_pair.valid;
       if (enc_dec_pair.valid) begin
         pair_p1      <= enc_dec_pair.pair;
-        bank_p1      <= enc_dec_pair.bank;
         enc_error_p1 <= enc_dec_pair.slice_error;
       end
     end
@@ -162,7 +157,6 @@ module pag_dec
   end
 
   assign first_p1        = valid_p1 && (pair_p1 == '0);
-  assign last_p1         = valid_p1 && (pair_p1 == LastPair);
   assign parity_error_p1 = dec_l1_slice_bad(wstore_dec_l1_slice);
 
   // ==========================================================================
@@ -214,9 +208,17 @@ module pag_dec
   // ==========================================================================
   // Layer 2 slice requests
   // ==========================================================================
+  // The store registers the decoded select a cycle before it loads the slice,
+  // so the request runs one cycle ahead of the load and starts as the last
+  // pair arrives. The load copy drives the hidden values and the line stages.
   logic                  request_valid_q;
   logic [LINE_IDX_W-1:0] request_line_q;
   logic                  request_bank_q;
+  logic                  load_valid_q;
+  logic [LINE_IDX_W-1:0] load_line_q;
+  logic                  pair_last;
+
+  assign pair_last = enc_dec_pair.valid && (enc_dec_pair.pair == LastPair);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,13 +226,25 @@ module pag_dec
       request_line_q  <= '0;
       request_bank_q  <= 1'b0;
     end else begin
-      if (last_p1) begin
+      if (pair_last) begin
         request_valid_q <= 1'b1;
         request_line_q  <= '0;
-        request_bank_q  <= bank_p1;
+        request_bank_q  <= enc_dec_pair.bank;
       end else if (request_valid_q) begin
         request_valid_q <= (request_line_q != LastLine);
         request_line_q  <= request_line_q + LINE_IDX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      load_line_q  <= '0;
+    end else begin
+      load_valid_q <= request_valid_q;
+      if (request_valid_q) begin
+        load_line_q <= request_line_q;
       end
     end
   end
@@ -242,8 +256,8 @@ module pag_dec
   // ==========================================================================
   // Hidden values
   // ==========================================================================
-  // Registered in the cycle of the line 0 request, when the accumulators
-  // hold the block's last pair.
+  // Registered in the cycle that line 0's slice is loaded, when the
+  // accumulators hold the block's last pair.
   logic                         hidden_load;
   hidden_t     [NUM_HIDDEN-1:0] hidden_g;
   latent_vec_t                  latent_g;
@@ -251,7 +265,7 @@ module pag_dec
   logic                         dec_error_g;
   hidden_t     [NUM_HIDDEN-1:0] hidden_d;
 
-  assign hidden_load = request_valid_q && (request_line_q == '0);
+  assign hidden_load = load_valid_q && (load_line_q == '0);
 
   always_comb begin
     for (int j = 0; j < NUM_HIDDEN; j++) begin
@@ -293,9 +307,9 @@ module pag_dec
       valid_l1 <= 1'b0;
       line_l1  <= '0;
     end else begin
-      valid_l1 <= request_valid_q;
-      if (request_valid_q) begin
-        line_l1 <= request_line_q;
+      valid_l1 <= load_valid_q;
+      if (load_valid_q) begin
+        line_l1 <= load_line_q;
       end
     end
   end
@@ -540,6 +554,8 @@ module pag_dec
   // ==========================================================================
   // held_valid is read only by the checker
   logic unused_signals;
-  assign unused_signals = ^{held_valid, mode_dec_line.line, mode_dec_line.bank, mode_dec_line.diff};
+  assign unused_signals = ^{
+    held_valid, mode_dec_line.next, mode_dec_line.line, mode_dec_line.bank, mode_dec_line.diff
+  };
 
 endmodule

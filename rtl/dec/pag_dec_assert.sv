@@ -22,7 +22,7 @@ module pag_dec_assert
   localparam int PairDelay = LAT_LATENTS - LAT_ENC_IN;
   localparam int ResultDelay = LAT_LATENT_OK - LAT_ENC_IN;
   localparam int RecDelay = LAT_LATENT_REC - LAT_ENC_IN;
-  localparam int RequestDelay = LAT_DEC_HIDDEN - 1 - LAT_LATENTS;
+  localparam int RequestDelay = LAT_DEC_HIDDEN - 2 - LAT_LATENTS;
   localparam int PairResultDelay = LAT_LATENT_OK - LAT_LATENTS;
   localparam int RecAfterResult = LAT_LATENT_REC - LAT_LATENT_OK;
   localparam logic [LINE_IDX_W-1:0] LastPair = LINE_IDX_W'(NUM_PAIRS - 1);
@@ -87,15 +87,17 @@ module pag_dec_assert
   logic        [PairResultDelay-1:0][           1:0][LATENT_W-1:0] latent_hist_q;
   logic        [PairResultDelay-1:0]                               l1_error_hist_q;
   logic        [PairResultDelay-1:0]                               l2_error_hist_q;
-  logic                                                            l1_request_q;
+  wslice_req_t                                                     l1_request_q;
   logic                                                            l2_request_q;
+  logic                                                            l1_read_q;
+  logic                                                            l2_read_q;
   latent_vec_t                                                     expect_latent;
   logic                                                            expect_enc_error;
   logic                                                            expect_dec_error;
 
   assign pair_slice_error = enc_dec_pair.valid && enc_dec_pair.slice_error;
-  assign l1_error         = l1_request_q && l1_parity_error;
-  assign l2_error         = l2_request_q && l2_parity_error;
+  assign l1_error         = l1_read_q && l1_parity_error;
+  assign l2_error         = l2_read_q && l2_parity_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,8 +120,10 @@ module pag_dec_assert
       latent_hist_q      <= '0;
       l1_error_hist_q    <= '0;
       l2_error_hist_q    <= '0;
-      l1_request_q       <= 1'b0;
+      l1_request_q       <= '0;
       l2_request_q       <= 1'b0;
+      l1_read_q          <= 1'b0;
+      l2_read_q          <= 1'b0;
     end else begin
       line_more_q        <= mode_dec_line.valid && (mode_dec_line.line != LastLine);
       line_next_q        <= mode_dec_line.line + LINE_IDX_W'(1);
@@ -140,8 +144,10 @@ module pag_dec_assert
       latent_hist_q      <= {latent_hist_q[PairResultDelay-2:0], enc_dec_pair.latent};
       l1_error_hist_q    <= {l1_error_hist_q[PairResultDelay-2:0], l1_error};
       l2_error_hist_q    <= {l2_error_hist_q[PairResultDelay-2:0], l2_error};
-      l1_request_q       <= dec_wstore_l1_req.valid;
+      l1_request_q       <= dec_wstore_l1_req;
       l2_request_q       <= dec_wstore_l2_req.valid;
+      l1_read_q          <= l1_request_q.valid;
+      l2_read_q          <= l2_request_q;
     end
   end
 
@@ -164,6 +170,7 @@ module pag_dec_assert
 
   logic unused_data;
   assign unused_data = ^{
+    mode_dec_line.next,
     mode_dec_line.bank,
     mode_dec_line.bound,
     mode_dec_line.diff,
@@ -203,13 +210,17 @@ module pag_dec_assert
   // ==========================================================================
   // Slice requests
   // ==========================================================================
+  // each request one cycle ahead of its pair or line
   a_l1_request_valid :
-  assert property (dec_wstore_l1_req.valid == enc_dec_pair.valid);
+  assert property (l1_request_q.valid == enc_dec_pair.valid);
 
   a_l1_request_slice :
   assert property (enc_dec_pair.valid
-                   |-> (dec_wstore_l1_req.bank == enc_dec_pair.bank)
-                       && (dec_wstore_l1_req.index == enc_dec_pair.pair));
+                   |-> (l1_request_q.bank == enc_dec_pair.bank)
+                       && (l1_request_q.index == enc_dec_pair.pair));
+
+  a_l1_request_is_next :
+  assert property (dec_wstore_l1_req == enc_dec_pair.next);
 
   a_l2_request_time :
   assert property (pair_first |-> ##RequestDelay

@@ -61,9 +61,8 @@ module pag_enc
   // ==========================================================================
   // Layer 1 request
   // ==========================================================================
-  assign enc_wstore_l1_req.valid = mode_enc_line.valid;
-  assign enc_wstore_l1_req.bank  = mode_enc_line.bank;
-  assign enc_wstore_l1_req.index = mode_enc_line.line;
+  // formed by the mode decision a cycle ahead of the line
+  assign enc_wstore_l1_req = mode_enc_line.next;
 
   // ==========================================================================
   // Layer 1 stage 1: residuals beside the line's slice
@@ -98,7 +97,6 @@ module pag_enc
   // ==========================================================================
   logic                                         l1_valid_s2;
   logic          [LINE_IDX_W-1:0]               l1_line_s2;
-  logic                                         l1_bank_s2;
   logic                                         l1_error_s2;
   l1_group_t     [NUM_HIDDEN-1:0]               l1_group_s2;
   l1_shift_vec_t                                l1_shift_s2;
@@ -123,13 +121,11 @@ module pag_enc
     if (!rst_n) begin
       l1_valid_s2 <= 1'b0;
       l1_line_s2  <= '0;
-      l1_bank_s2  <= 1'b0;
       l1_error_s2 <= 1'b0;
     end else begin
       l1_valid_s2 <= l1_valid_s1;
       if (l1_valid_s1) begin
         l1_line_s2  <= l1_line_s1;
-        l1_bank_s2  <= l1_bank_s1;
         l1_error_s2 <= enc_l1_slice_bad(wstore_enc_l1_slice);
       end
     end
@@ -157,10 +153,8 @@ module pag_enc
   l1_shift_vec_t                  l1_shift_s3;
   l1_acc_t       [NUM_HIDDEN-1:0] l1_acc_d3;
   logic                           l1_first_s2;
-  logic                           l1_last_s2;
 
   assign l1_first_s2 = l1_valid_s2 && (l1_line_s2 == '0);
-  assign l1_last_s2  = l1_valid_s2 && (l1_line_s2 == LastLine);
 
   always_comb begin
     for (int j = 0; j < NUM_HIDDEN; j++) begin
@@ -225,21 +219,38 @@ module pag_enc
   // ==========================================================================
   // Layer 2 requests, one pair per cycle
   // ==========================================================================
-  // Pair 0 is requested in the cycle that the last accumulator is registered,
-  // so its slice arrives with the hidden values.
+  // The store registers the decoded select a cycle before it loads the slice,
+  // so the request runs one cycle ahead of the load. Pair 0 goes out as the
+  // last line leaves stage 1, and its slice arrives with the hidden values.
   wslice_req_t l2_req_q;
+  wslice_req_t l2_load_q;
+  logic        l1_last_s1;
+
+  assign l1_last_s1 = l1_valid_s1 && (l1_line_s1 == LastLine);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       l2_req_q <= '0;
-    end else if (l1_last_s2) begin
+    end else if (l1_last_s1) begin
       l2_req_q.valid <= 1'b1;
-      l2_req_q.bank  <= l1_bank_s2;
+      l2_req_q.bank  <= l1_bank_s1;
       l2_req_q.index <= '0;
     end else if (l2_req_q.valid && (l2_req_q.index != LastPair)) begin
       l2_req_q.index <= l2_req_q.index + LINE_IDX_W'(1);
     end else begin
       l2_req_q.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_load_q <= '0;
+    end else begin
+      l2_load_q.valid <= l2_req_q.valid;
+      if (l2_req_q.valid) begin
+        l2_load_q.bank  <= l2_req_q.bank;
+        l2_load_q.index <= l2_req_q.index;
+      end
     end
   end
 
@@ -268,10 +279,10 @@ module pag_enc
       l2_pair_s1  <= '0;
       l2_bank_s1  <= 1'b0;
     end else begin
-      l2_valid_s1 <= l2_req_q.valid;
-      if (l2_req_q.valid) begin
-        l2_pair_s1 <= l2_req_q.index;
-        l2_bank_s1 <= l2_req_q.bank;
+      l2_valid_s1 <= l2_load_q.valid;
+      if (l2_load_q.valid) begin
+        l2_pair_s1 <= l2_load_q.index;
+        l2_bank_s1 <= l2_load_q.bank;
       end
     end
   end
@@ -397,6 +408,11 @@ module pag_enc
     end
   end
 
+  // The decoder requests the W2 slice of a pair from this, one cycle before
+  // the pair itself, because the store registers the select before the slice.
+  assign enc_dec_pair.next.valid  = l2_valid_s3;
+  assign enc_dec_pair.next.bank   = l2_bank_s3;
+  assign enc_dec_pair.next.index  = l2_pair_s3;
   assign enc_dec_pair.valid       = pair_valid_q;
   assign enc_dec_pair.pair        = pair_index_q;
   assign enc_dec_pair.bank        = pair_bank_q;

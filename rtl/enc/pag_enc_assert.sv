@@ -15,7 +15,7 @@ module pag_enc_assert
     input latent_pair_t  enc_dec_pair
 );
 
-  localparam int L2ReqDelay = LAT_HIDDEN - 1 - LAT_ENC_IN;
+  localparam int L2ReqDelay = LAT_HIDDEN - 2 - LAT_ENC_IN;
   localparam int PairDelay = LAT_LATENTS - LAT_ENC_IN;
   localparam int L2ErrorDelay = LAT_LATENTS - LAT_HIDDEN;
   localparam logic [LINE_IDX_W-1:0] LastLine = LINE_IDX_W'(BLK_DIM - 1);
@@ -53,8 +53,10 @@ module pag_enc_assert
   logic         [   BOUND_W-1:0] bound_q;
   logic         [ PairDelay-1:0] first_hist_q;
   logic         [ PairDelay-1:0] bank_hist_q;
+  wslice_req_t                   l1_req_q;
   wslice_req_t                   l2_req_q;
   latent_pair_t                  pair_q;
+  wslice_req_t                   pair_ahead_q;
   logic                          l1_read_q;
   logic         [LINE_IDX_W-1:0] l1_line_q;
   logic                          l2_read_q;
@@ -74,8 +76,10 @@ module pag_enc_assert
       bound_q      <= '0;
       first_hist_q <= '0;
       bank_hist_q  <= '0;
+      l1_req_q     <= '0;
       l2_req_q     <= '0;
       pair_q       <= '0;
+      pair_ahead_q <= '0;
       l1_read_q    <= 1'b0;
       l1_line_q    <= '0;
       l2_read_q    <= 1'b0;
@@ -86,11 +90,13 @@ module pag_enc_assert
       bound_q      <= mode_enc_line.bound;
       first_hist_q <= {first_hist_q[PairDelay-2:0], line_first};
       bank_hist_q  <= {bank_hist_q[PairDelay-2:0], mode_enc_line.bank};
+      l1_req_q     <= enc_wstore_l1_req;
       l2_req_q     <= enc_wstore_l2_req;
       pair_q       <= enc_dec_pair;
-      l1_read_q    <= enc_wstore_l1_req.valid;
-      l1_line_q    <= enc_wstore_l1_req.index;
-      l2_read_q    <= enc_wstore_l2_req.valid;
+      pair_ahead_q <= enc_dec_pair.next;
+      l1_read_q    <= l1_req_q.valid;
+      l1_line_q    <= l1_req_q.index;
+      l2_read_q    <= l2_req_q.valid;
     end
   end
 
@@ -99,6 +105,7 @@ module pag_enc_assert
     mode_enc_line.diff,
     mode_enc_line.cur,
     mode_enc_line.ref_pix,
+    pair_q.next,
     pair_q.latent,
     enc_dec_pair.latent
   };
@@ -121,15 +128,18 @@ module pag_enc_assert
                    |-> (mode_enc_line.bank == bank_q) && (mode_enc_line.bound == bound_q));
 
   // ==========================================================================
-  // Layer 1 requests
+  // Layer 1 requests, one cycle ahead of the line
   // ==========================================================================
   a_l1_req_valid :
-  assert property (enc_wstore_l1_req.valid == mode_enc_line.valid);
+  assert property (l1_req_q.valid == mode_enc_line.valid);
 
   a_l1_req_fields :
   assert property (mode_enc_line.valid
-                   |-> (enc_wstore_l1_req.index == mode_enc_line.line)
-                       && (enc_wstore_l1_req.bank == mode_enc_line.bank));
+                   |-> (l1_req_q.index == mode_enc_line.line)
+                       && (l1_req_q.bank == mode_enc_line.bank));
+
+  a_l1_req_is_next :
+  assert property (enc_wstore_l1_req == mode_enc_line.next);
 
   // ==========================================================================
   // Layer 2 requests
@@ -174,6 +184,14 @@ module pag_enc_assert
   a_pair_follows :
   assert property (enc_dec_pair.valid && (enc_dec_pair.pair != '0)
                    |-> pair_q.valid && (enc_dec_pair.pair == pair_q.pair + LINE_IDX_W'(1)));
+
+  a_pair_next_valid :
+  assert property (pair_ahead_q.valid == enc_dec_pair.valid);
+
+  a_pair_next_fields :
+  assert property (enc_dec_pair.valid
+                   |-> (pair_ahead_q.index == enc_dec_pair.pair)
+                       && (pair_ahead_q.bank == enc_dec_pair.bank));
 
   a_pair_error_held :
   assert property (pair_q.valid && (pair_q.pair != LastPair) && pair_q.slice_error

@@ -94,7 +94,19 @@ module pag_mode_latent
     end
   end
 
+  // The W1 slice is requested a cycle ahead of its line, because the store
+  // registers the decoded select before the slice. The index wraps from 7 to
+  // 0, so a block right behind another starts at line 0.
+  wslice_req_t next_req_s3;
+
   always_comb begin
+    next_req_s3.valid = line_valid_i;
+    next_req_s3.bank  = bank_s3;
+    next_req_s3.index = tag_valid_i ? tag_line_i + LINE_IDX_W'(1) : '0;
+  end
+
+  always_comb begin
+    mac_line_o.next    = next_req_s3;
     mac_line_o.valid   = tag_valid_i;
     mac_line_o.line    = tag_line_i;
     mac_line_o.bank    = bank_s4;

@@ -257,9 +257,14 @@ module tb_latent;
   // ==========================================================================
   // Slice server
   // ==========================================================================
-  // Each slice register loads in the cycle after a valid request and holds
-  // otherwise, with even parity computed from the bank's bits. A planted
-  // error flips one bit of the registered slice.
+  // A request is registered as the select at the end of its cycle X-1, the
+  // slice register loads from the select at the end of X and holds
+  // otherwise, so the unit reads it in X+1. Parity is computed from the
+  // bank's bits, and a planted error flips one bit of the registered slice.
+  wslice_req_t   select_enc_l1_q;
+  wslice_req_t   select_enc_l2_q;
+  wslice_req_t   select_dec_l1_q;
+  wslice_req_t   select_dec_l2_q;
   enc_l1_slice_t slice_enc_l1_q;
   enc_l2_slice_t slice_enc_l2_q;
   dec_l1_slice_t slice_dec_l1_q;
@@ -396,17 +401,19 @@ module tb_latent;
         line.cur[c]     = IDX_W'(blk.x[8*r+c]);
         line.ref_pix[c] = IDX_W'(blk.refv[8*r+c]);
       end
+      line.next = '0;
       line_at[a+LAT_ENC_IN+r] = line;
       request.index = LINE_IDX_W'(r);
-      exp_enc_l1[a+LAT_ENC_IN+r] = request;
-      exp_dec_l2[a+LAT_DEC_HIDDEN-1+r] = request;
+      exp_enc_l1[a+LAT_ENC_IN-1+r] = request;
+      exp_dec_l2[a+LAT_DEC_HIDDEN-2+r] = request;
     end
 
     for (int m = 0; m < NUM_PAIRS; m++) begin
       latent_pair_t pair;
       request.index = LINE_IDX_W'(m);
-      exp_enc_l2[a+LAT_HIDDEN-1+m] = request;
-      exp_dec_l1[a+LAT_LATENTS+m]  = request;
+      exp_enc_l2[a+LAT_HIDDEN-2+m]  = request;
+      exp_dec_l1[a+LAT_LATENTS-1+m] = request;
+      pair.next        = '0;
       pair.valid       = 1'b1;
       pair.pair        = LINE_IDX_W'(m);
       pair.bank        = 1'(blk.bank);
@@ -443,19 +450,19 @@ module tb_latent;
       int width;
       case (blk.plant_kind)
         KindEncL1: begin
-          request_cycle = a + LAT_ENC_IN + blk.plant_index;
+          request_cycle = a + LAT_ENC_IN - 1 + blk.plant_index;
           width         = $bits(enc_l1_slice_t);
         end
         KindEncL2: begin
-          request_cycle = a + LAT_HIDDEN - 1 + blk.plant_index;
+          request_cycle = a + LAT_HIDDEN - 2 + blk.plant_index;
           width         = $bits(enc_l2_slice_t);
         end
         KindDecL1: begin
-          request_cycle = a + LAT_LATENTS + blk.plant_index;
+          request_cycle = a + LAT_LATENTS - 1 + blk.plant_index;
           width         = $bits(dec_l1_slice_t);
         end
         default: begin
-          request_cycle = a + LAT_DEC_HIDDEN - 1 + blk.plant_index;
+          request_cycle = a + LAT_DEC_HIDDEN - 2 + blk.plant_index;
           width         = $bits(dec_l2_slice_t);
         end
       endcase
@@ -518,38 +525,68 @@ module tb_latent;
   // ==========================================================================
   // Stimulus, slice server and cycle count
   // ==========================================================================
-  // At every edge the slices requested in the cycle before are loaded, then
-  // the cycle count moves on and the new cycle's line is driven.
+  // At every edge the slices selected in the cycle before are loaded and the
+  // requests of this cycle are selected, then the cycle count moves on and
+  // the new cycle's line is driven with the request for the line after it.
   always @(posedge clk) begin
-    if (known_request(enc_wstore_l1_req)) begin
+    if (known_request(select_enc_l1_q)) begin
       enc_l1_slice_t s;
-      s = enc_l1_slice(int'(enc_wstore_l1_req.bank), int'(enc_wstore_l1_req.index));
-      if (plant_bit.exists(Kinds * cycle + KindEncL1)) s[plant_bit[Kinds*cycle+KindEncL1]] ^= 1'b1;
+      s = enc_l1_slice(int'(select_enc_l1_q.bank), int'(select_enc_l1_q.index));
+      if (plant_bit.exists(Kinds * (cycle - 1) + KindEncL1))
+        s[plant_bit[Kinds*(cycle-1)+KindEncL1]] ^= 1'b1;
       slice_enc_l1_q <= s;
     end
-    if (known_request(enc_wstore_l2_req)) begin
+    if (known_request(select_enc_l2_q)) begin
       enc_l2_slice_t s;
-      s = enc_l2_slice(int'(enc_wstore_l2_req.bank), int'(enc_wstore_l2_req.index));
-      if (plant_bit.exists(Kinds * cycle + KindEncL2)) s[plant_bit[Kinds*cycle+KindEncL2]] ^= 1'b1;
+      s = enc_l2_slice(int'(select_enc_l2_q.bank), int'(select_enc_l2_q.index));
+      if (plant_bit.exists(Kinds * (cycle - 1) + KindEncL2))
+        s[plant_bit[Kinds*(cycle-1)+KindEncL2]] ^= 1'b1;
       slice_enc_l2_q <= s;
     end
-    if (known_request(dec_wstore_l1_req)) begin
+    if (known_request(select_dec_l1_q)) begin
       dec_l1_slice_t s;
-      s = dec_l1_slice(int'(dec_wstore_l1_req.bank), int'(dec_wstore_l1_req.index));
-      if (plant_bit.exists(Kinds * cycle + KindDecL1)) s[plant_bit[Kinds*cycle+KindDecL1]] ^= 1'b1;
+      s = dec_l1_slice(int'(select_dec_l1_q.bank), int'(select_dec_l1_q.index));
+      if (plant_bit.exists(Kinds * (cycle - 1) + KindDecL1))
+        s[plant_bit[Kinds*(cycle-1)+KindDecL1]] ^= 1'b1;
       slice_dec_l1_q <= s;
     end
-    if (known_request(dec_wstore_l2_req)) begin
+    if (known_request(select_dec_l2_q)) begin
       dec_l2_slice_t s;
-      s = dec_l2_slice(int'(dec_wstore_l2_req.bank), int'(dec_wstore_l2_req.index));
-      if (plant_bit.exists(Kinds * cycle + KindDecL2)) s[plant_bit[Kinds*cycle+KindDecL2]] ^= 1'b1;
+      s = dec_l2_slice(int'(select_dec_l2_q.bank), int'(select_dec_l2_q.index));
+      if (plant_bit.exists(Kinds * (cycle - 1) + KindDecL2))
+        s[plant_bit[Kinds*(cycle-1)+KindDecL2]] ^= 1'b1;
       slice_dec_l2_q <= s;
     end
 
+    if (rst_n) begin
+      select_enc_l1_q <= enc_wstore_l1_req;
+      select_enc_l2_q <= enc_wstore_l2_req;
+      select_dec_l1_q <= dec_wstore_l1_req;
+      select_dec_l2_q <= dec_wstore_l2_req;
+    end else begin
+      select_enc_l1_q <= '0;
+      select_enc_l2_q <= '0;
+      select_dec_l1_q <= '0;
+      select_dec_l2_q <= '0;
+    end
+
     cycle = cycle + 1;
-    if (rst_n && line_at.exists(cycle)) mode_line <= line_at[cycle];
+    if (rst_n) mode_line <= line_with_next(cycle);
     else mode_line <= '0;
   end
+
+  // the line due in cycle c, or an idle line, carrying the W1 request of c + 1
+  function automatic latent_line_t line_with_next(input int c);
+    latent_line_t line;
+    line = line_at.exists(c) ? line_at[c] : '0;
+    line.next = '0;
+    if (line_at.exists(c + 1)) begin
+      line.next.valid = 1'b1;
+      line.next.bank  = line_at[c+1].bank;
+      line.next.index = line_at[c+1].line;
+    end
+    return line;
+  endfunction
 
   // ==========================================================================
   // Checks, in the middle of every cycle
@@ -665,7 +702,7 @@ module tb_latent;
     result_ok_exact.delete(c);
     exp_rec.delete(c);
     rec_exact.delete(c);
-    for (int k = 0; k < Kinds; k++) plant_bit.delete(Kinds * (c - 1) + k);
+    for (int k = 0; k < Kinds; k++) plant_bit.delete(Kinds * (c - 2) + k);
   endfunction
 
   // ==========================================================================
