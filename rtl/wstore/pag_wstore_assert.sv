@@ -1,5 +1,5 @@
 // ============================================================================
-// pag_wstore_assert.sv : register bus, swap and weight slice checks
+// pag_wstore_assert.sv : register bus, swap, slice and snapshot checks
 // ============================================================================
 
 module pag_wstore_assert
@@ -9,45 +9,51 @@ module pag_wstore_assert
     parameter bit LATENT   = 1'b1,
     parameter bit RAD_HARD = 1'b1
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           psel,
-    input logic                           penable,
-    input logic                           pwrite,
-    input logic          [APB_ADDR_W-1:0] paddr,
-    input logic          [APB_DATA_W-1:0] pwdata,
-    input logic          [    STRB_W-1:0] pstrb,
-    input logic          [APB_DATA_W-1:0] prdata,
-    input logic                           pready,
-    input logic                           pslverr,
-    input logic                           access,
-    input logic                           capture,
-    input logic                           bus_valid,
-    input bus_req_t                       request_q,
-    input logic                           bank_locked,
-    input logic                           command_write,
-    input logic                           wstore_seq_restart,
-    input reg_req_t                       wstore_mon_req,
-    input logic                           ingest_wstore_hdr_accept,
-    input hdr_cfg_t                       wstore_ingest_hdr_cfg,
-    input logic                           cfg_active,
-    input logic                           cfg_swap_pending,
-    input logic                           cfg_tmr_error,
-    input logic          [           1:0] bank_tmr_error,
-    input logic          [           1:0] bank_in_error,
-    input bank_words_t   [           1:0] bank_words,
-    input wslice_req_t                    enc_wstore_l1_req,
-    input wslice_req_t                    enc_wstore_l2_req,
-    input wslice_req_t                    dec_wstore_l1_req,
-    input wslice_req_t                    dec_wstore_l2_req,
-    input enc_l1_slice_t                  slice_enc_l1_d,
-    input enc_l1_slice_t                  slice_enc_l1_q,
-    input enc_l2_slice_t                  slice_enc_l2_d,
-    input enc_l2_slice_t                  slice_enc_l2_q,
-    input dec_l1_slice_t                  slice_dec_l1_d,
-    input dec_l1_slice_t                  slice_dec_l1_q,
-    input dec_l2_slice_t                  slice_dec_l2_d,
-    input dec_l2_slice_t                  slice_dec_l2_q
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               psel,
+    input logic                                               penable,
+    input logic                                               pwrite,
+    input logic          [ APB_ADDR_W-1:0]                    paddr,
+    input logic          [ APB_DATA_W-1:0]                    pwdata,
+    input logic          [     STRB_W-1:0]                    pstrb,
+    input logic          [ APB_DATA_W-1:0]                    prdata,
+    input logic                                               pready,
+    input logic                                               pslverr,
+    input logic                                               access,
+    input logic                                               capture,
+    input logic                                               bus_valid,
+    input bus_req_t                                           request_q,
+    input logic                                               bank_locked,
+    input logic                                               wstore_seq_restart,
+    input reg_req_t                                           wstore_mon_req,
+    input logic                                               ingest_wstore_hdr_accept,
+    input hdr_cfg_t                                           wstore_ingest_hdr_cfg,
+    input logic                                               cfg_active,
+    input logic                                               cfg_swap_pending,
+    input logic                                               cfg_tmr_error,
+    input logic          [            1:0]                    bank_tmr_error,
+    input logic          [            1:0]                    bank_in_error,
+    input bank_words_t   [            1:0]                    bank_words,
+    input norm_limits_t  [            1:0]                    wstore_mode_norm_limits,
+    input norm_snap_t                                         mode_wstore_norm_snap,
+    input logic                                               snap_latch,
+    input logic          [ APB_DATA_W-1:0]                    snap_count_word,
+    input logic          [ APB_DATA_W-1:0]                    snap_sum_word,
+    input logic          [ APB_DATA_W-1:0]                    snap_frame_word,
+    input logic                                               snap_tmr_error,
+    input wslice_req_t   [SLICE_PORTS-1:0]                    slice_req,
+    input logic          [SLICE_PORTS-1:0][SLICE_SELECTS-1:0] slice_select_q,
+    input logic          [SLICE_PORTS-1:0]                    slice_load_q,
+    input logic                                               select_tmr_error,
+    input enc_l1_slice_t                                      slice_enc_l1_d,
+    input enc_l1_slice_t                                      slice_enc_l1_q,
+    input enc_l2_slice_t                                      slice_enc_l2_d,
+    input enc_l2_slice_t                                      slice_enc_l2_q,
+    input dec_l1_slice_t                                      slice_dec_l1_d,
+    input dec_l1_slice_t                                      slice_dec_l1_q,
+    input dec_l2_slice_t                                      slice_dec_l2_d,
+    input dec_l2_slice_t                                      slice_dec_l2_q
 );
 
   // Disable from a flop that reset sets and the first edge after release
@@ -67,7 +73,7 @@ module pag_wstore_assert
   end
 
   logic upset;
-  assign upset = cfg_tmr_error || (|bank_tmr_error);
+  assign upset = cfg_tmr_error || (|bank_tmr_error) || select_tmr_error || snap_tmr_error;
 
   // ==========================================================================
   // Register bus
@@ -117,14 +123,23 @@ module pag_wstore_assert
   // ==========================================================================
   // Commands and swap
   // ==========================================================================
+  // a COMMAND write with the bit and its strobe set, from the pins that the
+  // master holds through the transfer
+  logic command_restart;
+  logic command_swap;
+
+  assign command_restart = access && pwrite && (paddr[APB_ADDR_W-1:2] == REG_COMMAND[APB_ADDR_W-1:2]) &&
+      pstrb[0] && pwdata[0];
+  assign command_swap = access && pwrite && (paddr[APB_ADDR_W-1:2] == REG_COMMAND[APB_ADDR_W-1:2]) &&
+      pstrb[0] && pwdata[1];
+
   a_restart_pulse :
-  assert property (@(posedge clk) disable iff (in_reset)
-    wstore_seq_restart |-> command_write ##1 !wstore_seq_restart);
+  assert property (@(posedge clk) disable iff (in_reset) wstore_seq_restart == command_restart);
 
   a_swap_request :
   assert property (@(posedge clk) disable iff (in_reset)
     !cfg_swap_pending ##1 cfg_swap_pending |-> $past(
-      command_write
+      command_swap
   ));
 
   a_swap_taken :
@@ -160,6 +175,98 @@ module pag_wstore_assert
 
   a_no_bank_error_voted :
   assert property (@(posedge clk) disable iff (in_reset) RAD_HARD |-> bank_in_error == 2'b00);
+
+  // ==========================================================================
+  // Latent-norm limits
+  // ==========================================================================
+  for (genvar bank = 0; bank < 2; bank++) begin : g_limits
+    norm_limits_t expected_limits;
+
+    assign expected_limits.frame_limit =
+        LATENT ? bank_words[bank][INDEX_NORM_LIMITS][FRAME_LIMIT_LSB+:NORM_COUNT_W] : '0;
+    assign expected_limits.block_limit =
+        LATENT ? bank_words[bank][INDEX_NORM_LIMITS][BLOCK_LIMIT_LSB+:NORM_W] : '0;
+
+    a_limits_voted :
+    assert property (@(posedge clk) wstore_mode_norm_limits[bank] == expected_limits);
+  end
+
+  // ==========================================================================
+  // Latent-norm snapshot
+  // ==========================================================================
+  // Model of the live snapshot and of the latch. An upset reported in the
+  // snapshot registers stops the value checks of the live snapshot until the
+  // next publish, and those of the latched words until a latch after that.
+  snap_live_t    snap_model;
+  snap_latched_t latched_model;
+  logic          live_checked;
+  logic          latched_checked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_model      <= '0;
+      latched_model   <= '0;
+      live_checked    <= 1'b1;
+      latched_checked <= 1'b1;
+    end else begin
+      if (snap_latch)
+        latched_model <= '{sum: snap_model.sum, frame_number: snap_model.frame_number};
+      if (mode_wstore_norm_snap.valid) begin
+        snap_model <= '{
+            valid: 1'b1,
+            flag: mode_wstore_norm_snap.flag,
+            count: mode_wstore_norm_snap.count,
+            sum: mode_wstore_norm_snap.sum,
+            frame_number: mode_wstore_norm_snap.frame_number
+        };
+      end
+      if (snap_tmr_error) begin
+        live_checked    <= 1'b0;
+        latched_checked <= 1'b0;
+      end else begin
+        if (mode_wstore_norm_snap.valid) live_checked <= 1'b1;
+        if (snap_latch) latched_checked <= live_checked;
+      end
+    end
+  end
+
+  a_snap_latch_on_read :
+  assert property (@(posedge clk) disable iff (in_reset)
+    snap_latch == (access && !pwrite && (request_q.addr == REG_NORM_SNAP_COUNT)));
+
+  // NORM_SNAP_SUM and NORM_SNAP_FRAME change only at a read of
+  // NORM_SNAP_COUNT
+  a_snap_latched_held :
+  assert property (@(posedge clk) disable iff (in_reset || upset) !snap_latch |=> $stable(
+      snap_sum_word
+  ) && $stable(
+      snap_frame_word
+  ));
+
+  a_snap_reads :
+  assert property (@(posedge clk) disable iff (in_reset)
+    access && !pwrite && !pslverr |->
+      (request_q.addr != REG_NORM_SNAP_COUNT || prdata == snap_count_word) &&
+      (request_q.addr != REG_NORM_SNAP_SUM || prdata == snap_sum_word) &&
+      (request_q.addr != REG_NORM_SNAP_FRAME || prdata == snap_frame_word));
+
+  if (LATENT) begin : g_snap
+    a_snap_live :
+    assert property (@(posedge clk) disable iff (in_reset || upset)
+      live_checked |-> snap_count_word ==
+        {snap_model.valid, 14'b0, snap_model.flag, 5'b0, snap_model.count});
+
+    // the latch takes the snapshot that the read returns, also when a new
+    // one is published in the cycle of the read
+    a_snap_latched :
+    assert property (@(posedge clk) disable iff (in_reset || upset)
+      latched_checked |-> (snap_sum_word == APB_DATA_W'(latched_model.sum)) &&
+        (snap_frame_word == latched_model.frame_number));
+  end else begin : g_no_snap
+    a_snap_zero :
+    assert property (@(posedge clk)
+      (snap_count_word == '0) && (snap_sum_word == '0) && (snap_frame_word == '0));
+  end
 
   // ==========================================================================
   // Weight slices
@@ -206,8 +313,46 @@ module pag_wstore_assert
     return slice;
   endfunction
 
-  // Taken in the cycle of each request, to compare with the slice register
-  // in the next cycle
+  // ==========================================================================
+  // Registered selects
+  // ==========================================================================
+  // The select takes the request of the cycle before, one-hot over bank and
+  // index, and holds it until the next request. The slice register loads in
+  // the cycle after a request.
+  for (genvar port = 0; port < SLICE_PORTS; port++) begin : g_select
+    if (LATENT) begin : g_latent
+      a_select_one_hot :
+      assert property (@(posedge clk) disable iff (in_reset || upset) $onehot0(
+          slice_select_q[port]
+      ));
+
+      a_select_decoded :
+      assert property (@(posedge clk) disable iff (in_reset || upset)
+        slice_req[port].valid |=> slice_select_q[port] == SLICE_SELECTS'(1) << $past(
+          {slice_req[port].bank, slice_req[port].index}
+      ));
+
+      a_select_held :
+      assert property (@(posedge clk) disable iff (in_reset || upset)
+        !slice_req[port].valid |=> $stable(
+          slice_select_q[port]
+      ));
+
+      a_load_after_request :
+      assert property (@(posedge clk) disable iff (in_reset || upset) slice_load_q[port] == $past(
+          slice_req[port].valid
+      ));
+    end else begin : g_no_latent
+      a_no_select :
+      assert property (@(posedge clk) (slice_select_q[port] == '0) && !slice_load_q[port]);
+    end
+  end
+
+  // ==========================================================================
+  // Slice registers
+  // ==========================================================================
+  // Expected slice of each port, from the voted words of the cycle after
+  // the request, to compare with the slice register a cycle later
   enc_l1_slice_t expected_enc_l1;
   enc_l2_slice_t expected_enc_l2;
   dec_l1_slice_t expected_dec_l1;
@@ -218,53 +363,51 @@ module pag_wstore_assert
   dec_l1_slice_t loaded_dec_l1;
   dec_l2_slice_t loaded_dec_l2;
 
+  wslice_req_t [SLICE_PORTS-1:0] request_before;
+
   always_ff @(posedge clk) begin
-    if (enc_wstore_l1_req.valid) loaded_enc_l1 <= slice_enc_l1_d;
-    if (enc_wstore_l2_req.valid) loaded_enc_l2 <= slice_enc_l2_d;
-    if (dec_wstore_l1_req.valid) loaded_dec_l1 <= slice_dec_l1_d;
-    if (dec_wstore_l2_req.valid) loaded_dec_l2 <= slice_dec_l2_d;
+    request_before <= slice_req;
+    if (slice_load_q[PORT_ENC_L1]) loaded_enc_l1 <= slice_enc_l1_d;
+    if (slice_load_q[PORT_ENC_L2]) loaded_enc_l2 <= slice_enc_l2_d;
+    if (slice_load_q[PORT_DEC_L1]) loaded_dec_l1 <= slice_dec_l1_d;
+    if (slice_load_q[PORT_DEC_L2]) loaded_dec_l2 <= slice_dec_l2_d;
   end
 
   always_ff @(posedge clk) begin
-    if (enc_wstore_l1_req.valid) begin
-      expected_enc_l1.w1 <= expected_w1(
-          bank_words[enc_wstore_l1_req.bank], int'(enc_wstore_l1_req.index)
-      );
+    wslice_req_t request;
+    request = request_before[PORT_ENC_L1];
+    if (request.valid) begin
+      expected_enc_l1.w1 <= expected_w1(bank_words[request.bank], int'(request.index));
       for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-        expected_enc_l1.shift[unit]        <= shift_at(bank_words[enc_wstore_l1_req.bank], unit);
-        expected_enc_l1.shift_parity[unit] <= ^shift_at(bank_words[enc_wstore_l1_req.bank], unit);
+        expected_enc_l1.shift[unit]        <= shift_at(bank_words[request.bank], unit);
+        expected_enc_l1.shift_parity[unit] <= ^shift_at(bank_words[request.bank], unit);
       end
     end
-    if (enc_wstore_l2_req.valid) begin
-      expected_enc_l2.w2 <= expected_w2(
-          bank_words[enc_wstore_l2_req.bank], int'(enc_wstore_l2_req.index)
-      );
+    request = request_before[PORT_ENC_L2];
+    if (request.valid) begin
+      expected_enc_l2.w2 <= expected_w2(bank_words[request.bank], int'(request.index));
       for (int row = 0; row < 2; row++) begin
         expected_enc_l2.shift[row] <= shift_at(
-            bank_words[enc_wstore_l2_req.bank], 32 + 2 * int'(enc_wstore_l2_req.index) + row
+            bank_words[request.bank], 32 + 2 * int'(request.index) + row
         );
         expected_enc_l2.shift_parity[row] <= ^shift_at(
-            bank_words[enc_wstore_l2_req.bank], 32 + 2 * int'(enc_wstore_l2_req.index) + row
+            bank_words[request.bank], 32 + 2 * int'(request.index) + row
         );
       end
     end
-    if (dec_wstore_l1_req.valid) begin
-      expected_dec_l1.w2 <= expected_w2(
-          bank_words[dec_wstore_l1_req.bank], int'(dec_wstore_l1_req.index)
-      );
+    request = request_before[PORT_DEC_L1];
+    if (request.valid) begin
+      expected_dec_l1.w2 <= expected_w2(bank_words[request.bank], int'(request.index));
       for (int unit = 0; unit < NUM_HIDDEN; unit++) begin
-        expected_dec_l1.shift[unit] <= shift_at(bank_words[dec_wstore_l1_req.bank], 48 + unit);
-        expected_dec_l1.shift_parity[unit] <= ^shift_at(
-            bank_words[dec_wstore_l1_req.bank], 48 + unit
-        );
+        expected_dec_l1.shift[unit]        <= shift_at(bank_words[request.bank], 48 + unit);
+        expected_dec_l1.shift_parity[unit] <= ^shift_at(bank_words[request.bank], 48 + unit);
       end
     end
-    if (dec_wstore_l2_req.valid) begin
-      expected_dec_l2.w1 <= expected_w1(
-          bank_words[dec_wstore_l2_req.bank], int'(dec_wstore_l2_req.index)
-      );
-      expected_dec_l2.shift <= shift_at(bank_words[dec_wstore_l2_req.bank], 80);
-      expected_dec_l2.shift_parity <= ^shift_at(bank_words[dec_wstore_l2_req.bank], 80);
+    request = request_before[PORT_DEC_L2];
+    if (request.valid) begin
+      expected_dec_l2.w1           <= expected_w1(bank_words[request.bank], int'(request.index));
+      expected_dec_l2.shift        <= shift_at(bank_words[request.bank], 80);
+      expected_dec_l2.shift_parity <= ^shift_at(bank_words[request.bank], 80);
     end
   end
 
@@ -280,60 +423,60 @@ module pag_wstore_assert
   assign dec_l2_bad = dec_l2_slice_bad(slice_dec_l2_q);
 
   if (LATENT) begin : g_slices
-    // The value loaded is the voted bank bits of the request's cycle, with
-    // parity taken from them
+    // The value selected is the voted bank bits of the cycle after the
+    // request, with parity taken from them
     a_enc_l1_source :
-    assert property (@(posedge clk) disable iff (in_reset)
-      enc_wstore_l1_req.valid |=> loaded_enc_l1 == expected_enc_l1);
+    assert property (@(posedge clk) disable iff (in_reset || upset)
+      slice_req[PORT_ENC_L1].valid |=> ##1 loaded_enc_l1 == expected_enc_l1);
 
     a_enc_l2_source :
-    assert property (@(posedge clk) disable iff (in_reset)
-      enc_wstore_l2_req.valid |=> loaded_enc_l2 == expected_enc_l2);
+    assert property (@(posedge clk) disable iff (in_reset || upset)
+      slice_req[PORT_ENC_L2].valid |=> ##1 loaded_enc_l2 == expected_enc_l2);
 
     a_dec_l1_source :
-    assert property (@(posedge clk) disable iff (in_reset)
-      dec_wstore_l1_req.valid |=> loaded_dec_l1 == expected_dec_l1);
+    assert property (@(posedge clk) disable iff (in_reset || upset)
+      slice_req[PORT_DEC_L1].valid |=> ##1 loaded_dec_l1 == expected_dec_l1);
 
     a_dec_l2_source :
-    assert property (@(posedge clk) disable iff (in_reset)
-      dec_wstore_l2_req.valid |=> loaded_dec_l2 == expected_dec_l2);
+    assert property (@(posedge clk) disable iff (in_reset || upset)
+      slice_req[PORT_DEC_L2].valid |=> ##1 loaded_dec_l2 == expected_dec_l2);
 
     // and the register takes it. Upsets are deposited in these registers, so
     // a value that shows a parity error is let pass.
     a_enc_l1_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      enc_wstore_l1_req.valid |=> (slice_enc_l1_q == loaded_enc_l1) || enc_l1_bad);
+      slice_req[PORT_ENC_L1].valid |=> ##1 (slice_enc_l1_q == loaded_enc_l1) || enc_l1_bad);
 
     a_enc_l2_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      enc_wstore_l2_req.valid |=> (slice_enc_l2_q == loaded_enc_l2) || enc_l2_bad);
+      slice_req[PORT_ENC_L2].valid |=> ##1 (slice_enc_l2_q == loaded_enc_l2) || enc_l2_bad);
 
     a_dec_l1_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      dec_wstore_l1_req.valid |=> (slice_dec_l1_q == loaded_dec_l1) || dec_l1_bad);
+      slice_req[PORT_DEC_L1].valid |=> ##1 (slice_dec_l1_q == loaded_dec_l1) || dec_l1_bad);
 
     a_dec_l2_load :
     assert property (@(posedge clk) disable iff (in_reset)
-      dec_wstore_l2_req.valid |=> (slice_dec_l2_q == loaded_dec_l2) || dec_l2_bad);
+      slice_req[PORT_DEC_L2].valid |=> ##1 (slice_dec_l2_q == loaded_dec_l2) || dec_l2_bad);
 
-    // A slice register changes only on its request
+    // A slice register changes only in the cycle after a request
     a_enc_l1_held :
-    assert property (@(posedge clk) disable iff (in_reset) !enc_wstore_l1_req.valid |=> $stable(
+    assert property (@(posedge clk) disable iff (in_reset) !slice_load_q[PORT_ENC_L1] |=> $stable(
         slice_enc_l1_q
     ) || enc_l1_bad);
 
     a_enc_l2_held :
-    assert property (@(posedge clk) disable iff (in_reset) !enc_wstore_l2_req.valid |=> $stable(
+    assert property (@(posedge clk) disable iff (in_reset) !slice_load_q[PORT_ENC_L2] |=> $stable(
         slice_enc_l2_q
     ) || enc_l2_bad);
 
     a_dec_l1_held :
-    assert property (@(posedge clk) disable iff (in_reset) !dec_wstore_l1_req.valid |=> $stable(
+    assert property (@(posedge clk) disable iff (in_reset) !slice_load_q[PORT_DEC_L1] |=> $stable(
         slice_dec_l1_q
     ) || dec_l1_bad);
 
     a_dec_l2_held :
-    assert property (@(posedge clk) disable iff (in_reset) !dec_wstore_l2_req.valid |=> $stable(
+    assert property (@(posedge clk) disable iff (in_reset) !slice_load_q[PORT_DEC_L2] |=> $stable(
         slice_dec_l2_q
     ) || dec_l2_bad);
 

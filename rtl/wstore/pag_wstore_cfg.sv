@@ -18,7 +18,10 @@ module pag_wstore_cfg
     input  logic                        bus_cfg_write,
     input  logic                        bus_cfg_swap,
     output logic       [APB_DATA_W-1:0] cfg_bus_rdata,
-    output logic                        cfg_bus_roi_invalid,
+    // SH_ROI check, in the setup phase from the bus pins
+    input  logic       [APB_DATA_W-1:0] bus_cfg_setup_wdata,
+    input  logic       [    STRB_W-1:0] bus_cfg_setup_strb,
+    output logic                        cfg_bus_setup_roi_invalid,
     // header capture
     input  logic                        ingest_wstore_hdr_accept,
     output frame_cfg_t                  cfg_hdr_cfg,
@@ -44,6 +47,8 @@ module pag_wstore_cfg
   logic       [  RoiFieldWidth-1:0] roi_width;
   logic       [  RoiFieldWidth-1:0] roi_height;
   logic                             roi_valid;
+  logic       [     APB_DATA_W-1:0] setup_mask;
+  logic       [     APB_DATA_W-1:0] setup_roi;
   logic                             take_swap;
   logic                             swap_pending_d;
   frame_cfg_t                       shadow_q;
@@ -98,34 +103,46 @@ module pag_wstore_cfg
   // ==========================================================================
   // Writes
   // ==========================================================================
-  // Unstrobed bytes keep their value, and SH_ROI is checked after the merge
+  // Unstrobed bytes keep their value
   always_comb begin
     for (int lane = 0; lane < STRB_W; lane++) begin
-      byte_mask[8*lane+:8] = {8{bus_cfg_strb[lane]}};
+      byte_mask[8*lane+:8]  = {8{bus_cfg_strb[lane]}};
+      setup_mask[8*lane+:8] = {8{bus_cfg_setup_strb[lane]}};
     end
   end
 
   assign merged = (cfg_bus_rdata & ~byte_mask) | (bus_cfg_wdata & byte_mask);
-  assign roi_width = merged[RoiFieldWidth-1:0];
-  assign roi_height = merged[16+:RoiFieldWidth];
-  assign roi_valid  = (roi_width != '0) && (roi_width <= RoiFieldWidth'(MAX_BLOCKS * BLK_DIM)) &&
-                      (roi_width[BlockShift-1:0] == '0) &&
-                      (roi_height != '0) && (roi_height <= RoiFieldWidth'(MAX_BLOCKS * BLK_DIM)) &&
-                      (roi_height[BlockShift-1:0] == '0);
 
   // bits 31:28 belong to no field of any register here
   logic unused_merged;
   assign unused_merged = ^merged[APB_DATA_W-1:28];
 
-  assign cfg_bus_roi_invalid = (bus_cfg_addr == REG_SH_ROI) && !roi_valid;
+  // SH_ROI is checked on the value after the merge. Only a write to it can
+  // change it, so the setup phase sees the value that the access phase
+  // merges with, and the check stays off the access phase.
+  assign setup_roi = (roi_word(
+      shadow_q.roi_w_blocks, shadow_q.roi_h_blocks
+  ) & ~setup_mask) | (bus_cfg_setup_wdata & setup_mask);
+  assign roi_width = setup_roi[RoiFieldWidth-1:0];
+  assign roi_height = setup_roi[16+:RoiFieldWidth];
+  assign roi_valid  = (roi_width != '0) && (roi_width <= RoiFieldWidth'(MAX_BLOCKS * BLK_DIM)) &&
+                      (roi_width[BlockShift-1:0] == '0) &&
+                      (roi_height != '0) && (roi_height <= RoiFieldWidth'(MAX_BLOCKS * BLK_DIM)) &&
+                      (roi_height[BlockShift-1:0] == '0);
+
+  assign cfg_bus_setup_roi_invalid = !roi_valid;
+
+  logic unused_setup_roi;
+  assign unused_setup_roi = ^{setup_roi[APB_DATA_W-1:16+RoiFieldWidth],
+                              setup_roi[15:RoiFieldWidth]};
 
   always_comb begin
     shadow_d = shadow_q;
     if (bus_cfg_write) begin
       case (bus_cfg_addr)
         REG_SH_ROI: begin
-          shadow_d.roi_w_blocks = BCOUNT_W'(roi_width >> BlockShift);
-          shadow_d.roi_h_blocks = BCOUNT_W'(roi_height >> BlockShift);
+          shadow_d.roi_w_blocks = BCOUNT_W'(merged[RoiFieldWidth-1:0] >> BlockShift);
+          shadow_d.roi_h_blocks = BCOUNT_W'(merged[16+:RoiFieldWidth] >> BlockShift);
         end
         REG_SH_CODING: begin
           // LATENT=0 builds accept the write and keep E at 0
