@@ -124,10 +124,12 @@ module pag_mon
   assign sel_log_status = (wstore_mon_req.addr[AddrTop:2] == REG_LOG_STATUS[AddrTop:2]);
   assign sel_log_clear = (wstore_mon_req.addr[AddrTop:2] == REG_LOG_CLEAR[AddrTop:2]);
 
-  // COUNTER[n] at 0x200 + 4n and LOG word at 0x300 + 8n + 4w fill 128-byte windows
+  // COUNTER[n] at 0x200 + 4n and LOG word at 0x300 + 8n + 4w fill 128-byte
+  // windows. The index is compared at 32 bits, because 32 counters fill the
+  // window and NUM_COUNTERS does not fit the index width.
   assign counter_index = wstore_mon_req.addr[2+:COUNTER_INDEX_W];
   assign sel_counter   = (wstore_mon_req.addr[AddrTop:7] == REG_COUNTER_BASE[AddrTop:7]) &&
-                         (counter_index < COUNTER_INDEX_W'(NUM_COUNTERS));
+                         (int'(counter_index) < NUM_COUNTERS);
   assign sel_log = (wstore_mon_req.addr[AddrTop:7] == REG_LOG_BASE[AddrTop:7]);
 
   assign listed    = sel_irq_status || sel_irq_mask || sel_counter || sel_counter_clear ||
@@ -225,6 +227,7 @@ module pag_mon
     counter_inc[CNT_CF_CORRECTED]        = INC_W'(bcode_mon_evt.cf_corrected);
     counter_inc[CNT_CF_UNCORRECTABLE]    = INC_W'(bcode_mon_evt.cf_uncorrectable);
     counter_inc[CNT_SLICE_PARITY]        = INC_W'(mode_mon_evt.slice_parity);
+    counter_inc[CNT_NORM_FLAGGED_FRAMES] = INC_W'(bcode_mon_evt.frame_flagged);
   end
 
   pag_mon_counters u_counters (
@@ -313,6 +316,7 @@ module pag_mon
                                      refstore_mon_evt.ref_corrected ||
                                      link_mon_evt.ob_corrected || bcode_mon_evt.cf_corrected ||
                                      mode_mon_evt.slice_parity || (RAD_HARD && any_tmr_error);
+    irq_set[IRQ_NORM_FLAG] = bcode_mon_evt.frame_flagged;
   end
 
   // A cause of the same cycle overrides the W1C of its bit

@@ -27,6 +27,7 @@ module pag_mon_assert
     input logic                                          m_axis_tready,
     input logic                                          seq_mon_admit,
     input mode_evt_t                                     mode_mon_evt,
+    input bcode_evt_t                                    bcode_mon_evt,
     input log_req_t    [ LOG_SOURCES-1:0]                log_req
 );
 
@@ -121,6 +122,10 @@ module pag_mon_assert
   a_slice_parity_sets_status :
   assert property (@(posedge clk) disable iff (in_reset)
     mode_mon_evt.slice_parity |=> irq_status_q[IRQ_SEU_CORRECTED]);
+
+  a_norm_flag_sets_status :
+  assert property (@(posedge clk) disable iff (in_reset)
+    bcode_mon_evt.frame_flagged |=> irq_status_q[IRQ_NORM_FLAG]);
 
   a_expiry_sets_status :
   assert property (@(posedge clk) disable iff (in_reset) wdog_expire |=> irq_status_q[IRQ_WATCHDOG]);

@@ -17,7 +17,7 @@ module tb_mon;
   localparam int WatchdogCycles = 400_000;
   localparam int RandomCycles = 60_000;
   localparam int MaxErrors = 20;
-  localparam int Counters = 31;
+  localparam int Counters = 32;
   localparam int LogDepth = 16;
   localparam longint CounterMax = 64'hFFFF_FFFF;
 
@@ -38,6 +38,13 @@ module tb_mon;
   localparam int BitOverflow = 4;
   localparam int BitRestart = 5;
   localparam int BitCorrected = 6;
+  localparam int BitNormFlag = 7;
+  localparam int IrqBits = 8;
+
+  // IRQ_MASK at reset, and a write that reaches every IRQ bit
+  typedef logic [IrqBits-1:0] irq_bits_t;
+  localparam irq_bits_t MaskReset = 8'h07;
+  localparam logic [31:0] IrqAll = 32'hFF;
 
   // Counter numbers
   localparam int CntRowCrc = 0;
@@ -71,6 +78,7 @@ module tb_mon;
   localparam int CntCfCorrected = 28;
   localparam int CntCfUncorrectable = 29;
   localparam int CntSliceParity = 30;
+  localparam int CntNormFlagged = 31;
 
   // Log codes raised by the monitor itself
   localparam logic [7:0] CodeWatchdog = 8'h0A;
@@ -178,8 +186,8 @@ module tb_mon;
   // reference model
   longint        m_count                 [Counters];
   int            m_pending               [Counters];
-  logic   [ 6:0] m_status;
-  logic   [ 6:0] m_mask;
+  irq_bits_t     m_status;
+  irq_bits_t     m_mask;
   logic          m_irq;
   entry_t        m_log                   [       $];
   logic          m_overflow;
@@ -225,7 +233,7 @@ module tb_mon;
     foreach (m_count[n]) m_count[n] = 0;
     foreach (m_pending[n]) m_pending[n] = 0;
     m_status      = '0;
-    m_mask        = 7'h07;
+    m_mask        = MaskReset;
     m_irq         = 1'b0;
     m_log         = {};
     m_overflow    = 1'b0;
@@ -290,9 +298,9 @@ module tb_mon;
     bit              counter_clear;
     bit              log_clear;
     bit              write_ok;
-    logic     [ 6:0] w1c;
-    logic     [ 6:0] set;
-    logic     [ 6:0] byte0;
+    irq_bits_t       w1c;
+    irq_bits_t       set;
+    irq_bits_t       byte0;
     log_req_t        requests      [       $];
     log_req_t        winner;
     bit              waiting;
@@ -301,10 +309,10 @@ module tb_mon;
 
     model_access(req, unused_data, err);
     write_ok      = req.valid && req.write && !err;
-    byte0         = req.strb[0] ? req.wdata[6:0] : 7'd0;
+    byte0         = req.strb[0] ? req.wdata[IrqBits-1:0] : '0;
     counter_clear = write_ok && req.addr[12:2] == AddrCounterClear[12:2] && byte0[0];
     log_clear     = write_ok && req.addr[12:2] == AddrLogClear[12:2] && byte0[0];
-    w1c           = (write_ok && req.addr[12:2] == AddrIrqStatus[12:2]) ? byte0 : 7'd0;
+    w1c           = (write_ok && req.addr[12:2] == AddrIrqStatus[12:2]) ? byte0 : '0;
     tmr           = any_tmr_error();
 
     // counter increments
@@ -340,6 +348,7 @@ module tb_mon;
     inc[CntCfCorrected]      = int'(bcode_evt.cf_corrected);
     inc[CntCfUncorrectable]  = int'(bcode_evt.cf_uncorrectable);
     inc[CntSliceParity]      = int'(mode_evt.slice_parity);
+    inc[CntNormFlagged]      = int'(bcode_evt.frame_flagged);
 
     // meeting statistics
     if (req.valid && !req.write && req.addr[12:7] == AddrCounter[12:7] &&
@@ -405,10 +414,11 @@ module tb_mon;
     set[BitCorrected] = blockscan_evt.lb_corrected || refstore_evt.ref_corrected ||
                         link_evt.ob_corrected || bcode_evt.cf_corrected ||
                         mode_evt.slice_parity || (RAD_HARD && tmr);
+    set[BitNormFlag] = bcode_evt.frame_flagged;
     if ((w1c & set) != 0) w1c_meets_cause++;
     m_status = (m_status & ~w1c) | set;
     if (write_ok && req.addr[12:2] == AddrIrqMask[12:2]) begin
-      m_mask = req.strb[0] ? req.wdata[6:0] : m_mask;
+      m_mask = req.strb[0] ? req.wdata[IrqBits-1:0] : m_mask;
     end
     m_irq = |(m_status & m_mask);
 
@@ -574,7 +584,7 @@ module tb_mon;
   task automatic clear_all();
     reg_write(AddrCounterClear, 32'h1);
     reg_write(AddrLogClear, 32'h1);
-    reg_write(AddrIrqStatus, 32'h7F);
+    reg_write(AddrIrqStatus, IrqAll);
   endtask
 
   task automatic idle_cycles(input int count);
@@ -612,7 +622,7 @@ module tb_mon;
         13'h17C,
         13'h188,
         13'h1FC,
-        13'h27C,
+        13'h288,
         13'h284,
         13'h2FC,
         13'h388,
@@ -657,6 +667,7 @@ module tb_mon;
     expect_refused("write of COUNTER[27]", counter_addr(27), 1'b1);
     expect_refused("write of COUNTER[29]", counter_addr(29), 1'b1);
     expect_refused("write of COUNTER[30]", counter_addr(30), 1'b1);
+    expect_refused("write of COUNTER[31]", counter_addr(31), 1'b1);
     expect_refused("write of LOG[0]", log_addr(0, 0), 1'b1);
     expect_refused("write of LOG[15] word 1", log_addr(15, 1), 1'b1);
     expect_refused("write of LOG_STATUS", AddrLogStatus, 1'b1);
@@ -705,6 +716,7 @@ module tb_mon;
           CntCfCorrected:      bcode_evt.cf_corrected = 1'b1;
           CntCfUncorrectable:  bcode_evt.cf_uncorrectable = 1'b1;
           CntSliceParity:      mode_evt.slice_parity = 1'b1;
+          CntNormFlagged:      bcode_evt.frame_flagged = 1'b1;
           default:             ;
         endcase
         tick();
@@ -946,7 +958,7 @@ module tb_mon;
     expect_read("LOG[0] clear with error", log_addr(0, 0), 32'h0);
 
     // the same when full, with no overflow
-    reg_write(AddrIrqStatus, 32'h7F);
+    reg_write(AddrIrqStatus, IrqAll);
     for (int n = 0; n < LogDepth; n++) begin
       seq_log = '{valid: 1'b1, code: 8'h0B, detail: 24'(n)};
       tick();
@@ -981,8 +993,8 @@ module tb_mon;
     logic [31:0] data;
     logic        err;
     clear_all();
-    reg_write(AddrIrqMask, 32'h7F);
-    expect_read("IRQ_MASK all", AddrIrqMask, 32'h7F);
+    reg_write(AddrIrqMask, IrqAll);
+    expect_read("IRQ_MASK all", AddrIrqMask, IrqAll);
 
     ingest_evt.row_crc_error = 1'b1;
     expect_cause("row CRC", BitInput);
@@ -1018,6 +1030,9 @@ module tb_mon;
     expect_cause("coder FIFO corrected", BitCorrected);
     mode_evt.slice_parity = 1'b1;
     expect_cause("weight slice parity", BitCorrected);
+    bcode_evt.frame_out     = 1'b1;
+    bcode_evt.frame_flagged = 1'b1;
+    expect_cause("latent-norm flag", BitNormFlag);
     mode_evt.tmr_error = 1'b1;
     expect_cause("voter mismatch or parity", RAD_HARD ? BitCorrected : BitMemory);
     reg_write(AddrLogClear, 32'h1);
@@ -1040,13 +1055,13 @@ module tb_mon;
 
     // W1C in the cycle of the cause leaves the bit set
     bcode_evt.degraded_slice = 1'b1;
-    reg_write(AddrIrqStatus, 32'h7F);
+    reg_write(AddrIrqStatus, IrqAll);
     expect_read("W1C with cause", AddrIrqStatus, 32'h1 << BitDegraded);
 
     // W1C honours byte strobes
-    reg_write(AddrIrqStatus, 32'h7F, 4'b1110);
+    reg_write(AddrIrqStatus, IrqAll, 4'b1110);
     expect_read("W1C without byte 0", AddrIrqStatus, 32'h1 << BitDegraded);
-    reg_write(AddrIrqStatus, 32'h7F, 4'b0001);
+    reg_write(AddrIrqStatus, IrqAll, 4'b0001);
     expect_read("W1C with byte 0", AddrIrqStatus, 32'h0);
 
     // masked causes stay in the status and off irq
@@ -1067,7 +1082,17 @@ module tb_mon;
     reg_write(AddrIrqMask, 32'h0);
     expect_equal("irq after masking", longint'(irq), 0);
     reg_write(AddrIrqMask, 32'h07);
-    reg_write(AddrIrqStatus, 32'h7F);
+    reg_write(AddrIrqStatus, IrqAll);
+
+    // the reset mask leaves the latent-norm flag off irq, and a flag is not
+    // an error, so the log stays empty
+    bcode_evt.frame_out     = 1'b1;
+    bcode_evt.frame_flagged = 1'b1;
+    tick();
+    expect_equal("irq with the flag under the reset mask", longint'(irq), 0);
+    expect_read("status with the flag under the reset mask", AddrIrqStatus, 32'h1 << BitNormFlag);
+    expect_read("LOG_STATUS after a flag", AddrLogStatus, 32'h0);
+    reg_write(AddrIrqStatus, IrqAll);
     reg_read(AddrIrqStatus, data, err);
     expect_equal("IRQ_STATUS at end of irq test", longint'(data), 0);
   endtask
@@ -1110,7 +1135,7 @@ module tb_mon;
     expect_read("IRQ_STATUS watchdog", AddrIrqStatus, 32'h1 << BitWatchdog);
     expect_read("LOG_STATUS one expiry", AddrLogStatus, 32'd1);
     expect_read("LOG[0] watchdog", log_addr(0, 0), {CodeWatchdog, 24'd0});
-    reg_write(AddrIrqStatus, 32'h7F);
+    reg_write(AddrIrqStatus, IrqAll);
 
     // each broken condition starts the count again, and a cycle with the
     // link not ready holds it
@@ -1200,7 +1225,7 @@ module tb_mon;
     expect_equal("WATCHDOG_EXPIRIES limit 1", longint'(data), 8 + 1);
     misc_cfg.wdog_limit      = WDOG_LIMIT_RESET;
     misc_cfg.wdog_restart_en = 1'b1;
-    reg_write(AddrIrqStatus, 32'h7F);
+    reg_write(AddrIrqStatus, IrqAll);
   endtask
 
   // Upsets of the monitor's own registers are counted and change nothing else
@@ -1298,6 +1323,7 @@ module tb_mon;
     mode_evt.slice_parity          = chance(event_rate);
     mode_evt.tmr_error             = chance(event_rate / 10);
     bcode_evt.frame_out            = chance(event_rate);
+    bcode_evt.frame_flagged        = bcode_evt.frame_out && chance(500);
     bcode_evt.missing_slice        = chance(event_rate);
     bcode_evt.degraded_slice       = chance(event_rate);
     bcode_evt.cf_corrected         = chance(event_rate);
