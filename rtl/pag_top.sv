@@ -58,6 +58,8 @@ module pag_top
   hdr_cfg_t                                           wstore_ingest_hdr_cfg;
   misc_cfg_t                                          wstore_misc_cfg;
   logic           [            1:0]                   wstore_mode_bank_error;
+  norm_limits_t   [            1:0]                   wstore_mode_norm_limits;
+  norm_snap_t                                         mode_wstore_norm_snap;
   logic                                               ingest_wstore_hdr_accept;
   logic                                               ingest_wstore_frame_open;
   logic                                               wstore_seq_restart;
@@ -281,6 +283,7 @@ module pag_top
       .refstore_mode_poison      (refstore_mode_poison),
       .link_mode_occupancy       (link_core_occupancy),
       .wstore_mode_bank_error    (wstore_mode_bank_error),
+      .wstore_mode_norm_limits   (wstore_mode_norm_limits),
       .mode_latent_line          (mode_latent_line),
       .dec_mode_result           (dec_mode_result),
       .dec_mode_rec              (dec_mode_rec),
@@ -290,7 +293,8 @@ module pag_top
       .mode_bcode_line_valid     (mode_bcode_line_valid),
       .mode_bcode_line           (mode_bcode_line),
       .mode_mon_evt              (mode_mon_evt),
-      .mode_mon_log              (mode_mon_log)
+      .mode_mon_log              (mode_mon_log),
+      .mode_wstore_norm_snap     (mode_wstore_norm_snap)
   );
 
   // The LATENT=0 build has no MAC arrays, so no weight slice is requested
@@ -402,6 +406,8 @@ module pag_top
       .ingest_wstore_frame_open(ingest_wstore_frame_open),
       .wstore_misc_cfg         (wstore_misc_cfg),
       .wstore_mode_bank_error  (wstore_mode_bank_error),
+      .wstore_mode_norm_limits (wstore_mode_norm_limits),
+      .mode_wstore_norm_snap   (mode_wstore_norm_snap),
       .enc_wstore_l1_req       (enc_wstore_l1_req),
       .wstore_enc_l1_slice     (wstore_enc_l1_slice),
       .enc_wstore_l2_req       (enc_wstore_l2_req),
