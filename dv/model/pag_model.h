@@ -36,7 +36,8 @@ extern "C" {
 #define PM_W2_INDEX        512
 #define PM_SHIFT_INDEX     640
 #define PM_SET_ID_INDEX    651
-#define PM_SET_WORDS       652
+#define PM_NORM_LIMITS_INDEX 652
+#define PM_SET_WORDS       653
 
 // Return values of pm_out_word, the first error found while handling the word.
 #define PM_OK              0
@@ -90,7 +91,10 @@ extern "C" {
 #define PM_STAT_VETOES_MET      34   // blocks decoded with a pm_note_latent_veto note
 #define PM_STAT_VETOES_DECISIVE 35   // of those, blocks that LATENT would have won
 #define PM_STAT_HIDDEN_CLIPPED  36   // encoder hidden values clamped to 0 or 255 in checked blocks
-#define PM_STAT_COUNT           37
+#define PM_STAT_NORM_FLAGGED    37   // end words with the latent-norm flag (bit 18)
+#define PM_STAT_NORM_UNMEASURED 38   // end words with the not-measured bit (bit 19)
+#define PM_STAT_NORM_MEASURED_BLOCKS 39  // blocks measured for certain, frames without cause 8 to 10
+#define PM_STAT_COUNT           40
 
 // ----------------------------------------------------------------------------
 // Lifecycle and input side
@@ -116,11 +120,16 @@ void pm_note_ob_ded(void);
 void pm_note_cf_ded(int frame_number, int slice, int bcol);
 
 // Parity error planted in a weight of the bank holding this set ID while it
-// is active, in frame frame_number. LATENT blocks of that frame and later
-// ones with the set are accepted unchecked and their
-// pixels are unknown until refreshed, and every other block is checked
-// against a decision without LATENT, because no block may take LATENT from
-// that bank until it is rewritten. Loading the set ID again ends it.
+// is active, in frame frame_number, the frame at the input when the flip
+// lands. LATENT blocks of that frame and later ones with the set are
+// accepted unchecked and their pixels are unknown until refreshed, and every
+// other block is checked against a decision without LATENT, because no block
+// may take LATENT from that bank until it is rewritten. Loading the set ID
+// again ends it. For the latent-norm flag a LATENT block of these frames is
+// measured, and a RAW or INTRA block that was not forced is left out in the
+// later frames, and in frame frame_number when LATENT would have won. SKIP
+// and forced blocks stop before step 5 of the decision, so either is
+// accepted for them.
 void pm_note_weight_upset(int set_id, int frame_number);
 
 // Weight slice parity error in block (slice, bcol) of a frame, slice being
@@ -131,9 +140,10 @@ void pm_note_latent_veto(int frame_number, int slice, int bcol);
 
 // One register word of a weight set loaded into the shadow bank, by its bank
 // index: 0 to 511 SH_W1[index], 512 to 639 SH_W2[index - 512], 640 to 650
-// SH_W_SHIFT[index - 640], 651 SH_W_SET_ID. The set is named by set_id, so
-// word 651 is accepted and not used. A set ID seen for the first time starts
-// from the default set, and set ID 0 holds the default set after pm_init.
+// SH_W_SHIFT[index - 640], 651 SH_W_SET_ID, 652 SH_W_NORM_LIMITS. The set
+// is named by set_id, so word 651 is accepted and not used. A set ID seen for
+// the first time starts from the default set, limits 0 included, and set ID
+// 0 holds the default set after pm_init.
 void pm_weight_word(int set_id, int index, unsigned int word);
 
 // ----------------------------------------------------------------------------
@@ -166,6 +176,27 @@ int         pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* la
 // Decoder pixels of the ROI not known at the end of frame header n, or -1
 // when there is no such header or the frame did not end.
 int         pm_frame_unknown(int n);
+
+// Latent-norm result of frame header n in stream order, or -1 when there is
+// no such header or its end word has not been decoded. measured is 1 or 0,
+// or -1 when the model accepts either; flag is 1 or 0, or -1 when the model
+// accepts either. count (C) and sum (S) are over the blocks that the
+// exclusions keep, also for a frame not measured because NORM_FRAME_LIMIT
+// is 0, and 0 for a frame with cause bit 8, 9 or 10 or a LATENT=0 build.
+// Each is -1 when a block's exclusion or norm was not known, and then any
+// value is accepted.
+int         pm_frame_norm(int n, int* measured, int* flag, int* count, int* sum);
+
+// The same for the latest frame header with this frame number, -1 when there
+// is none or its end word has not been decoded. Like pm_frame_note, these
+// cover the first 4,096 frame headers after pm_init.
+int         pm_frame_norm_by_number(unsigned int frame_number, int* measured, int* flag,
+                                    int* count, int* sum);
+
+// Blocks of frame header n measured for certain with a known norm, and the
+// largest and smallest of their norms (-1 when there is none), or -1 as
+// pm_frame_norm.
+int         pm_norm_block_stats(int n, int* measured_blocks, int* max_norm, int* min_norm);
 
 // ----------------------------------------------------------------------------
 // Workload generator and helpers

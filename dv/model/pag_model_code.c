@@ -238,6 +238,9 @@ void pmi_weights_word(pmi_weights* w, int index, uint32_t word) {
       else if (q < 80) w->s3[q - 48] = shift;
       else if (q == 80) w->t = shift;
     }
+  } else if (index == 652) {
+    w->norm_block_limit = (int)(word & 0xFFFu);
+    w->norm_frame_limit = (int)((word >> 16) & 0x7FFu);
   }
 }
 
@@ -288,6 +291,21 @@ int pmi_hidden_clipped(const int d[64], const pmi_weights* w) {
     clipped += v != limit(v, 0, 255);
   }
   return clipped;
+}
+
+// Latent norm, 0 to 2,048
+int pmi_latent_norm(const int l[16]) {
+  int n = 0;
+  for (int k = 0; k < 16; k++) n += l[k] < 0 ? -l[k] : l[k];
+  return n;
+}
+
+int pmi_block_norm(const uint16_t x[64], const uint16_t ref[64], const pmi_weights* w) {
+  int d[64];
+  int l[16];
+  for (int i = 0; i < 64; i++) d[i] = (int)x[i] - (int)ref[i];
+  pmi_latents(d, w, l);
+  return pmi_latent_norm(l);
 }
 
 void pmi_latent_error(const int l[16], const pmi_weights* w, int e[64]) {
@@ -680,8 +698,8 @@ uint32_t pmi_slice_header(uint32_t frame_number, int slice, int level, int missi
          ((uint32_t)(bad_mask != 0) << 12) | (uint32_t)(bad_mask & 0xFF);
 }
 
-uint32_t pmi_end_word(uint32_t frame_number, int aborted, int truncated) {
-  return (PMI_TAG_END << 24) | ((uint32_t)(aborted != 0) << 17) |
+uint32_t pmi_end_word(uint32_t frame_number, int aborted, int truncated, int norm) {
+  return (PMI_TAG_END << 24) | ((uint32_t)(norm & 3) << 18) | ((uint32_t)(aborted != 0) << 17) |
          ((uint32_t)(truncated != 0) << 16) | (frame_number & 0xFFFFu);
 }
 

@@ -40,14 +40,19 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
   pmi_bw    bw;
 
   memset(enc->last_mode, 0xFF, sizeof enc->last_mode);
+  memset(enc->norm, 0xFF, sizeof enc->norm);
+  enc->norm_blocks = 0;
+  enc->norm_count  = 0;
+  enc->norm_sum    = 0;
 
   // frame header
   pmi_frame_header(header, f->set_id, f->e, f->causes, f->frame_number, f->timestamp, wb, hb);
   for (int k = 0; k < 4; k++) emit(enc, header[k], k == 0);
 
   // refresh row and owed rows
-  if (f->causes & (PMI_CAUSE_RESET | PMI_CAUSE_RESTART | PMI_CAUSE_ROI)) {
+  if (f->causes & PMI_CAUSE_FIRST) {
     memset(enc->owed, 1, sizeof enc->owed);
+    memset(enc->fresh, 1, sizeof enc->fresh);
   }
   refresh = enc->refresh < hb ? enc->refresh : 0;
   enc->owed[refresh] = 1;
@@ -90,7 +95,18 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
       }
       forced = enc->owed[s] || f->bad_mask[s] || f->ref_ded[s][c];
       pmi_block_decide(x, ref, pmi_slice_bound(f->e, level), level, forced, f->subst[s][c],
-                       f->latent && !f->latent_veto[s][c], f->w, &blocks[c]);
+                       f->latent && !f->latent_veto[s][c] && !f->bank_error[s][c], f->w,
+                       &blocks[c]);
+
+      // latent norm of every block the exclusions keep
+      if (f->latent && !f->bad_mask[s] && !f->subst[s][c] && !enc->fresh[s] && !f->ref_ded[s][c] &&
+          !f->latent_veto[s][c] && !f->bank_error[s][c]) {
+        int n = pmi_block_norm(x, ref, f->w);
+        enc->norm[s][c] = (int16_t)n;
+        enc->norm_blocks++;
+        enc->norm_count += n > f->w->norm_block_limit;
+        enc->norm_sum += n;
+      }
       enc->modes[blocks[c].mode]++;
       enc->last_mode[s][c] = (uint8_t)blocks[c].mode;
       for (int r = 0; r < 8; r++) {
@@ -113,10 +129,22 @@ void pmi_enc_code_frame(pmi_enc* enc, const pmi_enc_frame* f) {
     pmi_bw_align(&bw);
     for (int k = 0; k < bw.n; k++) emit(enc, bw.words[k], k == 0);
     enc->owed[s] = (uint8_t)owe;
+    if (stop == wb) enc->fresh[s] = 0;
   }
   pmi_bw_free(&bw);
 
-  emit(enc, pmi_end_word(f->frame_number, f->abort_slice >= 0, f->truncated), 0);
+  // frame judged with the limits of its own set
+  if (!f->latent || (f->causes & PMI_CAUSE_FIRST) || enc->norm_blocks == 0 ||
+      f->w->norm_frame_limit == 0) {
+    enc->norm_bits = PMI_NORM_UNMEASURED;
+  } else {
+    enc->norm_bits = enc->norm_count >= f->w->norm_frame_limit ? PMI_NORM_FLAG : 0;
+  }
+  if (!f->latent || (f->causes & PMI_CAUSE_FIRST)) {
+    enc->norm_count = 0;
+    enc->norm_sum   = 0;
+  }
+  emit(enc, pmi_end_word(f->frame_number, f->abort_slice >= 0, f->truncated, enc->norm_bits), 0);
 }
 
 // ----------------------------------------------------------------------------

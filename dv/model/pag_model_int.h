@@ -33,6 +33,11 @@
 #define PMI_CAUSE_RESTART 0x2
 #define PMI_CAUSE_ROI     0x4
 #define PMI_CAUSE_GAP     0x8
+#define PMI_CAUSE_FIRST   (PMI_CAUSE_RESET | PMI_CAUSE_RESTART | PMI_CAUSE_ROI)
+
+// bits 19:18 of the end-of-frame word
+#define PMI_NORM_FLAG     0x1
+#define PMI_NORM_UNMEASURED 0x2
 
 // ----------------------------------------------------------------------------
 // Coding primitives
@@ -44,6 +49,8 @@ typedef struct {
   uint8_t s2[16];
   uint8_t s3[32];
   uint8_t t;
+  int     norm_block_limit;  // NORM_LIMITS word, 0 turns the flag off
+  int     norm_frame_limit;
 } pmi_weights;
 
 typedef struct {
@@ -75,6 +82,8 @@ void     pmi_weights_default(pmi_weights* w);
 void     pmi_weights_word(pmi_weights* w, int index, uint32_t word);
 int      pmi_latents(const int d[64], const pmi_weights* w, int l[16]);
 int      pmi_hidden_clipped(const int d[64], const pmi_weights* w);
+int      pmi_block_norm(const uint16_t x[64], const uint16_t ref[64], const pmi_weights* w);
+int      pmi_latent_norm(const int l[16]);
 void     pmi_latent_error(const int l[16], const pmi_weights* w, int e[64]);
 void     pmi_block_decide(const uint16_t x[64], const uint16_t ref[64], int bound,
                           int level, int forced, int subst, int latent,
@@ -128,7 +137,7 @@ const char* pmi_syntax_text(int code);
 // ----------------------------------------------------------------------------
 uint32_t pmi_slice_header(uint32_t frame_number, int slice, int level, int missing,
                           int owed, int bad_mask);
-uint32_t pmi_end_word(uint32_t frame_number, int aborted, int truncated);
+uint32_t pmi_end_word(uint32_t frame_number, int aborted, int truncated, int norm);
 void     pmi_frame_header(uint32_t out[4], int set_id, int e, int causes,
                           uint32_t frame_number, uint64_t timestamp, int wblocks,
                           int hblocks);
@@ -154,6 +163,7 @@ typedef struct {
   uint8_t            ref_ded[32][32];
   uint8_t            cf_ded[32][32];  // value 9 leaves wrong, row owed after
   uint8_t            latent_veto[32][32];
+  uint8_t            bank_error[32][32];  // LATENT refused, block left out
   int                abort_slice;     // -1 when the frame ends normally
   int                abort_block;     // 0: abort_slice onward missing
   int                truncated;
@@ -170,6 +180,14 @@ typedef struct {
   int       cap;
   long long modes[5];
   uint8_t   last_mode[32][32];        // modes of the last frame coded
+
+  // latent-norm flag of the last frame coded
+  uint8_t   fresh[32];
+  int16_t   norm[32][32];             // -1 for a block left out
+  int       norm_blocks;
+  int       norm_count;
+  long      norm_sum;
+  int       norm_bits;                // PMI_NORM_* of the end word
 } pmi_enc;
 
 void pmi_enc_init(pmi_enc* enc);

@@ -84,10 +84,12 @@ static const header_value header_values[] = {
   {"SH_W_SHIFT(10)",          PAG_SH_W_SHIFT(10)},
   {"SH_W_SET_ID",             PAG_SH_W_SET_ID},
   {"SH_W_CRC",                PAG_SH_W_CRC},
+  {"SH_W_NORM_LIMITS",        PAG_SH_W_NORM_LIMITS},
   {"ACT_W_SHIFT(0)",          PAG_ACT_W_SHIFT(0)},
   {"ACT_W_SHIFT(10)",         PAG_ACT_W_SHIFT(10)},
   {"ACT_W_SET_ID",            PAG_ACT_W_SET_ID},
   {"ACT_W_CRC",               PAG_ACT_W_CRC},
+  {"ACT_W_NORM_LIMITS",       PAG_ACT_W_NORM_LIMITS},
   {"SH_W1(0)",                PAG_SH_W1(0)},
   {"SH_W1(511)",              PAG_SH_W1(511)},
   {"ACT_W1(0)",               PAG_ACT_W1(0)},
@@ -100,6 +102,10 @@ static const header_value header_values[] = {
   {"W2_WORDS",                PAG_W2_WORDS},
   {"W_SHIFT_WORDS",           PAG_W_SHIFT_WORDS},
   {"SET_WORDS",               PAG_SET_WORDS},
+  {"W_SHIFT_INDEX(0)",        PAG_W_SHIFT_INDEX(0)},
+  {"W_SHIFT_INDEX(10)",       PAG_W_SHIFT_INDEX(10)},
+  {"W_SET_ID_INDEX",          PAG_W_SET_ID_INDEX},
+  {"W_NORM_LIMITS_INDEX",     PAG_W_NORM_LIMITS_INDEX},
   {"W1_WORD(0,0)",            PAG_W1_WORD(0, 0)},
   {"W1_WORD(31,63)",          PAG_W1_WORD(31, 63)},
   {"W2_WORD(0,0)",            PAG_W2_WORD(0, 0)},
@@ -117,12 +123,19 @@ static const header_value header_values[] = {
   {"W_SHIFT(0x87654321,2)",   PAG_W_SHIFT(0x87654321u, 2)},
   {"W_SHIFT(0x87654321,15)",  PAG_W_SHIFT(0x87654321u, 15)},
   {"W_SET_ID_MASK",           PAG_W_SET_ID_MASK},
+  {"NORM_LIMITS(200,3)",      PAG_NORM_LIMITS(200, 3)},
+  {"NORM_BLOCK_LIMIT",        PAG_NORM_BLOCK_LIMIT(0xFFFFFFFFu)},
+  {"NORM_FRAME_LIMIT",        PAG_NORM_FRAME_LIMIT(0xFFFFFFFFu)},
+  {"NORM_LIMITS_MASK",        PAG_NORM_LIMITS_MASK},
+  {"NORM_BLOCK_LIMIT_RECOMMENDED", PAG_NORM_BLOCK_LIMIT_RECOMMENDED},
+  {"NORM_FRAME_LIMIT_RECOMMENDED", PAG_NORM_FRAME_LIMIT_RECOMMENDED},
   {"W_SHIFT_RESET(0)",        PAG_W_SHIFT_RESET(0)},
   {"W_SHIFT_RESET(3)",        PAG_W_SHIFT_RESET(3)},
   {"W_SHIFT_RESET(4)",        PAG_W_SHIFT_RESET(4)},
   {"W_SHIFT_RESET(9)",        PAG_W_SHIFT_RESET(9)},
   {"W_SHIFT_RESET(10)",       PAG_W_SHIFT_RESET(10)},
   {"W_SET_ID_RESET",          PAG_W_SET_ID_RESET},
+  {"W_NORM_LIMITS_RESET",     PAG_W_NORM_LIMITS_RESET},
   {"W_CRC_RESET",             PAG_W_CRC_RESET},
 
   // alarm
@@ -135,12 +148,14 @@ static const header_value header_values[] = {
   {"IRQ_LOG_OVERFLOW",        PAG_IRQ_LOG_OVERFLOW},
   {"IRQ_RESTART_DONE",        PAG_IRQ_RESTART_DONE},
   {"IRQ_SEU_CORRECTED",       PAG_IRQ_SEU_CORRECTED},
+  {"IRQ_NORM_FLAG",           PAG_IRQ_NORM_FLAG},
   {"IRQ_ALL",                 PAG_IRQ_ALL},
   {"IRQ_MASK_RESET",          PAG_IRQ_MASK_RESET},
 
   // counters
   {"COUNTER(0)",              PAG_COUNTER(0)},
   {"COUNTER(30)",             PAG_COUNTER(30)},
+  {"COUNTER(31)",             PAG_COUNTER(31)},
   {"COUNTER_CLEAR",           PAG_COUNTER_CLEAR},
   {"COUNTER_CLEAR_ALL",       PAG_COUNTER_CLEAR_ALL},
   {"CNT_ROW_CRC_ERRORS",      PAG_CNT_ROW_CRC_ERRORS},
@@ -174,6 +189,7 @@ static const header_value header_values[] = {
   {"CNT_CF_CORRECTED",        PAG_CNT_CF_CORRECTED},
   {"CNT_CF_UNCORRECTABLE",    PAG_CNT_CF_UNCORRECTABLE},
   {"CNT_SLICE_PARITY",        PAG_CNT_SLICE_PARITY},
+  {"CNT_NORM_FLAGGED_FRAMES", PAG_CNT_NORM_FLAGGED_FRAMES},
   {"NUM_COUNTERS",            PAG_NUM_COUNTERS},
 
   // error log
@@ -218,6 +234,24 @@ static const header_value header_values[] = {
   {"LOG_OB_ADDRESS",          PAG_LOG_OB_ADDRESS(0xFFFFFFFFu)},
   {"LOG_BY_WATCHDOG",         PAG_LOG_BY_WATCHDOG},
   {"LOG_CLEAR_ALL",           PAG_LOG_CLEAR_ALL},
+
+  // latent-norm snapshot
+  {"NORM_SNAP_COUNT",         PAG_NORM_SNAP_COUNT},
+  {"NORM_SNAP_SUM",           PAG_NORM_SNAP_SUM},
+  {"NORM_SNAP_FRAME",         PAG_NORM_SNAP_FRAME},
+  {"NORM_SNAP_C",             PAG_NORM_SNAP_C(0xFFFFFFFFu)},
+  {"NORM_SNAP_FLAG",          PAG_NORM_SNAP_FLAG},
+  {"NORM_SNAP_VALID",         PAG_NORM_SNAP_VALID},
+  {"NORM_SNAP_S",             PAG_NORM_SNAP_S(0xFFFFFFFFu)},
+
+  // end-of-frame word
+  {"EOF_TAG",                 PAG_EOF_TAG(0xFFFFFFFFu)},
+  {"EOF_TAG_VALUE",           PAG_EOF_TAG_VALUE},
+  {"EOF_NOT_MEASURED",        PAG_EOF_NOT_MEASURED},
+  {"EOF_NORM_FLAG",           PAG_EOF_NORM_FLAG},
+  {"EOF_ABORTED",             PAG_EOF_ABORTED},
+  {"EOF_TRUNCATED",           PAG_EOF_TRUNCATED},
+  {"EOF_FRAME",               PAG_EOF_FRAME(0xFFFFFFFFu)},
 };
 
 // Value of the header symbol PAG_<name>, or -1 when the header has none.

@@ -18,6 +18,11 @@
 #define SNAPSHOTS          256
 #define HISTORY            2
 
+// latent-norm exclusion of a block
+#define NORM_OUT           0
+#define NORM_IN            1
+#define NORM_MAYBE         2
+
 // ----------------------------------------------------------------------------
 // State
 // ----------------------------------------------------------------------------
@@ -27,6 +32,20 @@ typedef struct {
   int       offset_field;
   int       found;
 } packet_record;
+
+// Latent-norm statistics of a frame. A block whose exclusion or norm the
+// model cannot know widens the range of C and opens S.
+typedef struct {
+  int                in;            // blocks measured for certain
+  int                maybe;         // blocks that may be measured
+  int                known;         // blocks measured for certain with a known norm
+  int                c_low;
+  int                c_high;
+  long               sum;
+  int                sum_open;
+  int                max;
+  int                min;
+} norm_acc;
 
 typedef struct {
   int                active;
@@ -45,6 +64,11 @@ typedef struct {
   int                loss;
   uint32_t           cf_owe;        // slices with a coder-FIFO note met
   int                veto;          // block in decode has a LATENT veto note
+  norm_acc           norm;
+  int                norm_lost;     // blocks lost with a packet
+  int                tail_kind[PMI_BLOCKS];  // SKIP blocks ending the last present slice
+  int                tail_norm[PMI_BLOCKS];
+  int                ntail;
 
   // slice in progress
   int                slice;
@@ -54,6 +78,8 @@ typedef struct {
   int                forced_pred;
   int                present_pred;
   int                mask_pred;
+  int                mask;
+  int                known_input;
   int                block;
   long               start_word;
   int                check_blocks;
@@ -136,6 +162,8 @@ static struct {
   // owed rows and refresh row as the receiver sees them
   uint8_t        owed[PMI_BLOCKS];
   uint8_t        owed_known[PMI_BLOCKS];
+  uint8_t        fresh[PMI_BLOCKS];
+  uint8_t        fresh_known[PMI_BLOCKS];
   int            refresh;
   int            refresh_known;
   int            candidate;
@@ -147,6 +175,9 @@ static struct {
   int            hist_next;
   uint8_t        wset_reported[256];
 } rx;
+
+static void norm_tail_merge(int aborted);
+static void norm_end(uint32_t w, int aborted);
 
 // ----------------------------------------------------------------------------
 // Helpers
@@ -168,6 +199,7 @@ static void unknown_region(int s0, int c0, int s1, int wb) {
 static void all_unknown(void) {
   memset(rx.known, 0, sizeof rx.known);
   memset(rx.owed_known, 0, sizeof rx.owed_known);
+  memset(rx.fresh_known, 0, sizeof rx.fresh_known);
   rx.refresh_known = 0;
 }
 
@@ -231,9 +263,11 @@ static const char* mode_name(int mode) {
 // Owed rows
 // ----------------------------------------------------------------------------
 static void owed_frame_start(int causes, int hb) {
-  if (causes & (PMI_CAUSE_RESET | PMI_CAUSE_RESTART | PMI_CAUSE_ROI)) {
+  if (causes & PMI_CAUSE_FIRST) {
     memset(rx.owed, 1, sizeof rx.owed);
     memset(rx.owed_known, 1, sizeof rx.owed_known);
+    memset(rx.fresh, 1, sizeof rx.fresh);
+    memset(rx.fresh_known, 1, sizeof rx.fresh_known);
   }
   rx.candidate  = -1;
   rx.candidates = 0;
@@ -257,9 +291,19 @@ static int owed_check(int s, int flag) {
   return 1;
 }
 
+// A missing slice keeps the fresh bit of its row.
 static void owed_slice_done(int s, int present, int flag) {
   rx.owed[s]       = present ? 0 : (uint8_t)flag;
   rx.owed_known[s] = 1;
+  if (present) {
+    rx.fresh[s]       = 0;
+    rx.fresh_known[s] = 1;
+  }
+}
+
+static void owed_slice_lost(int s) {
+  rx.owed_known[s]  = 0;
+  rx.fresh_known[s] = 0;
 }
 
 static void owed_frame_end(int hb) {
@@ -508,6 +552,14 @@ typedef struct {
   int      latent_degraded;
   int      saturated;
   long     unknown;          // decoder pixels of the ROI not known at its end
+  int      norm_done;        // end word decoded
+  int      measured;
+  int      flag;
+  int      count;
+  long     sum;
+  int      norm_blocks;
+  int      norm_max;
+  int      norm_min;
 } frame_note;
 
 static frame_note notes[FRAME_NOTES];
@@ -572,6 +624,37 @@ int pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* latent,
 int pm_frame_unknown(int n) {
   if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
   return (int)notes[n].unknown;
+}
+
+int pm_frame_norm(int n, int* measured, int* flag, int* count, int* sum) {
+  if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
+  if (!notes[n].norm_done) return -1;
+  *measured = notes[n].measured;
+  *flag     = notes[n].flag;
+  *count    = notes[n].count;
+  *sum      = (int)notes[n].sum;
+  return 0;
+}
+
+int pm_frame_norm_by_number(unsigned int frame_number, int* measured, int* flag, int* count,
+                            int* sum) {
+  long long n = pmi.stat[PM_STAT_FRAME_HEADERS];
+
+  // later headers than the notes hold may carry the number
+  if (n > FRAME_NOTES) return -1;
+  while (--n >= 0) {
+    if (notes[n].fn == frame_number) return pm_frame_norm((int)n, measured, flag, count, sum);
+  }
+  return -1;
+}
+
+int pm_norm_block_stats(int n, int* measured_blocks, int* max_norm, int* min_norm) {
+  if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
+  if (!notes[n].norm_done) return -1;
+  *measured_blocks = notes[n].norm_blocks;
+  *max_norm        = notes[n].norm_max;
+  *min_norm        = notes[n].norm_min;
+  return 0;
 }
 
 // ----------------------------------------------------------------------------
@@ -681,7 +764,7 @@ static void end_frame(uint32_t w) {
   int        truncated = (w >> 16) & 1;
 
   if (!f->provisional) {
-    if ((w & 0x00FC0000u) || (w & 0xFFFFu) != (f->fn & 0xFFFFu)) {
+    if ((w & 0x00F00000u) || (w & 0xFFFFu) != (f->fn & 0xFFFFu)) {
       pmi_error(PM_ERR_HEADER, "frame %u: end word 0x%08x", f->fn, w);
     }
     if (aborted && !abortable()) {
@@ -703,6 +786,7 @@ static void end_frame(uint32_t w) {
     }
     cf_notes_unmet(f->fn);
     veto_notes_end(f->fn, !aborted && !f->loss);
+    norm_end(w, aborted);
     pmi.stat[PM_STAT_FRAMES]++;
     if (f->fn < 64) pmi.decoded_numbers |= 1ull << f->fn;
     pmi.stat[PM_STAT_ROI_PIXELS] += 64LL * f->wb * f->hb;
@@ -723,6 +807,8 @@ static void end_frame(uint32_t w) {
   }
   pmi.stat[PM_STAT_ABORTED] += aborted;
   pmi.stat[PM_STAT_TRUNCATED] += truncated;
+  pmi.stat[PM_STAT_NORM_FLAGGED] += (w >> 18) & 1;
+  pmi.stat[PM_STAT_NORM_UNMEASURED] += (w >> 19) & 1;
   rx.end_epoch = pmi.epoch;
   retire_input();
   f->active = 0;
@@ -740,7 +826,7 @@ static void finish_interrupted(void) {
       if (f->in && pmi_in_slice(f->in, s, &present, &mask) == 0 && !abortable()) {
         if (present) owed_slice_done(s, 1, 0);
       } else {
-        rx.owed_known[s] = 0;
+        owed_slice_lost(s);
       }
     }
     snapshot_compare(f->fn, f->wb, f->hb);
@@ -801,6 +887,8 @@ static int slice_header(uint32_t w) {
 
   f->level           = level;
   f->bound           = pmi_slice_bound(f->e, level);
+  f->mask            = mask;
+  f->known_input     = 0;
   f->owed_flag       = owed;
   f->block           = 0;
   f->check_blocks    = 0;
@@ -826,6 +914,8 @@ static int slice_header(uint32_t w) {
   }
   f->present_pred = present;
   f->mask_pred    = mask_pred;
+  f->known_input  = known_input;
+  if (!missing) norm_tail_merge(0);
 
   // owed flag
   if (owed_check(index, owed)) {
@@ -977,6 +1067,181 @@ static void check_bound(int c, const pmi_block* rb, const uint8_t kn[64], const 
   }
 }
 
+// ----------------------------------------------------------------------------
+// Latent-norm flag
+// ----------------------------------------------------------------------------
+static void norm_add(int kind, int n) {
+  norm_acc* a     = &rx.f.norm;
+  int       limit = rx.f.w->norm_block_limit;
+
+  if (kind == NORM_OUT) return;
+  if (kind == NORM_MAYBE) {
+    a->maybe++;
+    a->c_high += n < 0 || n > limit;
+    a->sum_open = 1;
+    return;
+  }
+  a->in++;
+  if (n < 0) {
+    a->c_high++;
+    a->sum_open = 1;
+    return;
+  }
+  a->known++;
+  a->c_low += n > limit;
+  a->c_high += n > limit;
+  a->sum += n;
+  if (a->known == 1 || n > a->max) a->max = n;
+  if (a->known == 1 || n < a->min) a->min = n;
+}
+
+// SKIP blocks that end the last present slice may be the filler of an
+// aborted frame, which is known only from its end word.
+static void norm_tail_merge(int aborted) {
+  frame_ctx* f = &rx.f;
+  for (int k = 0; k < f->ntail; k++) {
+    int kind = f->tail_kind[k];
+    norm_add(aborted && kind != NORM_OUT ? NORM_MAYBE : kind, f->tail_norm[k]);
+  }
+  f->ntail = 0;
+}
+
+static int norm_frame_kept(void) {
+  return pmi.latent_build && !rx.f.provisional && !(rx.f.causes & PMI_CAUSE_FIRST);
+}
+
+// Mode of the block without a forcing cause, or -1 when the input or the
+// reference is not known
+static int unforced_mode(const uint16_t x[64], const uint16_t ref[64], int known, int latent) {
+  pmi_block b;
+  if (!known) return -1;
+  pmi_block_decide(x, ref, rx.f.bound, rx.f.level, 0, 0, latent, rx.f.w, &b);
+  return b.mode;
+}
+
+static void norm_block(int c, const pmi_block* rb, const uint16_t ref[64], int ref_known,
+                       int planted, int coder_fifo, int deviated) {
+  frame_ctx* f        = &rx.f;
+  int        s        = f->slice;
+  int        out      = 0;
+  int        maybe    = 0;
+  int        n        = -1;
+  int        both     = 0;
+  uint16_t   x[64];
+
+  if (!norm_frame_kept()) return;
+
+  // input block of a slice without bad rows
+  if (f->in && f->known_input && !f->mask) {
+    for (int r = 0; r < 8; r++) {
+      memcpy(&x[8 * r], &f->in->x[(8 * s + r) * PMI_PIC + 8 * c], 8 * sizeof(uint16_t));
+    }
+    both = ref_known;
+  }
+
+  // substituted line, fresh row, slice parity
+  out = f->mask || rb->mode == PM_MODE_SUBST || f->veto ||
+        (rx.fresh_known[s] && rx.fresh[s]);
+  maybe = !rx.fresh_known[s] || deviated;
+
+  // uncorrectable reference: a planted word forces INTRA once it is read
+  if (!out && planted && rb->mode == PM_MODE_INTRA) {
+    int mode = f->forced_pred ? -1 : unforced_mode(x, ref, both, latent_allowed());
+    if (mode >= 0 && mode != PM_MODE_INTRA) out = 1;
+    else maybe = 1;
+  }
+
+  // bank in error: a block that reaches step 5 is left out. SKIP and forced
+  // blocks stop earlier in the decision, so either is accepted for them.
+  if (!out && weight_upset() && rb->mode != PM_MODE_LATENT) {
+    int forced = f->forced_pred || (planted && rb->mode == PM_MODE_INTRA);
+    if (rb->mode == PM_MODE_SKIP || forced) {
+      maybe = 1;
+    } else if (f->fn != pmi.wset_upset_fn[f->set_id & 0xFF]) {
+      out = 1;
+    } else if (unforced_mode(x, ref, both, 1) == PM_MODE_LATENT) {
+      out = 1;
+    } else {
+      maybe = 1;
+    }
+  }
+
+  // norm from the coded latents, else from the input and the reference
+  if (!out) {
+    if (rb->mode == PM_MODE_LATENT && !coder_fifo) {
+      int l[16];
+      for (int k = 0; k < 16; k++) l[k] = rb->val[k];
+      n = pmi_latent_norm(l);
+    } else if (both) {
+      n = pmi_block_norm(x, ref, f->w);
+    }
+  }
+
+  if (rb->mode != PM_MODE_SKIP) norm_tail_merge(0);
+  if (rb->mode == PM_MODE_SKIP && f->ntail < PMI_BLOCKS) {
+    f->tail_kind[f->ntail] = out ? NORM_OUT : maybe ? NORM_MAYBE : NORM_IN;
+    f->tail_norm[f->ntail] = n;
+    f->ntail++;
+  } else {
+    norm_add(out ? NORM_OUT : maybe ? NORM_MAYBE : NORM_IN, n);
+  }
+}
+
+// Expected bits 19:18 of the end word against the word, and the frame's
+// note. A frame with lost blocks leaves C and S open.
+static void norm_end(uint32_t w, int aborted) {
+  frame_ctx*  f     = &rx.f;
+  norm_acc*   a     = &f->norm;
+  frame_note* note  = current_note();
+  int         limit = f->w->norm_frame_limit;
+  int         bits  = (int)((w >> 18) & 3);
+  int         measured;
+  int         flag;
+  int         ok;
+
+  norm_tail_merge(aborted);
+  if (f->norm_lost) {
+    a->maybe++;
+    a->c_high += PMI_BLOCKS * PMI_BLOCKS;
+    a->sum_open = 1;
+  }
+
+  if (!norm_frame_kept()) {
+    measured = 0;
+    memset(a, 0, sizeof *a);
+  } else if (limit == 0) {
+    measured = 0;
+  } else {
+    measured = a->in ? 1 : a->maybe ? -1 : 0;
+  }
+  if (measured == 0) flag = 0;
+  else if (measured == 1 && a->c_low >= limit) flag = 1;
+  else if (a->c_high < limit) flag = 0;
+  else flag = -1;
+  pmi.stat[PM_STAT_NORM_MEASURED_BLOCKS] += a->in;
+
+  ok = bits != 3;
+  if (measured >= 0) ok &= (bits >> 1) == !measured;
+  if (flag >= 0 && !(bits & PMI_NORM_UNMEASURED)) ok &= (bits & PMI_NORM_FLAG) == flag;
+  if (!ok) {
+    pmi_error(PM_ERR_HEADER,
+              "frame %u: end word 0x%08x, latent-norm bits 19:18 %d%d, expected measured %d flag %d "
+              "(C %d to %d over %d blocks, %d may be, limits %d and %d)",
+              f->fn, w, bits >> 1, bits & 1, measured, flag, a->c_low, a->c_high, a->in, a->maybe,
+              f->w->norm_block_limit, limit);
+  }
+
+  if (!note) return;
+  note->norm_done   = 1;
+  note->measured    = measured;
+  note->flag        = flag;
+  note->count       = a->c_low == a->c_high ? a->c_low : -1;
+  note->sum         = a->sum_open ? -1 : a->sum;
+  note->norm_blocks = a->known;
+  note->norm_max    = a->known ? a->max : -1;
+  note->norm_min    = a->known ? a->min : -1;
+}
+
 static void decode_block(int c, pmi_block* rb) {
   frame_ctx* f = &rx.f;
   int        s = f->slice;
@@ -986,6 +1251,7 @@ static void decode_block(int c, pmi_block* rb) {
   int        ref_known = 1;
   int        deviated;
   int        upset;
+  int        planted = pmi.ref_ded[s][c];
   pmi_cf_note* cf = f->provisional ? NULL : cf_note(f->fn, s, c);
 
   for (int r = 0; r < 8; r++) {
@@ -1042,6 +1308,7 @@ static void decode_block(int c, pmi_block* rb) {
     f->slice_checkable = 0;
   }
   note_block(rb, ref, x, !upset && !f->provisional && f->check_blocks && !deviated && ref_known);
+  norm_block(c, rb, ref, ref_known, planted, cf != NULL, f->abort_state != 0);
   if (upset) memset(kn, 0, sizeof kn);
 
   // coded from a corrupted line, each value clamped to its mode's range:
@@ -1130,11 +1397,12 @@ static int resync_slice(uint32_t w) {
       if (f->in && pmi_in_slice(f->in, s, &present, &mask) == 0 && !abortable()) {
         if (present) owed_slice_done(s, 1, 0);
       } else {
-        rx.owed_known[s] = 0;
+        owed_slice_lost(s);
       }
     }
-    f->slice = index;
-    f->loss  = 1;
+    f->slice     = index;
+    f->loss      = 1;
+    f->norm_lost = 1;
     return 0;
   }
 
@@ -1430,5 +1698,7 @@ void pmi_rx_reset(void) {
   rx.state         = RX_FRAME;
   rx.refresh_known = 1;
   memset(rx.owed_known, 1, sizeof rx.owed_known);
+  memset(rx.fresh, 1, sizeof rx.fresh);
+  memset(rx.fresh_known, 1, sizeof rx.fresh_known);
   rx.last_ordinal  = -2;
 }

@@ -297,8 +297,23 @@ static void test_regs_header(void) {
     {"SH_RC_T7_RESET", 0x000007D0},    {"W_SHIFT_RESET(0)", 0x99999999},
     {"W_SHIFT_RESET(3)", 0x99999999},  {"W_SHIFT_RESET(4)", 0},
     {"W_SHIFT_RESET(9)", 0},           {"W_SHIFT_RESET(10)", 0x9},
-    {"W_SET_ID_RESET", 0},             {"W_CRC_RESET", 0x4A2F3E55},
-    {"IRQ_ALL", 0x7F},                 {"IRQ_MASK_RESET", 0x7},
+    {"W_SET_ID_RESET", 0},             {"W_CRC_RESET", 0x777778F5},
+    {"SET_WORDS", 653},                {"W_SHIFT_INDEX(0)", 640},
+    {"W_SHIFT_INDEX(10)", 650},        {"W_SET_ID_INDEX", 651},
+    {"W_NORM_LIMITS_INDEX", 652},      {"W_NORM_LIMITS_RESET", 0},
+    {"SH_W_NORM_LIMITS", 0x134},       {"ACT_W_NORM_LIMITS", 0x174},
+    {"NORM_LIMITS(200,3)", 0x000300C8}, {"NORM_BLOCK_LIMIT", 0xFFF},
+    {"NORM_FRAME_LIMIT", 0x7FF},       {"NORM_LIMITS_MASK", 0x07FF0FFF},
+    {"IRQ_ALL", 0xFF},                 {"IRQ_MASK_RESET", 0x7},
+    {"IRQ_NORM_FLAG", 0x80},           {"COUNTER(31)", 0x27C},
+    {"CNT_NORM_FLAGGED_FRAMES", 31},   {"NUM_COUNTERS", 32},
+    {"NORM_SNAP_COUNT", 0x190},        {"NORM_SNAP_SUM", 0x194},
+    {"NORM_SNAP_FRAME", 0x198},        {"NORM_SNAP_C", 0x7FF},
+    {"NORM_SNAP_FLAG", 0x10000},       {"NORM_SNAP_VALID", 0x80000000},
+    {"NORM_SNAP_S", 0x3FFFFF},         {"EOF_TAG", 0xFF},
+    {"EOF_TAG_VALUE", 0xE0},           {"EOF_NOT_MEASURED", 0x80000},
+    {"EOF_NORM_FLAG", 0x40000},        {"EOF_ABORTED", 0x20000},
+    {"EOF_TRUNCATED", 0x10000},        {"EOF_FRAME", 0xFFFF},
     {"LOG_ROW", 0xFF},                 {"LOG_BEATS", 0xFFFF},
     {"LOG_INDEX", 0xFF},               {"LOG_ROWS_DONE", 0x1FF},
     {"LOG_CLOSE", 0x7},                {"LOG_CLOSE_HEADER", 1},
@@ -414,7 +429,9 @@ typedef struct {
   int      w1[32][64];
   int      w2[16][32];
   int      shift[81];            // s1 of the units, s2 of the latents, s3, t
-  uint32_t words[652];
+  int      block_limit;          // NORM_BLOCK_LIMIT and NORM_FRAME_LIMIT
+  int      frame_limit;
+  uint32_t words[653];
 } plain_set;
 
 static void plain_pack(plain_set* ps, int set_id) {
@@ -431,6 +448,7 @@ static void plain_pack(plain_set* ps, int set_id) {
   }
   for (int q = 0; q < 81; q++) ps->words[640 + q / 8] |= (uint32_t)ps->shift[q] << (4 * (q % 8));
   ps->words[651] = (uint32_t)set_id;
+  ps->words[652] = ((uint32_t)ps->frame_limit << 16) | (uint32_t)ps->block_limit;
 }
 
 static void plain_load(const plain_set* ps, int set_id) {
@@ -616,12 +634,20 @@ static void test_network_release(void) {
   plain_default(&spec_default);
   check(spec_default.words[640] == 0x99999999u && spec_default.words[643] == 0x99999999u &&
             spec_default.words[644] == 0 && spec_default.words[649] == 0 &&
-            spec_default.words[650] == 9 && spec_default.words[651] == 0,
-        "default shift words 0x9999_9999, 0 and 9");
+            spec_default.words[650] == 9 && spec_default.words[651] == 0 &&
+            spec_default.words[652] == 0,
+        "default shift words 0x9999_9999, 0 and 9, limits word 0");
   {
     uint32_t crc = 0xFFFFFFFFu;
-    for (int n = 0; n < PM_SET_WORDS; n++) crc = pmi_crc_word(crc, spec_default.words[n]);
-    check(~crc == 0x4A2F3E55u, "CRC-32 of the default set 0x%08x, specification 0x4a2f3e55", ~crc);
+    uint32_t bitwise = 0xFFFFFFFFu;
+    for (int n = 0; n < PM_SET_WORDS; n++) {
+      crc = pmi_crc_word(crc, spec_default.words[n]);
+      for (int b = 0; b < 4; b++) bitwise = pm_crc32(bitwise, (spec_default.words[n] >> (8 * b)) & 0xFFu);
+    }
+    check(PM_SET_WORDS == 653 && PM_NORM_LIMITS_INDEX == 652, "a set is 653 words, limits at 652");
+    check(~crc == 0x777778F5u && ~bitwise == 0x777778F5u,
+          "CRC-32 of the 653 words of the default set 0x%08x (bitwise 0x%08x), specification 0x777778f5",
+          ~crc, ~bitwise);
   }
   pm_init(1, 1);
   plain_load(&spec_default, 0x42);
@@ -813,10 +839,15 @@ typedef struct {
   int      stray_beats;         // beats before the header, out of frame
 } feed_spec;
 
-static pmi_enc  enc;
-static uint16_t current[PMI_PIXELS];
-static uint64_t test_rng = 1;
-static int      kinds_returned[16];
+static pmi_enc   enc;
+static uint16_t  current[PMI_PIXELS];
+static uint64_t  test_rng = 1;
+static int       kinds_returned[16];
+static uint16_t* picture;          // hand-made containers, NULL for the workload
+
+static int container(int y, int x) {
+  return picture ? picture[y * PMI_PIC + x] : pm_wl_container(y, x);
+}
 
 static uint32_t rnd(void) {
   test_rng ^= test_rng << 13;
@@ -840,8 +871,8 @@ static void feed_row(const feed_spec* fs, int row, int beats, int fault) {
     uint32_t d[4];
     for (int k = 0; k < 4; k++) {
       int x = 8 * j + 2 * k;
-      int a = x < fs->width ? pm_wl_container(row, x) : 0x1234;
-      int b = x + 1 < fs->width ? pm_wl_container(row, x + 1) : 0x4321;
+      int a = x < fs->width ? container(row, x) : 0x1234;
+      int b = x + 1 < fs->width ? container(row, x + 1) : 0x4321;
       d[k]  = (uint32_t)a | ((uint32_t)b << 16);
       crc   = pmi_crc_word(crc, d[k]);
     }
@@ -870,7 +901,7 @@ static void feed_frame(const feed_spec* fs, pmi_enc_frame* ef) {
     if (fault) {
       ef->bad_mask[row / 8] |= (uint8_t)(1u << (row % 8));
     } else {
-      for (int x = 0; x < fs->width; x++) current[row * PMI_PIC + x] = (uint16_t)pm_compand(pm_wl_container(row, x));
+      for (int x = 0; x < fs->width; x++) current[row * PMI_PIC + x] = (uint16_t)pm_compand(container(row, x));
     }
   }
   if (fs->rows_sent < fs->height && fs->partial_beats > 0) {
@@ -1492,6 +1523,453 @@ static void veto_run(const char* name, int note, int veto, int slice_offset, int
 }
 
 // ----------------------------------------------------------------------------
+// Latent-norm flag
+// ----------------------------------------------------------------------------
+// With the default weights a block whose pixels all move by v has the sum
+// 64 x 64 x v in unit 0 (or unit 16), so z0 = 8v, every other latent is 0
+// (rows 1 to 15 of D sum to 0) and the norm is 8 |v| until z0 saturates at
+// +127 or -128. At E = 0 every reconstruction is exact, so the reference of
+// each frame is the previous picture and the norms below follow by hand.
+static void test_norm_vectors(void) {
+  int l[16];
+  int d[64];
+  int ok = 1;
+  pmi_weights w;
+
+  for (int k = 0; k < 16; k++) l[k] = -128;
+  check(pmi_latent_norm(l) == 2048, "norm of 16 latents at -128 is 2048, got %d", pmi_latent_norm(l));
+  for (int k = 0; k < 16; k++) l[k] = 127;
+  check(pmi_latent_norm(l) == 2032, "norm of 16 latents at +127 is 2032, got %d", pmi_latent_norm(l));
+  for (int k = 0; k < 16; k++) l[k] = k % 2 ? -k : k;
+  check(pmi_latent_norm(l) == 120, "norm of 0, -1, 2, ..., -15 is 120, got %d", pmi_latent_norm(l));
+
+  pmi_weights_default(&w);
+  for (int v = -20; v <= 20; v++) {
+    int expect = 8 * (v < 0 ? -v : v);
+    uint16_t x[64];
+    uint16_t ref[64];
+    if (expect > 127 && v > 0) expect = 127;
+    if (expect > 128) expect = 128;
+    for (int i = 0; i < 64; i++) {
+      x[i]   = (uint16_t)(300 + v + (i % 5));
+      ref[i] = (uint16_t)(300 + (i % 5));
+    }
+    if (pmi_block_norm(x, ref, &w) != expect) {
+      if (ok) printf("  flat move %d: norm %d, expected %d\n", v, pmi_block_norm(x, ref, &w), expect);
+      ok = 0;
+    }
+  }
+  check(ok, "norm of flat moves -20 to +20 is 8 |v|, saturated at 127 and 128");
+  for (int i = 0; i < 64; i++) d[i] = -767;
+  pmi_latents(d, &w, l);
+  check(pmi_latent_norm(l) == 128 && l[0] == -128, "a block at -767 has z0 -128 and norm 128");
+
+  // limits word of a set
+  pmi_weights_word(&w, 652, 0xFFFFFFFFu);
+  check(w.norm_block_limit == 4095 && w.norm_frame_limit == 2047, "limits word fields 11:0 and 26:16");
+  pmi_weights_word(&w, 652, 0x000300C8u);
+  check(w.norm_block_limit == 200 && w.norm_frame_limit == 3, "limits word 0x000300C8 is 200 and 3");
+}
+
+static uint16_t hand[PMI_PIXELS];
+static int      norm_headers;      // frame headers decoded since pm_init
+
+typedef struct {
+  int      set_id;
+  int      causes;
+  int      v[8];                   // flat move of each block, slice by slice
+  int      bad_rows[2];            // rows with a CRC fault, 0 for none
+  int      rows_sent;              // 0 for every row, -1 for none
+  int      close;
+  int      ref_ded;                // block + 1 with a planted reference error
+  int      bank_error;             // every block refused by its bank, 1 also notes it
+  int      veto;                   // slice + 1 whose blocks take a slice parity error
+  int      subst;                  // block + 1 whose line 5 is zero-filled
+  uint32_t flip;                   // end-word bits flipped on the link
+  int      bits;                   // expected bits 19:18 of the end word
+  int      measured;
+  int      flag;
+  int      count;
+  int      sum;
+} norm_case;
+
+static void limits_set(int set_id, int block_limit, int frame_limit) {
+  static plain_set ps;
+  build_table_d();
+  plain_default(&ps);
+  ps.block_limit = block_limit;
+  ps.frame_limit = frame_limit;
+  plain_pack(&ps, set_id);
+  plain_load(&ps, set_id);
+}
+
+static void norm_start(int latent) {
+  pm_init(latent, 1);
+  pmi_enc_init(&enc);
+  memset(kinds_returned, 0, sizeof kinds_returned);
+  norm_headers = 0;
+  picture      = hand;
+  for (int i = 0; i < PMI_PIXELS; i++) hand[i] = 100;
+}
+
+static void norm_finish(void) {
+  pmi_enc_free(&enc);
+  picture = NULL;
+}
+
+static void hand_move(const int* v, int width, int height) {
+  for (int s = 0; s < height / 8; s++) {
+    for (int c = 0; c < width / 8; c++) {
+      for (int r = 0; r < 8; r++) {
+        for (int k = 0; k < 8; k++) hand[(8 * s + r) * PMI_PIC + 8 * c + k] += v[s * (width / 8) + c];
+      }
+    }
+  }
+}
+
+static void norm_code(int width, int height, uint32_t fn, const norm_case* nc, int latent,
+                      pmi_enc_frame* ef, feed_spec* fs) {
+  run_config rc = {0, 0, width, height, 0, latent, nc->set_id, 0, 0};
+
+  hand_move(nc->v, width, height);
+  spec_defaults(fs, fn, &rc);
+  frame_defaults(ef, &rc);
+  if (nc->rows_sent) fs->rows_sent = nc->rows_sent < 0 ? 0 : nc->rows_sent;
+  if (nc->close) fs->close = nc->close;
+  for (int k = 0; k < 2; k++) {
+    if (nc->bad_rows[k]) fs->fault[nc->bad_rows[k]] = FAULT_CRC;
+  }
+  feed_frame(fs, ef);
+  ef->causes = nc->causes;
+  if (nc->ref_ded) {
+    int b = nc->ref_ded - 1;
+    pm_note_ref_ded(b / (width / 8), b % (width / 8));
+    ef->ref_ded[b / (width / 8)][b % (width / 8)] = 1;
+  }
+  if (nc->bank_error == 1) pm_note_weight_upset(nc->set_id, (int)fn);
+  if (nc->bank_error) memset(ef->bank_error, 1, sizeof ef->bank_error);
+  for (int c = 0; nc->veto && c < width / 8; c++) {
+    pm_note_latent_veto((int)fn, nc->veto - 1, c);
+    ef->latent_veto[nc->veto - 1][c] = 1;
+  }
+  if (nc->subst) {
+    int b = nc->subst - 1;
+    pm_note_lb_ded((int)fn, b / (width / 8), 5, b % (width / 8));
+    ef->subst[b / (width / 8)][b % (width / 8)] = 1u << 5;
+  }
+}
+
+static void norm_send(const char* name, int width, int height, uint32_t fn, const norm_case* nc,
+                      int latent) {
+  pmi_enc_frame ef;
+  feed_spec     fs;
+  int           measured = -9, flag = -9, count = -9, sum = -9;
+  int           again[4] = {-9, -9, -9, -9};
+  int           found;
+  uint32_t      end;
+
+  norm_code(width, height, fn, nc, latent, &ef, &fs);
+  pmi_enc_code_frame(&enc, &ef);
+  enc.words[enc.nwords - 1] ^= nc->flip;
+  end = enc.words[enc.nwords - 1];
+  snapshot(fn, width, height, 0);
+  drain(1, -1, 0);
+  norm_headers++;
+  if (nc->flip) return;
+
+  check((int)((end >> 18) & 3) == nc->bits, "%s: end word 0x%08x, bits 19:18 expected %d%d", name,
+        end, nc->bits >> 1, nc->bits & 1);
+  found = pm_frame_norm(norm_headers - 1, &measured, &flag, &count, &sum);
+  check(found == 0 && measured == nc->measured && flag == nc->flag && count == nc->count &&
+            sum == nc->sum,
+        "%s: model measured %d flag %d C %d S %d, expected %d %d %d %d", name, measured, flag, count,
+        sum, nc->measured, nc->flag, nc->count, nc->sum);
+  found = pm_frame_norm_by_number(fn, &again[0], &again[1], &again[2], &again[3]);
+  check(found == 0 && again[0] == measured && again[1] == flag && again[2] == count &&
+            again[3] == sum,
+        "%s: lookup by frame number %u", name, fn);
+}
+
+static long long stat_value(int which) {
+  long long v = -1;
+  pm_stat(which, &v);
+  return v;
+}
+
+static void norm_errors(const char* name) {
+  check(pm_errors() == 0, "%s: %d model errors", name, pm_errors());
+  if (pm_errors()) show_errors(5);
+}
+
+// Limits, counts at and around NORM_FRAME_LIMIT, saturation, exclusions
+// by bad rows, frames with nothing measured
+static void norm_run_limits(void) {
+  // set, causes, moves, bad rows, rows sent, close, planted reference error,
+  // bank in error, slice parity, substituted, flip; expected bits 19:18,
+  // measured, flag, C and S
+  static const norm_case cases[] = {
+    {5, PMI_CAUSE_RESET, {0, 0, 0, 0, 0, 0, 0, 0},     {0, 0}, 0,  0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0},
+    {5, 0,               {6, 6, 6, 0, 0, 0, 0, 0},     {0, 0}, 0,  0, 0, 0, 0, 0, 0, 1, 1, 1, 3, 144},
+    {5, 0,               {-6, -6, 0, 0, 0, 0, 0, 0},   {0, 0}, 0,  0, 0, 0, 0, 0, 0, 0, 1, 0, 2, 96},
+    {6, 0,               {6, 6, 6, 6, 6, 0, 0, 0},     {0, 0}, 0,  0, 0, 0, 0, 0, 0, 0, 1, 0, 0, 240},
+    {7, 0,               {6, 6, 6, 6, 6, 6, 6, 6},     {0, 0}, 0,  0, 0, 0, 0, 0, 0, 2, 0, 0, 8, 384},
+    {5, 0,               {16, -16, 15, 1, 0, 0, 0, 0}, {0, 0}, 0,  0, 0, 0, 0, 0, 0, 1, 1, 1, 3, 383},
+    {5, 0,               {0, 0, 0, 0, 6, 6, 6, 6},     {3, 0}, 0,  0, 0, 0, 0, 0, 0, 1, 1, 1, 4, 192},
+    {5, 0,               {6, 6, 6, 6, 6, 6, 6, 6},     {2, 9}, 0,  0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0},
+    {5, 0,               {0, 0, 0, 0, 0, 0, 0, 0},     {0, 0}, -1, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0},
+  };
+
+  static const char* names[] = {
+    "norm: first frame after reset",      "norm: C at NORM_FRAME_LIMIT",
+    "norm: C at NORM_FRAME_LIMIT - 1",    "norm: n at NORM_BLOCK_LIMIT",
+    "norm: NORM_FRAME_LIMIT 0",           "norm: saturated latents",
+    "norm: slice with a bad row",         "norm: every slice with a bad row",
+    "norm: every slice missing",
+  };
+  int blocks   = -9;
+  int largest  = -9;
+  int smallest = -9;
+
+  norm_start(1);
+  limits_set(5, 47, 3);
+  limits_set(6, 48, 3);
+  limits_set(7, 47, 0);
+  for (int k = 0; k < 9; k++) norm_send(names[k], 32, 16, 300u + (uint32_t)k, &cases[k], 1);
+  norm_errors("norm: limits");
+  check(pm_norm_block_stats(5, &blocks, &largest, &smallest) == 0 && blocks == 8 && largest == 128 &&
+            smallest == 0,
+        "norm: saturated latents, %d blocks, norms %d to %d, expected 8 blocks, 0 to 128", blocks,
+        smallest, largest);
+  check(pm_norm_block_stats(0, &blocks, &largest, &smallest) == 0 && blocks == 0 && largest == -1 &&
+            smallest == -1,
+        "norm: first frame, %d blocks, norms %d to %d", blocks, smallest, largest);
+  check(pm_norm_block_stats(9, &blocks, &largest, &smallest) == -1, "norm: no tenth frame header");
+  check(stat_value(PM_STAT_NORM_FLAGGED) == 3 && stat_value(PM_STAT_NORM_UNMEASURED) == 4 &&
+            stat_value(PM_STAT_NORM_MEASURED_BLOCKS) == 44,
+        "norm: %lld flagged, %lld not measured, %lld blocks measured, expected 3, 4 and 44",
+        stat_value(PM_STAT_NORM_FLAGGED), stat_value(PM_STAT_NORM_UNMEASURED),
+        stat_value(PM_STAT_NORM_MEASURED_BLOCKS));
+  norm_finish();
+}
+
+// A frame truncated after its first slice leaves the second row fresh, so
+// the next frame measures only the first, and an ROI change is not measured.
+static void norm_run_fresh(void) {
+  static const norm_case first   = {8, PMI_CAUSE_RESET, {0}, {0, 0}, 8, PMI_CLOSE_TIMEOUT, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case partial = {8, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 4, 192};
+  static const norm_case full    = {8, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 8, 384};
+  static const norm_case roi     = {8, PMI_CAUSE_ROI, {6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case small   = {8, 0, {6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 4, 192};
+  static const norm_case subst   = {8, 0, {6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 3, 0, 0, 1, 0, 3, 144};
+
+  norm_start(1);
+  limits_set(8, 47, 5);
+  norm_send("norm: first frame cut after slice 0", 32, 16, 400, &first, 1);
+  norm_send("norm: row 1 still fresh", 32, 16, 401, &partial, 1);
+  norm_send("norm: row 1 refreshed", 32, 16, 402, &full, 1);
+  norm_send("norm: ROI change", 32, 8, 403, &roi, 1);
+  norm_send("norm: after the ROI change", 32, 8, 404, &small, 1);
+  norm_send("norm: substituted block", 32, 8, 405, &subst, 1);
+  norm_errors("norm: fresh rows");
+  norm_finish();
+}
+
+// Blocks the model cannot place: the filler of an aborted frame, a planted
+// reference error, a weight bank in error
+static void norm_run_unknown(void) {
+  static const norm_case reset  = {9, PMI_CAUSE_RESET, {0}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case after  = {9, PMI_CAUSE_RESTART, {0}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case again  = {9, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 8, 384};
+  static const norm_case ded    = {10, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 5, 0, 0, 0, 0, 1, 1, 1, 7, 336};
+  static const norm_case bank   = {10, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 1, 2, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case later  = {10, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 2, 1, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case healed = {10, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 8, 384};
+  static const norm_case ambiguous = {10, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 1, 0, 0, 0, 2, -1, -1, -1, -1};
+  static const norm_case moved  = {9, 0, {6, 6, 0, 0, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+  pmi_enc_frame  aborted;
+  pmi_enc_frame  discarded;
+  feed_spec      fs;
+  int            m = -9, f = -9, c = -9, s = -9;
+  int            found;
+  static uint16_t held[PMI_PIXELS];
+
+  norm_start(1);
+  limits_set(9, 47, 2);
+  limits_set(10, 47, 2);
+  norm_send("norm: reset", 32, 16, 500, &reset, 1);
+
+  // aborted in slice 0 after two blocks, the next frame discarded. The
+  // filler SKIP blocks 2 and 3 still match the decision, so only the end
+  // word tells that they were not measured.
+  norm_code(32, 16, 501, &moved, 1, &aborted, &fs);
+  aborted.abort_slice = 0;
+  aborted.abort_block = 2;
+  memcpy(held, current, sizeof held);
+  aborted.x = held;
+  {
+    norm_case cut = moved;
+    memset(cut.v, 0, sizeof cut.v);
+    cut.rows_sent = 12;
+    cut.close     = PMI_CLOSE_RESTART;
+    norm_code(32, 16, 502, &cut, 1, &discarded, &fs);
+  }
+  pmi_enc_code_frame(&enc, &aborted);
+  check(enc.norm_bits == PMI_NORM_FLAG && enc.norm_count == 2, "norm: aborted frame coded with C %d",
+        enc.norm_count);
+  drain(1, -1, 0);
+  norm_headers++;
+  found = pm_frame_norm(norm_headers - 1, &m, &f, &c, &s);
+  check(found == 0 && m == 1 && f == 1 && c == 2 && s == -1,
+        "norm: aborted frame, model measured %d flag %d C %d S %d, expected 1 1 2 -1", m, f, c, s);
+  norm_send("norm: first after restart", 32, 16, 503, &after, 1);
+  norm_send("norm: after restart", 32, 16, 504, &again, 1);
+
+  // reference error planted in block (1, 0) outside the refresh row, then a
+  // bank in error for two frames until the set is loaded again. Slice parity
+  // errors leave out the forced refresh row, so both frames measure nothing
+  // for certain. A third bank error keeps its refresh row, which may be
+  // measured or not.
+  norm_send("norm: uncorrectable reference", 32, 16, 505, &ded, 1);
+  norm_send("norm: bank in error", 32, 16, 506, &bank, 1);
+  norm_send("norm: bank still in error", 32, 16, 507, &later, 1);
+  limits_set(10, 47, 2);
+  norm_send("norm: bank rewritten", 32, 16, 508, &healed, 1);
+  norm_send("norm: bank in error, refresh row kept", 32, 16, 509, &ambiguous, 1);
+  norm_errors("norm: blocks the model cannot place");
+  norm_finish();
+}
+
+// A packet lost in the middle of a frame hides blocks, so the model accepts
+// either flag for a frame whose C is at NORM_FRAME_LIMIT.
+static void norm_run_loss(void) {
+  run_config    rc = {0, 0, 256, 256, 0, 1, 14, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+  int           m = -9, f = -9, c = -9, s = -9;
+  int           found;
+
+  norm_start(1);
+  limits_set(14, 47, 1024);
+  for (int i = 0; i < 2; i++) {
+    if (i == 1) {
+      for (int k = 0; k < PMI_PIXELS; k++) hand[k] += 6;
+    }
+    spec_defaults(&fs, 800u + (uint32_t)i, &rc);
+    frame_defaults(&ef, &rc);
+    feed_frame(&fs, &ef);
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
+    pmi_enc_code_frame(&enc, &ef);
+    if (i == 1) {
+      check(enc.norm_bits == PMI_NORM_FLAG && enc.norm_count == 1024, "norm: loss, frame coded with C %d",
+            enc.norm_count);
+      drain(1, 2, PKT_DROP);
+    } else {
+      drain(1, -1, 0);
+    }
+  }
+  norm_errors("norm: packet lost");
+  found = pm_frame_norm(1, &m, &f, &c, &s);
+  check(found == 0 && m == 1 && f == -1 && c == -1 && s == -1,
+        "norm: packet lost, model measured %d flag %d C %d S %d, expected 1 -1 -1 -1", m, f, c, s);
+  check(stat_value(PM_STAT_SEQ_GAPS) == 1, "norm: packet lost, %lld sequence gaps",
+        stat_value(PM_STAT_SEQ_GAPS));
+  norm_finish();
+}
+
+// LATENT=0 builds measure nothing, whatever their limits word holds
+static void norm_run_lite(void) {
+  static const norm_case reset = {11, PMI_CAUSE_RESET, {0}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case moved = {11, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+
+  norm_start(0);
+  limits_set(11, 47, 1);
+  norm_send("norm: LATENT=0 reset", 32, 16, 600, &reset, 0);
+  norm_send("norm: LATENT=0", 32, 16, 601, &moved, 0);
+  norm_errors("norm: LATENT=0");
+  norm_finish();
+}
+
+// Wrong bits 19:18 must be found
+static void norm_broken(const char* name, int set_id, int index, uint32_t flip) {
+  static const norm_case reset = {12, PMI_CAUSE_RESET, {0}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 0, 0};
+  static const norm_case list[3] = {
+    {12, 0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 8, 384},
+    {12, 0, {0, 0, 0, 0, 0, 0, 0, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 1, 48},
+    {0,  0, {6, 6, 6, 6, 6, 6, 6, 6}, {0, 0}, 0, 0, 0, 0, 0, 0, 0, 2, 0, 0, 8, 384},
+  };
+  norm_case nc = list[index];
+  int       found = 0;
+
+  norm_start(1);
+  limits_set(12, 47, 2);
+  nc.set_id = set_id;
+  nc.flip   = flip;
+  norm_send(name, 32, 16, 700, &reset, 1);
+  norm_send(name, 32, 16, 701, &nc, 1);
+  for (int k = 0; k < 16; k++) found |= kinds_returned[k] && -k == PM_ERR_HEADER;
+  check(pm_errors() > 0 && found, "%s: found (%d errors, header code %d)", name, pm_errors(), found);
+  norm_finish();
+}
+
+// The beamline workload with the recommended limits, coded and decoded:
+// the encoder's and the receiver's statistics agree frame by frame, the
+// beam-off and saturated frames are flagged and no ordinary frame is.
+static void norm_run_workload(void) {
+  run_config    rc = {0, 1, 256, 256, 1, 1, 13, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+  int           disagree = 0;
+  int           flagged_wrong = 0;
+  int           ordinary_max = 0;
+  int           special[4] = {-1, -1, -1, -1};
+  int           flagged[200] = {0};
+  long long     block_limit = pm_regs_value("NORM_BLOCK_LIMIT_RECOMMENDED");
+  long long     frame_limit = pm_regs_value("NORM_FRAME_LIMIT_RECOMMENDED");
+
+  if (block_limit <= 0 || frame_limit <= 0) {
+    check(0, "norm: the register header has no recommended limits");
+    return;
+  }
+  norm_start(1);
+  picture = NULL;
+  limits_set(13, (int)block_limit, (int)frame_limit);
+  for (int i = 0; i < 200; i++) {
+    pm_wl_frame(rc.kind, rc.seed, i, 256, 256);
+    spec_defaults(&fs, (uint32_t)i, &rc);
+    frame_defaults(&ef, &rc);
+    feed_frame(&fs, &ef);
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : 0;
+    pmi_enc_code_frame(&enc, &ef);
+    drain(0, -1, 0);
+    if (i % 20 == 19) drain(1, -1, 0);
+    flagged[i] = (enc.norm_bits & PMI_NORM_FLAG) != 0;
+    if (i == 100 || i == 101 || i == 150 || i == 151) {
+      special[(i == 150 || i == 151) * 2 + (i & 1)] = enc.norm_count;
+    } else if (i > 0) {
+      if (enc.norm_count > ordinary_max) ordinary_max = enc.norm_count;
+      flagged_wrong += flagged[i];
+    }
+  }
+  drain(1, -1, 0);
+  for (int i = 0; i < 200; i++) {
+    int m = -9, f = -9, c = -9, s = -9;
+    if (pm_frame_norm(i, &m, &f, &c, &s) || m != (i > 0) || f != flagged[i]) disagree++;
+  }
+  norm_errors("norm: workload");
+  printf("latent norm, beamline seed 1, E=1, limits %lld and %lld: C of frames 100, 101, 150, 151 is "
+         "%d %d %d %d, at most %d in any other frame\n", block_limit, frame_limit, special[0],
+         special[1], special[2], special[3], ordinary_max);
+  check(disagree == 0, "norm: workload, %d frames where the receiver's result differs from the encoder's",
+        disagree);
+  check(flagged[100] && flagged[150] && flagged_wrong == 0,
+        "norm: workload, beam-off flag %d, saturated flag %d, %d ordinary frames flagged", flagged[100],
+        flagged[150], flagged_wrong);
+  check(stat_value(PM_STAT_NORM_MEASURED_BLOCKS) == 199 * 1024,
+        "norm: workload, %lld blocks measured, 199 frames of 1,024", stat_value(PM_STAT_NORM_MEASURED_BLOCKS));
+  norm_finish();
+}
+
+// ----------------------------------------------------------------------------
 // Compression ratio of the beamline workload
 // ----------------------------------------------------------------------------
 static void ratio_run(int latent, int e, double* ratio, long long* peak_words) {
@@ -1574,6 +2052,19 @@ int main(void) {
   veto_run("LATENT kept after a veto note", 1, 0, 0, PM_ERR_CODE);
   veto_run("LATENT vetoed without a note", 0, 1, 0, PM_ERR_CODE);
   veto_run("veto note off the ROI", 1, 0, 8, PM_ERR_ORDER);
+
+  test_norm_vectors();
+  norm_run_limits();
+  norm_run_fresh();
+  norm_run_unknown();
+  norm_run_lite();
+  norm_run_loss();
+  norm_broken("norm: flagged frame sent without the flag", 12, 0, 1u << 18);
+  norm_broken("norm: flagged frame sent as not measured", 12, 0, 3u << 18);
+  norm_broken("norm: measured frame sent as not measured", 12, 1, 2u << 18);
+  norm_broken("norm: frame below NORM_FRAME_LIMIT sent flagged", 12, 1, 1u << 18);
+  norm_broken("norm: flag set beside the not-measured bit", 0, 2, 1u << 18);
+  norm_run_workload();
 
   ratio_run(0, 1, &ratio, &peak);
   printf("beamline 200 frames 256x256, E=1, LATENT off, L=0: ratio %.3f (16-bit), %.3f (12-bit), "
