@@ -368,6 +368,67 @@ reg_first_access_lite_rh0.params        := LATENT=0 RAD_HARD=0
 reg_first_access_lite_rh0.timeout       := 180
 
 # -----------------------------------------------------------------------------
+# Latent-norm registers
+# -----------------------------------------------------------------------------
+# The snapshot read across frame ends at the 8 x 8 ROI, the flagged-frame
+# counter and the alarm cause, reset under traffic with limits set, and the
+# LATENT=0 builds, where nothing is measured
+TOP_TESTS                               += norm_snapshot_latch
+norm_snapshot_latch.timeout             := 300
+
+TOP_TESTS                               += norm_counter_irq
+norm_counter_irq.timeout                := 180
+
+TOP_TESTS                               += norm_counter_irq_rh0
+norm_counter_irq_rh0.params             := RAD_HARD=0
+norm_counter_irq_rh0.timeout            := 180
+
+TOP_TESTS                               += norm_reset_traffic
+norm_reset_traffic.timeout              := 300
+
+# each exclusion of a block from a judged frame, for cp_norm_exclusion
+TOP_TESTS                               += norm_cover_exclusions
+norm_cover_exclusions.timeout           := 300
+
+TOP_TESTS                               += norm_cover_exclusions_rh0
+norm_cover_exclusions_rh0.params        := RAD_HARD=0
+norm_cover_exclusions_rh0.timeout       := 300
+
+TOP_TESTS                               += norm_lite
+norm_lite.params                        := LATENT=0
+norm_lite.timeout                       := 180
+
+TOP_TESTS                               += norm_lite_rh0
+norm_lite_rh0.params                    := LATENT=0 RAD_HARD=0
+norm_lite_rh0.timeout                   := 180
+
+# -----------------------------------------------------------------------------
+# Latent-norm flag
+# -----------------------------------------------------------------------------
+# End-of-frame bits 18 and 19 at the link against the model, with the
+# snapshot after every frame: limits at and around the model's figures, the
+# design-review cases A1, A2, A3 and A5, and every exclusion of a block or a
+# frame. A2 needs the parity build.
+TOP_TESTS                               += norm_limits_directed
+norm_limits_directed.timeout            := 600
+
+TOP_TESTS                               += norm_a1_fresh
+norm_a1_fresh.timeout                   := 300
+
+TOP_TESTS                               += norm_a2_bank_error
+norm_a2_bank_error.params               := RAD_HARD=0
+norm_a2_bank_error.timeout              := 300
+
+TOP_TESTS                               += norm_a3_unmeasured
+norm_a3_unmeasured.timeout              := 300
+
+TOP_TESTS                               += norm_a5_swap
+norm_a5_swap.timeout                    := 300
+
+TOP_TESTS                               += norm_exclusions
+norm_exclusions.timeout                 := 300
+
+# -----------------------------------------------------------------------------
 # LATENT tests
 # -----------------------------------------------------------------------------
 TOP_TESTS                               += latent_e0

@@ -45,13 +45,17 @@ package pag_model_dpi;
   localparam int PM_STAT_VETOES_MET      = 34;
   localparam int PM_STAT_VETOES_DECISIVE = 35;
   localparam int PM_STAT_HIDDEN_CLIPPED  = 36;
+  localparam int PM_STAT_NORM_FLAGGED    = 37;
+  localparam int PM_STAT_NORM_UNMEASURED = 38;
+  localparam int PM_STAT_NORM_MEASURED_BLOCKS = 39;
 
   // weight-set bank indices of pm_weight_word
   localparam int PM_W1_INDEX             = 0;
   localparam int PM_W2_INDEX             = 512;
   localparam int PM_SHIFT_INDEX          = 640;
   localparam int PM_SET_ID_INDEX         = 651;
-  localparam int PM_SET_WORDS            = 652;
+  localparam int PM_NORM_LIMITS_INDEX    = 652;
+  localparam int PM_SET_WORDS            = 653;
 
   // workload kinds
   localparam int PM_WL_BEAMLINE          = 0;
@@ -100,6 +104,15 @@ package pag_model_dpi;
                                             output int latent_degraded, output int saturated_blocks);
 
   import "DPI-C" function int pm_frame_unknown(input int n);
+
+  // Latent-norm judgement of a frame: measured, flag, C and S, each -1
+  // where the model accepts any value
+  import "DPI-C" function int pm_frame_norm(input int n, output int measured, output int flag,
+                                            output int count, output int sum);
+  import "DPI-C" function int pm_frame_norm_by_number(input int unsigned frame_number, output int measured,
+                                                      output int flag, output int count, output int sum);
+  import "DPI-C" function int pm_norm_block_stats(input int n, output int measured_blocks,
+                                                  output int max_norm, output int min_norm);
 
   // --------------------------------------------------------------------------
   // Workload generator and helpers

@@ -30,6 +30,8 @@ module tb_cover
   logic [11:0] paddr;
   logic [31:0] pwdata;
   logic [ 3:0] pstrb;
+  logic [31:0] prdata;
+  logic [31:0] s_axis_word0;
 
   assign clk           = tb_top.clk;
   assign rst_n         = tb_top.rst_n;
@@ -46,6 +48,8 @@ module tb_cover
   assign paddr         = tb_top.paddr;
   assign pwdata        = tb_top.pwdata;
   assign pstrb         = tb_top.pstrb;
+  assign prdata        = tb_top.prdata;
+  assign s_axis_word0  = tb_top.s_axis_tdata[31:0];
 
   // Forcing causes as the cover points count them. A block is counted once
   // for every cause it holds.
@@ -152,6 +156,8 @@ module tb_cover
   endgroup
 
   // IRQ_STATUS bits set by their causes
+  localparam int NORM_FLAG_IRQ_BIT = 7;
+
   covergroup cp_irq_bit with function sample (int irq_bit);
     option.per_instance = 1;
     bit_cp: coverpoint irq_bit {
@@ -162,6 +168,7 @@ module tb_cover
       bins log_overflow      = {IRQ_LOG_OVERFLOW};
       bins restart_done      = {IRQ_RESTART_DONE};
       bins seu_corrected     = {IRQ_SEU_CORRECTED};
+      bins norm_flag         = {NORM_FLAG_IRQ_BIT};
     }
   endgroup
 
@@ -218,6 +225,55 @@ module tb_cover
     }
   endgroup
 
+  // Latent-norm outcome of every frame that the model has ended
+  localparam int NORM_NOT_MEASURED = 0;
+  localparam int NORM_CLEAR        = 1;
+  localparam int NORM_FLAGGED      = 2;
+
+  covergroup cp_norm_frame with function sample (int outcome);
+    option.per_instance = 1;
+    outcome_cp: coverpoint outcome {
+      bins not_measured = {NORM_NOT_MEASURED};
+      bins clear        = {NORM_CLEAR};
+      bins flagged      = {NORM_FLAGGED};
+    }
+  endgroup
+
+  // Block norm, rebuilt from the latent pairs at the port of pag_dec,
+  // against NORM_BLOCK_LIMIT of the block's bank, with the bank's frame
+  // limit above 0
+  localparam int NORM_AT_LIMIT  = 0;
+  localparam int NORM_ONE_ABOVE = 1;
+
+  covergroup cp_norm_block_limit with function sample (int relation);
+    option.per_instance = 1;
+    relation_cp: coverpoint relation {
+      bins at_limit  = {NORM_AT_LIMIT};
+      bins one_above = {NORM_ONE_ABOVE};
+    }
+  endgroup
+
+  // Exclusions of a block from the statistics of a frame that is judged:
+  // no frame cause 8, 9 or 10 and a frame limit above 0 in its bank
+  localparam int EXCL_SUBSTITUTED = 0;
+  localparam int EXCL_FRESH       = 1;
+  localparam int EXCL_REFERENCE   = 2;
+  localparam int EXCL_SLICE       = 3;
+  localparam int EXCL_BANK        = 4;
+  localparam int EXCL_FILLER      = 5;
+
+  covergroup cp_norm_exclusion with function sample (int exclusion);
+    option.per_instance = 1;
+    exclusion_cp: coverpoint exclusion {
+      bins substituted_line        = {EXCL_SUBSTITUTED};
+      bins fresh_row               = {EXCL_FRESH};
+      bins uncorrectable_reference = {EXCL_REFERENCE};
+      bins slice_parity            = {EXCL_SLICE};
+      bins bank_in_error           = {EXCL_BANK};
+      bins filler_block            = {EXCL_FILLER};
+    }
+  endgroup
+
   cp_mode_cause cg_mode_cause = new();
   cp_rate_level cg_rate_level = new();
   cp_log_code   cg_log_code   = new();
@@ -226,6 +282,9 @@ module tb_cover
   cp_latent_e   cg_latent_e   = new();
   cp_hidden_clamp      cg_hidden_clamp      = new();
   cp_slice_bank_change cg_slice_bank_change = new();
+  cp_norm_frame        cg_norm_frame        = new();
+  cp_norm_block_limit  cg_norm_block_limit  = new();
+  cp_norm_exclusion    cg_norm_exclusion    = new();
 
   // samples by value, for the report
   int tally_pair[72];
@@ -237,6 +296,9 @@ module tb_cover
   int tally_e[4];
   int tally_clamp[4];
   int tally_bank_change[4];
+  int tally_norm_frame[3];
+  int tally_norm_block[2];
+  int tally_norm_exclusion[6];
 
   // ==========================================================================
   // Event pulses
@@ -253,6 +315,7 @@ module tb_cover
   bit ev_latent_rejected_bound;
   bit ev_latent_rejected_cost;
   bit ev_latent_veto;
+  bit ev_norm_latch_held;
 
   cp_ref_double_skip :          cover property (@(posedge clk) ev_ref_double_skip);
   cp_swap_last_cycle :          cover property (@(posedge clk) ev_swap_last_cycle);
@@ -264,6 +327,7 @@ module tb_cover
   cp_latent_rejected_bound :    cover property (@(posedge clk) ev_latent_rejected_bound);
   cp_latent_rejected_cost :     cover property (@(posedge clk) ev_latent_rejected_cost);
   cp_latent_veto :              cover property (@(posedge clk) ev_latent_veto);
+  cp_norm_latch_held :          cover property (@(posedge clk) ev_norm_latch_held);
 
   int count_ref_double_skip = 0;
   int count_swap_last_cycle = 0;
@@ -275,6 +339,7 @@ module tb_cover
   int count_latent_rejected_bound = 0;
   int count_latent_rejected_cost = 0;
   int count_latent_veto = 0;
+  int count_norm_latch_held = 0;
 
   // ==========================================================================
   // Sampling
@@ -290,6 +355,7 @@ module tb_cover
     bit  ref_ded;
     bit  poison;
     bit  abort_skip;
+    bit [1:0] bank_error;
   } block_causes_t;
 
   block_causes_t pending[$];
@@ -349,6 +415,160 @@ module tb_cover
   bit            traffic_q = 1'b0;
   bit            reset_under_traffic = 1'b0;
   int            edges_open = 0;
+
+  // ==========================================================================
+  // Latent-norm state
+  // ==========================================================================
+  // The banks, their limits and the bank of each frame follow the APB writes
+  // and headers as section 12.5 of the specification gives them: bank 0 is
+  // active after reset, a swap request is taken by the first header
+  // accepted in a later cycle, and a shadow write refused with pslverr
+  // changes nothing.
+  localparam bit [31:0] NORM_LIMITS_FIELDS = 32'h07FF_0FFF;
+  localparam bit [11:0] REG_SH_W_NORM_LIMITS = 12'h134;
+  localparam bit [11:0] REG_NORM_SNAP_COUNT  = 12'h190;
+  localparam bit [11:0] REG_NORM_SNAP_SUM    = 12'h194;
+  localparam bit [11:0] REG_NORM_SNAP_FRAME  = 12'h198;
+  localparam bit [11:0] REG_STATUS_WORD      = 12'h010;
+
+  bit          active_bank = 1'b0;
+  bit          swap_pending = 1'b0;
+  bit   [31:0] bank_limits[2];
+  bit   [ 1:0] bank_error_seen = '0;
+  bit          frame_bank[int unsigned];
+  bit   [31:0] frame_limits[int unsigned];
+  logic [31:0] fresh_rows = '0;
+  bit          fresh_frame_known = 1'b0;
+  int unsigned fresh_frame_number = 0;
+
+  // frames that the model has ended, in stream order
+  int          norm_next = 0;
+  int unsigned ended_number[$];
+  int          ended_measured[$];
+
+  // snapshot latched by the last NORM_SNAP_COUNT read
+  bit          latch_valid = 1'b0;
+  bit          latch_known = 1'b0;
+  int unsigned latch_number = 0;
+
+  function automatic bit frame_judged(input frame_desc_t desc);
+    if (LATENT == 1'b0 || !frame_limits.exists(desc.frame_number)) return 1'b0;
+    if (frame_limits[desc.frame_number][26:16] == '0) return 1'b0;
+    return !desc.causes.reset && !desc.causes.restart && !desc.causes.roi_change;
+  endfunction
+
+  // A measured frame after the latched one in stream order has ended, so
+  // its snapshot was published after the latch
+  function automatic bit later_frame_published(input int unsigned number);
+    int index;
+    index = -1;
+    foreach (ended_number[i]) if (ended_number[i] == number) index = i;
+    if (index < 0) return 1'b0;
+    for (int i = index + 1; i < ended_number.size(); i++) if (ended_measured[i] == 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit apb_done;
+    bit header_beat;
+    bit took_swap;
+
+    count_norm_latch_held += int'(ev_norm_latch_held);
+    ev_norm_latch_held = 1'b0;
+    if (!rst_n) begin
+      active_bank     = 1'b0;
+      swap_pending    = 1'b0;
+      bank_limits[0]  = '0;
+      bank_limits[1]  = '0;
+      bank_error_seen = '0;
+      frame_bank.delete();
+      frame_limits.delete();
+      fresh_rows        = '0;
+      fresh_frame_known = 1'b0;
+      norm_next = 0;
+      ended_number.delete();
+      ended_measured.delete();
+      latch_valid = 1'b0;
+      latch_known = 1'b0;
+    end else begin
+      // headers and swaps
+      apb_done    = psel === 1'b1 && penable === 1'b1 && pready === 1'b1;
+      header_beat = s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1 && s_axis_tuser == 2'd1;
+      took_swap   = 1'b0;
+      if (header_beat) begin
+        if (swap_pending) begin
+          active_bank  = !active_bank;
+          swap_pending = 1'b0;
+          took_swap    = 1'b1;
+        end
+        frame_bank[s_axis_word0]   = active_bank;
+        frame_limits[s_axis_word0] = bank_limits[active_bank];
+      end
+
+      // APB writes that change the banks, and reads of STATUS and the snapshot
+      if (apb_done && pwrite === 1'b1 && pslverr !== 1'b1) begin
+        if (tb_top.paddr[12:2] == {1'b0, REG_COMMAND[11:2]} && pstrb[0] && pwdata[1] && !took_swap)
+          swap_pending = 1'b1;
+        if (LATENT && tb_top.paddr[12:2] == {1'b0, REG_SH_W_NORM_LIMITS[11:2]}) begin
+          for (int b = 0; b < 4; b++) if (pstrb[b]) bank_limits[!active_bank][8*b+:8] = pwdata[8*b+:8];
+          bank_limits[!active_bank] &= NORM_LIMITS_FIELDS;
+        end
+        if (tb_top.paddr >= 13'h0100 && tb_top.paddr < 13'h0140
+            || tb_top.paddr >= 13'h0800 && tb_top.paddr < 13'h1000
+            || tb_top.paddr >= 13'h1800 && tb_top.paddr < 13'h1A00)
+          bank_error_seen[!active_bank] = 1'b0;
+      end
+      if (apb_done && pwrite !== 1'b1 && pslverr !== 1'b1) begin
+        if (tb_top.paddr[12:2] == {1'b0, REG_STATUS_WORD[11:2]}) bank_error_seen = prdata[5:4];
+        if (tb_top.paddr[12:2] == {1'b0, REG_NORM_SNAP_COUNT[11:2]}) begin
+          latch_valid = prdata[31];
+          latch_known = 1'b0;
+        end
+        if (tb_top.paddr[12:2] == {1'b0, REG_NORM_SNAP_FRAME[11:2]} && latch_valid) begin
+          latch_known  = 1'b1;
+          latch_number = prdata;
+          if (later_frame_published(latch_number)) ev_norm_latch_held = 1'b1;
+        end
+        if (tb_top.paddr[12:2] == {1'b0, REG_NORM_SNAP_SUM[11:2]} && latch_known
+            && later_frame_published(latch_number))
+          ev_norm_latch_held = 1'b1;
+      end
+
+      // frames ended in the model; a frame that never ends is passed over
+      // once the next one has
+      for (int tries = 0; tries < 2; tries++) begin
+        int measured;
+        int flag;
+        int count;
+        int sum;
+        int unused[6];
+        int unsigned number;
+        if (pag_model_dpi::pm_frame_norm(norm_next, measured, flag, count, sum) == -1) begin
+          if (pag_model_dpi::pm_frame_norm(norm_next + 1, measured, flag, count, sum) == -1) break;
+          ended_number.push_back(32'hFFFF_FFFF);
+          ended_measured.push_back(-1);
+          norm_next++;
+          continue;
+        end
+        void'(pag_model_dpi::pm_frame_note(norm_next, unused[0], unused[1], unused[2], unused[3], unused[4],
+                                           unused[5]));
+        number = unused[0];
+        ended_number.push_back(number);
+        ended_measured.push_back(measured);
+        if (measured == 0) begin
+          cg_norm_frame.sample(NORM_NOT_MEASURED);
+          tally_norm_frame[NORM_NOT_MEASURED]++;
+        end else if (measured == 1 && flag == 1) begin
+          cg_norm_frame.sample(NORM_FLAGGED);
+          tally_norm_frame[NORM_FLAGGED]++;
+        end else if (measured == 1) begin
+          cg_norm_frame.sample(NORM_CLEAR);
+          tally_norm_frame[NORM_CLEAR]++;
+        end
+        norm_next++;
+      end
+    end
+  end
 
   always @(negedge rst_n) begin
     reset_under_traffic = traffic_q;
@@ -474,6 +694,7 @@ module tb_cover
         c.ref_ded    = tb_top.u_dut.u_mode.count_ded;
         c.poison     = tb_top.u_dut.u_mode.count_poison;
         c.abort_skip = tb_top.u_dut.u_mode.ctx_s11.abort_skip;
+        c.bank_error = bank_error_seen;
         pending.push_back(c);
 
         // every line without the double error within the SKIP bound
@@ -499,6 +720,16 @@ module tb_cover
           int            causes[$];
           bit            result_known;
           latent_note_t  result;
+
+          // fresh rows, set by the first block of a frame with cause 8, 9
+          // or 10 and cleared by the last block of the row's slice
+          if ((desc.causes.reset || desc.causes.restart || desc.causes.roi_change)
+              && !(fresh_frame_known && fresh_frame_number == desc.frame_number)) begin
+            fresh_rows         = '1;
+            fresh_frame_known  = 1'b1;
+            fresh_frame_number = desc.frame_number;
+          end
+
           mode = int'(h.mode);
           causes.delete();
           result_known = latent_results.size() > 0;
@@ -516,6 +747,24 @@ module tb_cover
                 && !c.abort_skip && h.mode != MODE_SKIP && !result.slice_error) begin
               if (!result.ok) ev_latent_rejected_bound = 1'b1;
               else if (h.mode != MODE_LATENT) ev_latent_rejected_cost = 1'b1;
+            end
+            if (frame_judged(desc)) begin
+              int exclusions[$];
+              bit fresh;
+              fresh = fresh_rows[h.brow];
+              if (c.bad_row || c.lb_error) exclusions.push_back(EXCL_SUBSTITUTED);
+              if (fresh) exclusions.push_back(EXCL_FRESH);
+              if (c.ref_ded || c.poison) exclusions.push_back(EXCL_REFERENCE);
+              if (result_known && result.slice_error) exclusions.push_back(EXCL_SLICE);
+              // only a block that reaches step 5 meets the bank's error state
+              if (c.bank_error[frame_bank[desc.frame_number]] && !c.owed && !c.bad_row && !c.lb_error
+                  && !c.ref_ded && !c.poison && !c.abort_skip && h.mode inside {MODE_RAW, MODE_INTRA})
+                exclusions.push_back(EXCL_BANK);
+              if (c.abort_skip) exclusions.push_back(EXCL_FILLER);
+              foreach (exclusions[i]) begin
+                cg_norm_exclusion.sample(exclusions[i]);
+                tally_norm_exclusion[exclusions[i]]++;
+              end
             end
             if (!c.abort_skip) begin
               if (c.owed) begin
@@ -538,6 +787,8 @@ module tb_cover
               end
             end
           end
+
+          if (int'(h.bcol) == int'(desc.hdr.cfg.roi_w_blocks) - 1) fresh_rows[h.brow] = 1'b0;
 
           if (h.mode == MODE_LATENT) begin
             cg_latent_e.sample(int'(desc.hdr.cfg.e));
@@ -649,17 +900,24 @@ module tb_cover
     // ------------------------------------------------------------------------
     // Hidden clamps and bank changes, at the ports of the MAC arrays
     // ------------------------------------------------------------------------
-    // A slice is read in the cycle after its request, so the request, its
-    // line or latent pair are held for one cycle and met there by the slice.
-    // Each block's hidden sums are rebuilt from the slices it reads, and
-    // each clamp is counted once per block and layer.
-    wslice_req_t   request_q     [4];
+    // A slice is read two cycles after its request, and the line or latent
+    // pair that it meets arrives in the cycle between. The request is held
+    // for two cycles and the line or pair for one, so that all three meet in
+    // the cycle that reads the slice. Each block's hidden sums are rebuilt
+    // from the slices it reads, and each clamp is counted once per block and
+    // layer.
+    wslice_req_t   request_q     [2][4];  // [1] from two cycles before
     value_line_t   enc_diff_q;
+    logic [LINE_IDX_W-1:0] enc_line_q;
+    logic [LINE_IDX_W-1:0] dec_pair_q;
     logic [1:0][LATENT_W-1:0] dec_latent_q;
     longint        enc_sum       [NUM_HIDDEN];
     longint        dec_sum       [NUM_HIDDEN];
     bit            bank_known    [4];
     bit            last_bank     [4];
+    int            norm_block_sum;
+    int            slice_reads = 0;
+    int            slice_align_errors = 0;
 
     function automatic longint round_shift(input longint a, input int s);
       return (s == 0) ? a : ((a + (longint'(1) << (s - 1))) >>> s);
@@ -672,11 +930,16 @@ module tb_cover
       requests[2] = tb_top.u_dut.g_latent.u_dec.dec_wstore_l1_req;
       requests[3] = tb_top.u_dut.g_latent.u_dec.dec_wstore_l2_req;
       if (!rst_n) begin
-        foreach (request_q[p]) request_q[p] = '0;
+        foreach (request_q[d, p]) request_q[d][p] = '0;
         foreach (bank_known[p]) bank_known[p] = 1'b0;
       end else begin
+        // the line and pair held must be those that the requests named
+        slice_reads += int'(request_q[1][0].valid === 1'b1) + int'(request_q[1][2].valid === 1'b1);
+        if (request_q[1][0].valid === 1'b1 && enc_line_q !== request_q[1][0].index) slice_align_errors++;
+        if (request_q[1][2].valid === 1'b1 && dec_pair_q !== request_q[1][2].index) slice_align_errors++;
+
         // encoder layer 1, line r against its W1 columns
-        if (request_q[0].valid === 1'b1) begin
+        if (request_q[1][0].valid === 1'b1) begin
           enc_l1_slice_t slice;
           bit            low;
           bit            high;
@@ -684,10 +947,10 @@ module tb_cover
           low   = 1'b0;
           high  = 1'b0;
           for (int j = 0; j < NUM_HIDDEN; j++) begin
-            if (request_q[0].index == '0) enc_sum[j] = 0;
+            if (request_q[1][0].index == '0) enc_sum[j] = 0;
             for (int c = 0; c < LINE_PIX; c++)
               enc_sum[j] += longint'($signed(slice.w1.weight[j][c])) * longint'($signed(enc_diff_q[c]));
-            if (request_q[0].index == LINE_IDX_W'(BLK_DIM - 1)) begin
+            if (request_q[1][0].index == LINE_IDX_W'(BLK_DIM - 1)) begin
               longint h;
               h = round_shift(enc_sum[j], int'(slice.shift[j]));
               if (h < 0) low = 1'b1;
@@ -705,7 +968,7 @@ module tb_cover
         end
 
         // decoder layer 1, pair m against its W2 rows
-        if (request_q[2].valid === 1'b1) begin
+        if (request_q[1][2].valid === 1'b1) begin
           dec_l1_slice_t slice;
           bit            low;
           bit            high;
@@ -713,10 +976,10 @@ module tb_cover
           low   = 1'b0;
           high  = 1'b0;
           for (int j = 0; j < NUM_HIDDEN; j++) begin
-            if (request_q[2].index == '0) dec_sum[j] = 0;
+            if (request_q[1][2].index == '0) dec_sum[j] = 0;
             for (int i = 0; i < 2; i++)
               dec_sum[j] += longint'($signed(slice.w2.weight[i][j])) * longint'($signed(dec_latent_q[i]));
-            if (request_q[2].index == LINE_IDX_W'(NUM_PAIRS - 1)) begin
+            if (request_q[1][2].index == LINE_IDX_W'(NUM_PAIRS - 1)) begin
               longint g;
               g = round_shift(dec_sum[j], int'(slice.shift[j]));
               if (g < 0) low = 1'b1;
@@ -731,6 +994,24 @@ module tb_cover
             cg_hidden_clamp.sample(CLAMP_DEC_HIGH);
             tally_clamp[CLAMP_DEC_HIGH]++;
           end
+
+          // block norm, the sum of abs(z) over the block's latent pairs
+          if (request_q[1][2].index == '0) norm_block_sum = 0;
+          for (int i = 0; i < 2; i++) begin
+            int z;
+            z = int'($signed(dec_latent_q[i]));
+            norm_block_sum += (z < 0) ? -z : z;
+          end
+          if (request_q[1][2].index == LINE_IDX_W'(NUM_PAIRS - 1)
+              && bank_limits[request_q[1][2].bank][26:16] != '0) begin
+            if (norm_block_sum == int'(bank_limits[request_q[1][2].bank][11:0])) begin
+              cg_norm_block_limit.sample(NORM_AT_LIMIT);
+              tally_norm_block[NORM_AT_LIMIT]++;
+            end else if (norm_block_sum == int'(bank_limits[request_q[1][2].bank][11:0]) + 1) begin
+              cg_norm_block_limit.sample(NORM_ONE_ABOVE);
+              tally_norm_block[NORM_ONE_ABOVE]++;
+            end
+          end
         end
 
         // bank of each port's first request of a block
@@ -744,10 +1025,20 @@ module tb_cover
           last_bank[p]  = requests[p].bank;
         end
 
-        foreach (request_q[p]) request_q[p] = requests[p];
+        request_q[1] = request_q[0];
+        foreach (requests[p]) request_q[0][p] = requests[p];
         enc_diff_q   = tb_top.u_dut.g_latent.u_enc.mode_enc_line.diff;
+        enc_line_q   = tb_top.u_dut.g_latent.u_enc.mode_enc_line.line;
         dec_latent_q = tb_top.u_dut.g_latent.u_dec.enc_dec_pair.latent;
+        dec_pair_q   = tb_top.u_dut.g_latent.u_dec.enc_dec_pair.pair;
       end
+    end
+
+    final begin
+      if ($test$plusargs("cover_report"))
+        $display("cover slice reads %0d, met another line or pair %0d", slice_reads, slice_align_errors);
+      if (slice_align_errors != 0)
+        $error("cover: %0d slice reads met a line or latent pair other than the one requested", slice_align_errors);
     end
   end
 
@@ -786,6 +1077,10 @@ module tb_cover
       $display("cover cp_hidden_clamp clamps %p", tally_clamp);
       $display("cover cp_slice_bank_change %0.1f %%", cg_slice_bank_change.get_coverage());
       $display("cover cp_slice_bank_change ports %p", tally_bank_change);
+      $display("cover cp_norm_frame outcomes %p", tally_norm_frame);
+      $display("cover cp_norm_block_limit relations %p", tally_norm_block);
+      $display("cover cp_norm_exclusion exclusions %p", tally_norm_exclusion);
+      $display("cover cp_norm_latch_held %0d", count_norm_latch_held);
     end
   end
 

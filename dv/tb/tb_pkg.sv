@@ -61,11 +61,16 @@ package tb_pkg;
   localparam addr_t A_SH_W_SHIFT      = 13'h0100;
   localparam addr_t A_SH_W_SET_ID     = 13'h012C;
   localparam addr_t A_SH_W_CRC        = 13'h0130;
+  localparam addr_t A_SH_W_NORM_LIMITS  = 13'h0134;
   localparam addr_t A_ACT_W_SHIFT     = 13'h0140;
   localparam addr_t A_ACT_W_SET_ID    = 13'h016C;
   localparam addr_t A_ACT_W_CRC       = 13'h0170;
+  localparam addr_t A_ACT_W_NORM_LIMITS = 13'h0174;
   localparam addr_t A_IRQ_STATUS      = 13'h0180;
   localparam addr_t A_IRQ_MASK        = 13'h0184;
+  localparam addr_t A_NORM_SNAP_COUNT = 13'h0190;
+  localparam addr_t A_NORM_SNAP_SUM   = 13'h0194;
+  localparam addr_t A_NORM_SNAP_FRAME = 13'h0198;
   localparam addr_t A_COUNTER         = 13'h0200;
   localparam addr_t A_COUNTER_CLEAR   = 13'h0280;
   localparam addr_t A_LOG             = 13'h0300;
@@ -76,17 +81,18 @@ package tb_pkg;
   localparam addr_t A_SH_W2           = 13'h1800;
   localparam addr_t A_ACT_W2          = 13'h1A00;
 
-  localparam int NUM_COUNTERS = 31;
+  localparam int NUM_COUNTERS = 32;
   localparam int LOG_ENTRIES  = 16;
 
   // weight set, in bank index order
   localparam int W1_WORDS      = 512;
   localparam int W2_WORDS      = 128;
   localparam int SHIFT_WORDS   = 11;
-  localparam int SET_WORDS     = 652;
+  localparam int SET_WORDS     = 653;
   localparam int IDX_W2        = 512;
   localparam int IDX_SHIFT     = 640;
   localparam int IDX_SET_ID    = 651;
+  localparam int IDX_NORM_LIMITS = 652;
   localparam int NUM_HIDDEN    = 32;
   localparam int NUM_SHIFTS    = 81;
   localparam int SHIFT_S1      = 0;
@@ -141,6 +147,7 @@ package tb_pkg;
   localparam int C_CF_CORRECTED        = 28;
   localparam int C_CF_UNCORRECTABLE    = 29;
   localparam int C_SLICE_PARITY        = 30;
+  localparam int C_NORM_FLAGGED_FRAMES = 31;
 
   localparam string COUNTER_NAMES[NUM_COUNTERS] = '{
     "ROW_CRC_ERRORS", "ROW_LENGTH_ERRORS", "ROW_INDEX_ERRORS", "MISSING_ROWS",
@@ -150,7 +157,7 @@ package tb_pkg;
     "LB_UNCORRECTABLE", "REF_CORRECTED", "REF_UNCORRECTABLE", "OB_CORRECTED",
     "OB_UNCORRECTABLE", "TMR_CORRECTIONS", "PACKETS", "IDLE_WORDS",
     "IN_STALL_CYCLES", "OUT_STALL_CYCLES", "RESTARTS", "WATCHDOG_EXPIRIES",
-    "CF_CORRECTED", "CF_UNCORRECTABLE", "SLICE_PARITY"
+    "CF_CORRECTED", "CF_UNCORRECTABLE", "SLICE_PARITY", "NORM_FLAGGED_FRAMES"
   };
 
   // IRQ_STATUS bits
@@ -161,6 +168,7 @@ package tb_pkg;
   localparam int IRQ_LOG_OVERFLOW      = 4;
   localparam int IRQ_RESTART_DONE      = 5;
   localparam int IRQ_SEU_CORRECTED     = 6;
+  localparam int IRQ_NORM_FLAG         = 7;
 
   // log codes
   localparam int LOG_ROW_CRC          = 8'h01;
@@ -212,18 +220,26 @@ package tb_pkg;
     table_out.push_back('{A_ACT_RC_T34,      "ACT_RC_T34",      ACC_RO,  32'h0680_05C0, 32'h0FFF_0FFF});
     table_out.push_back('{A_ACT_RC_T56,      "ACT_RC_T56",      ACC_RO,  32'h0780_0700, 32'h0FFF_0FFF});
     table_out.push_back('{A_ACT_RC_T7,       "ACT_RC_T7",       ACC_RO,  32'h0000_07D0, 32'h0000_0FFF});
+    // LATENT=0 builds hold no weights, so their shift words read 0
     for (int n = 0; n < SHIFT_WORDS; n++) begin
       table_out.push_back('{A_SH_W_SHIFT + addr_t'(4 * n), $sformatf("SH_W_SHIFT(%0d)", n), ACC_RW,
-                            default_shift_word(n), (n == SHIFT_WORDS - 1) ? 32'h0000_000F : 32'hFFFF_FFFF});
+                            latent ? default_shift_word(n) : 32'h0,
+                            (n == SHIFT_WORDS - 1) ? 32'h0000_000F : 32'hFFFF_FFFF});
     end
     table_out.push_back('{A_SH_W_SET_ID,     "SH_W_SET_ID",     ACC_RW,  32'h0,         32'h0000_00FF});
+    table_out.push_back('{A_SH_W_NORM_LIMITS, "SH_W_NORM_LIMITS", ACC_RW, 32'h0,        32'h07FF_0FFF});
     for (int n = 0; n < SHIFT_WORDS; n++) begin
       table_out.push_back('{A_ACT_W_SHIFT + addr_t'(4 * n), $sformatf("ACT_W_SHIFT(%0d)", n), ACC_RO,
-                            default_shift_word(n), (n == SHIFT_WORDS - 1) ? 32'h0000_000F : 32'hFFFF_FFFF});
+                            latent ? default_shift_word(n) : 32'h0,
+                            (n == SHIFT_WORDS - 1) ? 32'h0000_000F : 32'hFFFF_FFFF});
     end
     table_out.push_back('{A_ACT_W_SET_ID,    "ACT_W_SET_ID",    ACC_RO,  32'h0,         32'h0000_00FF});
-    table_out.push_back('{A_IRQ_STATUS,      "IRQ_STATUS",      ACC_W1C, 32'h0,         32'h0000_007F});
-    table_out.push_back('{A_IRQ_MASK,        "IRQ_MASK",        ACC_RW,  32'h0000_0007, 32'h0000_007F});
+    table_out.push_back('{A_ACT_W_NORM_LIMITS, "ACT_W_NORM_LIMITS", ACC_RO, 32'h0,      32'h07FF_0FFF});
+    table_out.push_back('{A_IRQ_STATUS,      "IRQ_STATUS",      ACC_W1C, 32'h0,         32'h0000_00FF});
+    table_out.push_back('{A_IRQ_MASK,        "IRQ_MASK",        ACC_RW,  32'h0000_0007, 32'h0000_00FF});
+    table_out.push_back('{A_NORM_SNAP_COUNT, "NORM_SNAP_COUNT", ACC_RO,  32'h0,         32'h8001_07FF});
+    table_out.push_back('{A_NORM_SNAP_SUM,   "NORM_SNAP_SUM",   ACC_RO,  32'h0,         32'h003F_FFFF});
+    table_out.push_back('{A_NORM_SNAP_FRAME, "NORM_SNAP_FRAME", ACC_RO,  32'h0,         32'hFFFF_FFFF});
     table_out.push_back('{A_COUNTER_CLEAR,   "COUNTER_CLEAR",   ACC_W1S, 32'h0,         32'h0000_0001});
     table_out.push_back('{A_LOG_STATUS,      "LOG_STATUS",      ACC_RO,  32'h0,         32'h0000_011F});
     table_out.push_back('{A_LOG_CLEAR,       "LOG_CLEAR",       ACC_W1S, 32'h0,         32'h0000_0001});
@@ -238,9 +254,10 @@ package tb_pkg;
                      A_IDLE_TIMEOUT, A_FLUSH_TIMEOUT, A_WDOG_LIMIT}) return 1;
     if (word >= A_SH_ROI && word <= A_SH_RC_T7) return 1;
     if (word >= A_ACT_ROI && word <= A_ACT_RC_T7) return 1;
-    if (word >= A_SH_W_SHIFT && word <= A_SH_W_CRC) return 1;
-    if (word >= A_ACT_W_SHIFT && word <= A_ACT_W_CRC) return 1;
+    if (word >= A_SH_W_SHIFT && word <= A_SH_W_NORM_LIMITS) return 1;
+    if (word >= A_ACT_W_SHIFT && word <= A_ACT_W_NORM_LIMITS) return 1;
     if (word inside {A_IRQ_STATUS, A_IRQ_MASK, A_COUNTER_CLEAR, A_LOG_STATUS, A_LOG_CLEAR}) return 1;
+    if (word >= A_NORM_SNAP_COUNT && word <= A_NORM_SNAP_FRAME) return 1;
     if (word >= A_COUNTER && word < A_COUNTER + addr_t'(4 * NUM_COUNTERS)) return 1;
     if (word >= A_LOG && word < A_LOG + addr_t'(8 * LOG_ENTRIES)) return 1;
     if (word >= A_SH_W1 && word < A_ACT_W2 + addr_t'(4 * W2_WORDS)) return 1;
@@ -253,7 +270,8 @@ package tb_pkg;
     if (n < IDX_W2) return (active ? A_ACT_W1 : A_SH_W1) + addr_t'(4 * n);
     if (n < IDX_SHIFT) return (active ? A_ACT_W2 : A_SH_W2) + addr_t'(4 * (n - IDX_W2));
     if (n < IDX_SET_ID) return (active ? A_ACT_W_SHIFT : A_SH_W_SHIFT) + addr_t'(4 * (n - IDX_SHIFT));
-    return active ? A_ACT_W_SET_ID : A_SH_W_SET_ID;
+    if (n == IDX_SET_ID) return active ? A_ACT_W_SET_ID : A_SH_W_SET_ID;
+    return active ? A_ACT_W_NORM_LIMITS : A_SH_W_NORM_LIMITS;
   endfunction
 
   function automatic string set_word_name(input int n, input bit active = 1'b0);
@@ -263,7 +281,8 @@ package tb_pkg;
     if (n < IDX_W2) return $sformatf("%s_W1[%0d]", bank, n);
     if (n < IDX_SHIFT) return $sformatf("%s_W2[%0d]", bank, n - IDX_W2);
     if (n < IDX_SET_ID) return $sformatf("%s_W_SHIFT[%0d]", bank, n - IDX_SHIFT);
-    return {bank, "_W_SET_ID"};
+    if (n == IDX_SET_ID) return {bank, "_W_SET_ID"};
+    return {bank, "_W_NORM_LIMITS"};
   endfunction
 
   // --------------------------------------------------------------------------
@@ -462,7 +481,7 @@ package tb_pkg;
     words[IDX_SET_ID] = 32'(set_id & 8'hFF);
   endfunction
 
-  // CRC-32 of the 652 words in bank index order
+  // CRC-32 of the 653 words in bank index order
   function automatic bit [31:0] set_crc(const ref wset_t words);
     /* verilator no_inline_task */
     crc32_c    crc;

@@ -126,6 +126,109 @@ task automatic test_latent_cover_clamps();
 endtask
 
 // ----------------------------------------------------------------------------
+// norm_cover_exclusions, norm_cover_exclusions_rh0
+// ----------------------------------------------------------------------------
+// Flat frames at 128 x 32 with limits 0 and 1, so that every frame after the
+// first is judged. Frame 2 reads an uncorrectable reference word in block
+// (1, 5) and has a bad row in slice 3, frame 3 takes a slice parity error in
+// block (2, 3), and a restart while frame 4 issues its first slice closes it
+// with filler blocks. The RAD_HARD=0 build then flips a weight of the active
+// bank, which STATUS shows in error, and frames 7 and 8 are coded on it.
+// The model checks every end-of-frame word.
+localparam int NCE_WIDTH  = 128;
+localparam int NCE_HEIGHT = 32;
+localparam int NCE_SET_ID = 8'h7A;
+
+task automatic test_norm_cover_exclusions();
+  frame_c    f;
+  bit [31:0] value;
+  int        frames;
+  int        base_headers;
+  int        targets[$];
+
+  if (!LATENT) fail($sformatf("%s needs the LATENT=1 build", test_name));
+  max_cycles = 300_000;
+  reset_dut();
+  flush_cycles = 64;
+  reg_write(A_FLUSH_TIMEOUT, 32'd64);
+  norm_load_limits(NCE_SET_ID, 0, 1);
+  set_roi(NCE_WIDTH, NCE_HEIGHT);
+  u_source.send_frame(flat_frame(40, NCE_WIDTH, NCE_HEIGHT));
+  u_source.send_frame(flat_frame(47, NCE_WIDTH, NCE_HEIGHT));
+  drain(2);
+
+  // uncorrectable reference and a bad row
+  ref_uncorrectable(1 * 8 + 4, 5);
+  pm_note_ref_ded(1, 5);
+  f = flat_frame(40, NCE_WIDTH, NCE_HEIGHT);
+  f.row_fault[26] = ROW_BAD_CRC;
+  u_source.send_frame(f);
+  drain(3);
+
+  // slice parity
+  slice_watch = 1'b1;
+  slice_plan_add(3, 2, 3, SLICE_ENC_L1, 2);
+  u_source.send_frame(flat_frame(47, NCE_WIDTH, NCE_HEIGHT));
+  drain(4);
+  slice_watch = 1'b0;
+  check_value("slice flips deposited", slice_flips, 1);
+
+  // filler blocks
+  base_headers = int'(headers_accepted);
+  fork
+    u_source.send_frame(flat_frame(40, NCE_WIDTH, NCE_HEIGHT));
+    begin
+      wait (int'(headers_accepted) > base_headers && u_source.frame_row >= 12);
+      wait_cycles(40);
+      reg_write(A_COMMAND, 32'h1);
+      wait_restart_done();
+    end
+  join
+  u_source.send_frame(flat_frame(47, NCE_WIDTH, NCE_HEIGHT));
+  u_source.send_frame(flat_frame(40, NCE_WIDTH, NCE_HEIGHT));
+  drain(7);
+  frames = 7;
+  check_value("aborted end-of-frame words", model_stat(PM_STAT_ABORTED), 1);
+
+  // bank in error
+  if (!RAD_HARD) begin
+    reg_read(A_STATUS, value);
+    weight_upset_bank = int'(value[0]);
+    -> weight_upset;
+    pm_note_weight_upset(NCE_SET_ID, frames);
+    wait_cycles(20);
+    reg_read(A_STATUS, value);
+    check_value("STATUS bank error bits after the flip", value[5:4], 2'b01 << weight_upset_bank);
+    u_source.send_frame(flat_frame(47, NCE_WIDTH, NCE_HEIGHT));
+    u_source.send_frame(flat_frame(40, NCE_WIDTH, NCE_HEIGHT));
+    drain(frames + 2);
+    frames += 2;
+    counter_check(C_TMR_CORRECTIONS, 1);
+  end
+
+  report_stats();
+  latent_report();
+  check_clean_run(frames);
+  norm_counter_check(0, 0, "after the run");
+  counter_check(C_REF_UNCORRECTABLE, 1);
+  counter_check(C_ROW_CRC_ERRORS, 1);
+  counter_check(C_SLICE_PARITY, 1);
+  counter_check(C_RESTARTS, 1);
+  error_counters_zero((32'(1) << C_REF_UNCORRECTABLE) | (32'(1) << C_ROW_CRC_ERRORS) |
+                      (32'(1) << C_SLICE_PARITY) | (32'(1) << C_RESTARTS) | (32'(1) << C_DROPPED_BEATS) |
+                      (32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS) |
+                      (32'(1) << C_MISSING_SLICES) | (32'(1) << C_TMR_CORRECTIONS));
+
+  // the exclusions this test is written for
+  targets = '{u_cover.EXCL_SUBSTITUTED, u_cover.EXCL_REFERENCE, u_cover.EXCL_SLICE, u_cover.EXCL_FILLER};
+  if (!RAD_HARD) targets.push_back(u_cover.EXCL_BANK);
+  foreach (targets[i])
+    check(u_cover.tally_norm_exclusion[targets[i]] > 0, $sformatf("exclusion %0d of cp_norm_exclusion not reached", targets[i]));
+  $display("latent-norm exclusions reached %p, frame outcomes %p", u_cover.tally_norm_exclusion,
+           u_cover.tally_norm_frame);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic run_tests_cover(output bit found);
@@ -134,6 +237,7 @@ task automatic run_tests_cover(output bit found);
     "roi_change_sizes": fork test_roi_change_sizes(); join
     "poison_flip":      fork test_poison_flip(); join
     "latent_cover_clamps": fork test_latent_cover_clamps(); join
+    "norm_cover_exclusions": fork test_norm_cover_exclusions(); join
     default: found = 1'b0;
   endcase
 endtask

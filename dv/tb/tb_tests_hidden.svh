@@ -270,7 +270,9 @@ endtask
 // started in the first cycle in which rst_n is high (after edge 1), and must
 // complete at edge 4 and no earlier (section 10.1). The five transfers read
 // and write mapped and unmapped words of the 8 KB map, among them the
-// weight window of the 4 KB map and the quarter above ACT_W2.
+// weight window of the 4 KB map and the quarter above ACT_W2. LATENT=0
+// builds take the weight writes and read 0 in every weight word but the set
+// ID and in both CRC registers.
 typedef struct {
   bit        write;
   addr_t     addr;
@@ -340,6 +342,7 @@ task automatic test_reg_first_access();
   foreach (table_rows[i]) reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after reset"});
   counter_check(C_SLICE_PARITY, 0);
   reg_check(A_COUNTER + addr_t'(4 * C_SLICE_PARITY), 32'h0, "COUNTER[30] after reset");
+  reg_check(A_COUNTER + addr_t'(4 * C_NORM_FLAGGED_FRAMES), 32'h0, "COUNTER[31] after reset");
 
   // 2: idle reset, a read of the old weight window
   reset_for_access(8);
@@ -348,13 +351,13 @@ task automatic test_reg_first_access();
   bank_check(words, 1'b0, "after the idle reset");
   bank_check(words, 1'b1, "after the idle reset");
   wait_cycles(1400);
-  reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC after the idle reset");
-  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC after the idle reset");
+  reg_check(A_SH_W_CRC, readable_crc(words), "SH_W_CRC after the idle reset");
+  reg_check(A_ACT_W_CRC, readable_crc(words), "ACT_W_CRC after the idle reset");
 
   // every unmapped quarter and gap of the 8 KB map
   begin
-    addr_t unmapped[$] = '{13'h0024, 13'h0134, 13'h013C, 13'h0174, 13'h027C, 13'h0400, 13'h0404, 13'h0600,
-                           13'h07FC, 13'h1C00, 13'h1C04, 13'h1D80, 13'h1FFC};
+    addr_t unmapped[$] = '{13'h0024, 13'h0138, 13'h013C, 13'h0178, 13'h017C, 13'h0188, 13'h019C, 13'h0284,
+                           13'h0400, 13'h0404, 13'h0600, 13'h07FC, 13'h1C00, 13'h1C04, 13'h1D80, 13'h1FFC};
     foreach (unmapped[i]) begin
       bit err;
       check(!is_mapped(unmapped[i]), $sformatf("address %04h listed as unmapped is in the map", unmapped[i]));
@@ -371,7 +374,8 @@ task automatic test_reg_first_access();
   bank_check(words, 1'b0, "after writes to unmapped addresses");
   bank_check(words, 1'b1, "after writes to unmapped addresses");
   reg_check(A_COUNTER + addr_t'(4 * C_SLICE_PARITY), 32'h0, "COUNTER[30]");
-  reg_check(A_ACT_W2 + addr_t'(4 * 127), words[IDX_SHIFT - 1], "ACT_W2[127], the last mapped word");
+  reg_check(A_COUNTER + addr_t'(4 * C_NORM_FLAGGED_FRAMES), 32'h0, "COUNTER[31]");
+  reg_check(A_ACT_W2 + addr_t'(4 * 127), readable_word(words, IDX_SHIFT - 1), "ACT_W2[127], the last mapped word");
 
   // 3: reset under traffic, a write of the last shadow W2 word
   reg_write(A_FLUSH_TIMEOUT, 32'd64);
@@ -387,7 +391,7 @@ task automatic test_reg_first_access();
   u_sink.mode = READY_ALWAYS;
   access = '{1'b1, set_word_addr(IDX_SHIFT - 1), 32'h0102_03FE, 1'b0};
   first_access_after_release(access, "after a reset under traffic");
-  reg_check(set_word_addr(IDX_SHIFT - 1), 32'h0102_03FE, "SH_W2[127] written in the first transfer");
+  reg_check(set_word_addr(IDX_SHIFT - 1), LATENT ? 32'h0102_03FE : 32'h0, "SH_W2[127] written in the first transfer");
   reg_check(A_ACT_ROI, 32'h0100_0100, "ACT_ROI after the reset under traffic");
   counter_check(C_FRAMES_IN, 0);
 
@@ -437,7 +441,7 @@ task automatic test_reg_first_access();
     check(!err, "the write of SH_W1[0] held through reset returned pslverr");
     next_cycle();
   end
-  reg_check(set_word_addr(0), 32'hA5A5_A5A5, "SH_W1[0] written at edge 4");
+  reg_check(set_word_addr(0), LATENT ? 32'hA5A5_A5A5 : 32'h0, "SH_W1[0] written at edge 4");
   reg_write(set_word_addr(0), words[0]);
 
   // the stream starts again from reset on this build

@@ -763,7 +763,7 @@ event weight_upset;
 int   weight_upset_bank = 0;
 int   weight_upsets     = 0;
 
-if (!RAD_HARD) begin : g_weight_upset
+if (!RAD_HARD && LATENT) begin : g_weight_upset
   always @(weight_upset) begin
     if (weight_upset_bank == 0) begin
       u_dut.u_wstore.g_bank[0].u_bank.g_parity.g_word[WEIGHT_UPSET_WORD].copy0_q[8*WEIGHT_UPSET_BYTE+WEIGHT_UPSET_BIT] =

@@ -14,9 +14,10 @@ function automatic bit probe_listed(input addr_t addr);
   if (word <= A_WDOG_LIMIT) return 1;
   if (word >= A_SH_ROI && word <= A_SH_RC_T7) return 1;
   if (word >= A_ACT_ROI && word <= A_ACT_RC_T7) return 1;
-  if (word >= A_SH_W_SHIFT && word <= A_SH_W_CRC) return 1;
-  if (word >= A_ACT_W_SHIFT && word <= A_ACT_W_CRC) return 1;
+  if (word >= A_SH_W_SHIFT && word <= A_SH_W_NORM_LIMITS) return 1;
+  if (word >= A_ACT_W_SHIFT && word <= A_ACT_W_NORM_LIMITS) return 1;
   if (word inside {A_IRQ_STATUS, A_IRQ_MASK, A_COUNTER_CLEAR, A_LOG_STATUS, A_LOG_CLEAR}) return 1;
+  if (word >= A_NORM_SNAP_COUNT && word <= A_NORM_SNAP_FRAME) return 1;
   if (word >= A_COUNTER && word < A_COUNTER + addr_t'(4 * NUM_COUNTERS)) return 1;
   if (word >= A_LOG && word < A_LOG + addr_t'(8 * LOG_ENTRIES)) return 1;
   if (word >= A_SH_W1 && word < A_ACT_W2 + addr_t'(4 * W2_WORDS)) return 1;
@@ -240,11 +241,14 @@ task automatic test_probe_apb_sweep();
   reg_write(A_IRQ_MASK | addr_t'('h1), 32'h0000_0055);
   reg_check(A_IRQ_MASK | addr_t'('h2), 32'h0000_0055, "IRQ_MASK written at 185, read at 186");
   reg_write(set_word_addr(31) + addr_t'(2), 32'h0102_0304);
-  reg_check(set_word_addr(31), 32'h0102_0304, "SH_W1[31] written at an unaligned address");
+  reg_check(set_word_addr(31), LATENT ? 32'h0102_0304 : 32'h0, "SH_W1[31] written at an unaligned address");
   reg_write(set_word_addr(31), default_set_word(31));
   reg_write(set_word_addr(IDX_W2 + 127) + addr_t'(3), 32'h0102_0304);
-  reg_check(set_word_addr(IDX_W2 + 127), 32'h0102_0304, "SH_W2[127] written at an unaligned address");
+  reg_check(set_word_addr(IDX_W2 + 127), LATENT ? 32'h0102_0304 : 32'h0, "SH_W2[127] written at an unaligned address");
   reg_write(set_word_addr(IDX_W2 + 127), default_set_word(IDX_W2 + 127));
+  reg_write(A_SH_W_NORM_LIMITS | addr_t'('h1), 32'h0102_0304);
+  reg_check(A_SH_W_NORM_LIMITS, LATENT ? 32'h0102_0304 : 32'h0, "SH_W_NORM_LIMITS written at 135");
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0);
   reg_write(A_IRQ_MASK, 32'h7);
   reg_write(A_SH_RC_T7, 32'h0000_07D0);
 
@@ -1322,6 +1326,10 @@ task automatic test_probe_restart_reset_state();
   scaled_set(8'h5C, set_a);
   renamed_default_set(8'h3D, set_b);
 
+  // limits that measure every frame on set A and flag none, so that a
+  // snapshot is held when the restart comes
+  set_a[IDX_NORM_LIMITS] = (32'd1024 << 16) | 32'd40;
+
   // own values everywhere, CTRL cleared since its reset value is 1
   reg_write(A_CTRL, 32'h0);
   reg_write(A_IDLE_TIMEOUT, 32'h0000_3A5C);
@@ -1367,6 +1375,11 @@ task automatic test_probe_restart_reset_state();
   reg_write(A_COMMAND, 32'h2);
   reg_read(A_STATUS, occupancy);
   check(occupancy[3] == 1'b1, "STATUS shows no swap pending after the request");
+  if (LATENT) begin
+    reg_read(A_NORM_SNAP_COUNT, value);
+    check(value[31] && !value[16], $sformatf("NORM_SNAP_COUNT reads %08h with frame 2 coded, expected valid and not flagged", value));
+    reg_check(A_NORM_SNAP_FRAME, 32'd2, "NORM_SNAP_FRAME with frame 2 coded");
+  end
   probe_snapshot(saved);
 
   // restart: nothing of it is lost
@@ -1390,9 +1403,22 @@ task automatic test_probe_restart_reset_state();
   reg_check(A_STATUS, occupancy ^ 32'h9, "STATUS after frame 3 took the swap", 32'h9);
   if (LATENT) begin
     frame_note_t note;
+    int          measured;
+    int          flag;
+    int          count;
+    int          sum;
     check_active_set(set_b, "set B after the swap kept by the restart");
     note = frame_note(3);
     check_value("weight-set ID of frame 3", note.set_id, 8'h3D);
+
+    // frame 3, the first after the restart, is not measured, so the
+    // snapshot of frame 2 stays
+    check(pm_frame_norm_by_number(2, measured, flag, count, sum) != -1, "the model holds no result of frame 2");
+    check(measured != 0, "the model does not measure frame 2");
+    reg_check(A_NORM_SNAP_COUNT, 32'h8000_0000 | (32'(flag & 1) << 16) | 32'(count & 32'h7FF),
+              "NORM_SNAP_COUNT of frame 2 after the restart", (count < 0) ? 32'hFFFF_F800 : 32'hFFFF_FFFF);
+    if (sum >= 0) reg_check(A_NORM_SNAP_SUM, 32'(sum), "NORM_SNAP_SUM of frame 2 after the restart");
+    reg_check(A_NORM_SNAP_FRAME, 32'd2, "NORM_SNAP_FRAME after the restart");
   end
 
   // rst_n in frame 4 with traffic and irq high, an APB read of IRQ_MASK

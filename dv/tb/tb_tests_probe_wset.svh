@@ -16,13 +16,21 @@ int     wset_reset_at = 0;
 longint wset_base     = 0;
 wset_t  wset_words;
 
-// Bits that a set word holds: SH_W_SHIFT[10] keeps t alone and SET_ID its
-// low byte
+// Bits that a set word holds: SH_W_SHIFT[10] keeps t alone, SET_ID its low
+// byte and NORM_LIMITS its two limits
 function automatic bit [31:0] wset_word_mask(input int n);
   /* verilator no_inline_task */
   if (n == IDX_SHIFT + SHIFT_WORDS - 1) return 32'h0000_000F;
   if (n == IDX_SET_ID) return 32'h0000_00FF;
+  if (n == IDX_NORM_LIMITS) return 32'h07FF_0FFF;
   return 32'hFFFF_FFFF;
+endfunction
+
+// A set word and a set CRC as this build reads them. LATENT=0 builds keep
+// the set ID alone and read 0 in every other word and in both CRCs.
+function automatic bit [31:0] wset_readable(input int n, input bit [31:0] value);
+  /* verilator no_inline_task */
+  return (LATENT || n == IDX_SET_ID) ? value : 32'h0;
 endfunction
 
 function automatic bit [31:0] wset_strobe_mask(input bit [3:0] strb);
@@ -58,6 +66,11 @@ function automatic bit [31:0] wset_crc(const ref wset_t words);
   return ~c;
 endfunction
 
+function automatic bit [31:0] wset_crc_read(const ref wset_t words);
+  /* verilator no_inline_task */
+  return LATENT ? wset_crc(words) : 32'h0;
+endfunction
+
 function automatic void wset_crc_self_check();
   bit [31:0] c;
   string     digits;
@@ -89,10 +102,10 @@ task automatic wset_bank_compare(input wset_t words, input bit active, input str
   bad = 0;
   for (int n = 0; n < SET_WORDS; n++) begin
     reg_read(set_word_addr(n, active) | addr_t'($urandom_range(3)), value);
-    if (value != words[n]) begin
+    if (value != wset_readable(n, words[n])) begin
       if (bad < 10)
         fail($sformatf("%s (%04h) reads %08h %s, expected %08h", set_word_name(n, active),
-                       set_word_addr(n, active), value, when, words[n]));
+                       set_word_addr(n, active), value, when, wset_readable(n, words[n])));
       bad++;
     end
   end
@@ -107,8 +120,8 @@ endtask
 
 task automatic wset_crc_check(input wset_t shadow, input wset_t active, input string when);
   /* verilator no_inline_task */
-  reg_check(A_SH_W_CRC, wset_crc(shadow), {"SH_W_CRC ", when});
-  reg_check(A_ACT_W_CRC, wset_crc(active), {"ACT_W_CRC ", when});
+  reg_check(A_SH_W_CRC, wset_crc_read(shadow), {"SH_W_CRC ", when});
+  reg_check(A_ACT_W_CRC, wset_crc_read(active), {"ACT_W_CRC ", when});
 endtask
 
 // A shadow write that the lock or a pending swap refuses, with its word read
@@ -116,15 +129,23 @@ endtask
 task automatic wset_refused(input int n, input bit [31:0] old_value, input bit [3:0] strb, input string when);
   /* verilator no_inline_task */
   reg_write(set_word_addr(n) | addr_t'($urandom_range(3)), ~old_value, 1'b1, strb);
-  reg_check(set_word_addr(n), old_value, {set_word_name(n), " after a write refused ", when});
+  reg_check(set_word_addr(n), wset_readable(n, old_value), {set_word_name(n), " after a write refused ", when});
 endtask
+
+// Any word of the set but its ID
+function automatic int wset_other_word();
+  /* verilator no_inline_task */
+  int n;
+  n = $urandom_range(SET_WORDS - 2);
+  return (n >= IDX_SET_ID) ? n + 1 : n;
+endfunction
 
 // Word indices of every window: both ends and a few inside
 function automatic void wset_sample_words(output int words[$]);
   words = '{0, 1, 15, 16, 255, 256, 510, 511, IDX_W2, IDX_W2 + 1, IDX_W2 + 63, IDX_W2 + 64, IDX_SHIFT - 1};
   for (int i = 0; i < 4; i++) words.push_back($urandom_range(IDX_W2 - 1));
   for (int i = 0; i < 2; i++) words.push_back(IDX_W2 + $urandom_range(W2_WORDS - 1));
-  for (int n = IDX_SHIFT; n <= IDX_SET_ID; n++) words.push_back(n);
+  for (int n = IDX_SHIFT; n < SET_WORDS; n++) words.push_back(n);
 endfunction
 
 // As the frames of the shadow bank drain, a weight write is refused only
@@ -156,17 +177,19 @@ task automatic wset_lock_drain(input int shadow_bank, input int n, input bit [31
     polls++;
   end while (err && polls < 20_000);
   check(!err, $sformatf("bank %0d stayed locked", shadow_bank));
-  reg_check(set_word_addr(n), data, {set_word_name(n), " once the shadow bank is free"});
+  reg_check(set_word_addr(n), wset_readable(n, data), {set_word_name(n), " once the shadow bank is free"});
 endtask
 
 // ----------------------------------------------------------------------------
 // probe_wset_strobes
 // ----------------------------------------------------------------------------
-// Every pstrb pattern on words of SH_W1, SH_W2, every SH_W_SHIFT word and
-// SH_W_SET_ID. Each write merges the strobed bytes, the unused bits of
-// SH_W_SHIFT[10] and SH_W_SET_ID read 0, and the active bank does not move
-// (interface specification, sections 12.1 and 12.5). The written set is then
-// swapped in and coded, and both windows read back whole.
+// Every pstrb pattern on words of SH_W1, SH_W2, every SH_W_SHIFT word,
+// SH_W_SET_ID and SH_W_NORM_LIMITS. Each write merges the strobed bytes, the
+// unused bits of SH_W_SHIFT[10], SH_W_SET_ID and SH_W_NORM_LIMITS read 0, and
+// the active bank does not move (interface specification, sections 12.1 and
+// 12.5). The written set is then swapped in and coded, and both windows read
+// back whole. LATENT=0 builds take every write and read back the set ID
+// alone.
 task automatic test_probe_wset_strobes();
   wset_t     shadow;
   wset_t     active;
@@ -194,26 +217,34 @@ task automatic test_probe_wset_strobes();
       data = $urandom();
       reg_write(set_word_addr(n) | addr_t'($urandom_range(3)), data, 1'b0, strb);
       shadow[n] = wset_merge(n, shadow[n], data, strb);
-      reg_check(set_word_addr(n), shadow[n],
+      reg_check(set_word_addr(n), wset_readable(n, shadow[n]),
                 $sformatf("%s after %08h with strobes %04b", set_word_name(n), data, strb));
     end
-    reg_check(set_word_addr(n, 1'b1), active[n], {set_word_name(n, 1'b1), " after shadow writes"});
+    reg_check(set_word_addr(n, 1'b1), wset_readable(n, active[n]), {set_word_name(n, 1'b1), " after shadow writes"});
   end
 
-  // unused bits of the last shift word and of the set ID
+  // unused bits of the last shift word, the set ID and the norm limits
   for (int s = 1; s < 16; s++) begin
     strb = 4'(s);
     reg_write(set_word_addr(IDX_SHIFT + 10), 32'hFFFF_FFFF, 1'b0, strb);
     shadow[IDX_SHIFT + 10] = wset_merge(IDX_SHIFT + 10, shadow[IDX_SHIFT + 10], 32'hFFFF_FFFF, strb);
-    reg_check(set_word_addr(IDX_SHIFT + 10), shadow[IDX_SHIFT + 10],
+    reg_check(set_word_addr(IDX_SHIFT + 10), wset_readable(IDX_SHIFT + 10, shadow[IDX_SHIFT + 10]),
               $sformatf("SH_W_SHIFT[10] after all ones with strobes %04b", strb));
     reg_write(set_word_addr(IDX_SHIFT + 10), 32'hFFFF_FFF0, 1'b0, strb);
     shadow[IDX_SHIFT + 10] = wset_merge(IDX_SHIFT + 10, shadow[IDX_SHIFT + 10], 32'hFFFF_FFF0, strb);
-    reg_check(set_word_addr(IDX_SHIFT + 10), shadow[IDX_SHIFT + 10],
+    reg_check(set_word_addr(IDX_SHIFT + 10), wset_readable(IDX_SHIFT + 10, shadow[IDX_SHIFT + 10]),
               $sformatf("SH_W_SHIFT[10] after 0xFFFF_FFF0 with strobes %04b", strb));
     reg_write(A_SH_W_SET_ID, 32'hFFFF_FF00 | 32'(s), 1'b0, strb);
     shadow[IDX_SET_ID] = wset_merge(IDX_SET_ID, shadow[IDX_SET_ID], 32'hFFFF_FF00 | 32'(s), strb);
     reg_check(A_SH_W_SET_ID, shadow[IDX_SET_ID], $sformatf("SH_W_SET_ID with strobes %04b", strb));
+    reg_write(A_SH_W_NORM_LIMITS, 32'hFFFF_FFFF, 1'b0, strb);
+    shadow[IDX_NORM_LIMITS] = wset_merge(IDX_NORM_LIMITS, shadow[IDX_NORM_LIMITS], 32'hFFFF_FFFF, strb);
+    reg_check(A_SH_W_NORM_LIMITS, wset_readable(IDX_NORM_LIMITS, shadow[IDX_NORM_LIMITS]),
+              $sformatf("SH_W_NORM_LIMITS after all ones with strobes %04b", strb));
+    reg_write(A_SH_W_NORM_LIMITS, 32'hF800_F000, 1'b0, strb);
+    shadow[IDX_NORM_LIMITS] = wset_merge(IDX_NORM_LIMITS, shadow[IDX_NORM_LIMITS], 32'hF800_F000, strb);
+    reg_check(A_SH_W_NORM_LIMITS, wset_readable(IDX_NORM_LIMITS, shadow[IDX_NORM_LIMITS]),
+              $sformatf("SH_W_NORM_LIMITS after 0xF800_F000 with strobes %04b", strb));
   end
   // every word of the set with two random patterns
   for (int n = 0; n < SET_WORDS; n++) begin
@@ -311,7 +342,11 @@ task automatic test_probe_wset_unmapped();
     reg_write(A_ACT_W2 + addr_t'(4 * 127), 32'h0, 1'b1, 4'(s));
     reg_write(A_ACT_W_SHIFT + addr_t'(40), 32'hFFFF_FFFF, 1'b1, 4'(s));
     reg_write(A_ACT_W_SET_ID, 32'hFFFF_FFFF, 1'b1, 4'(s));
+    reg_write(A_ACT_W_NORM_LIMITS, 32'hFFFF_FFFF, 1'b1, 4'(s));
+    reg_write(A_COUNTER + addr_t'(4 * C_NORM_FLAGGED_FRAMES), 32'hFFFF_FFFF, 1'b1, 4'(s));
+    for (addr_t a = A_NORM_SNAP_COUNT; a <= A_NORM_SNAP_FRAME; a += 4) reg_write(a, 32'hFFFF_FFFF, 1'b1, 4'(s));
   end
+  reg_check(A_COUNTER + addr_t'(4 * C_NORM_FLAGGED_FRAMES), 32'h0, "COUNTER[31] after refused writes");
   wset_bank_compare(shadow, 1'b0, "after writes to the active windows");
   wset_bank_compare(active, 1'b1, "after writes to the active windows");
   wait_cycles(1400);
@@ -319,8 +354,8 @@ task automatic test_probe_wset_unmapped();
 
   // every gap of the map
   gaps = '{'{13'h0024, 13'h003C}, '{13'h0058, 13'h005C}, '{13'h0078, 13'h00FC},
-           '{13'h0134, 13'h013C}, '{13'h0174, 13'h017C}, '{13'h0188, 13'h01FC},
-           '{13'h027C, 13'h027C}, '{13'h0284, 13'h02FC}, '{13'h0388, 13'h07FC},
+           '{13'h0138, 13'h013C}, '{13'h0178, 13'h017C}, '{13'h0188, 13'h018C},
+           '{13'h019C, 13'h01FC}, '{13'h0284, 13'h02FC}, '{13'h0388, 13'h07FC},
            '{13'h1C00, 13'h1FFC}};
   bad   = 0;
   tried = 0;
@@ -354,7 +389,7 @@ task automatic test_probe_wset_unmapped();
   $display("gaps: %0d unmapped words tried, %0d faults", tried, bad);
   foreach (table_rows[i]) begin
     if (table_rows[i].addr == A_STATUS) continue;
-    if (table_rows[i].addr >= A_SH_W_SHIFT && table_rows[i].addr <= A_ACT_W_SET_ID) continue;
+    if (table_rows[i].addr >= A_SH_W_SHIFT && table_rows[i].addr <= A_ACT_W_NORM_LIMITS) continue;
     reg_check(table_rows[i].addr, table_rows[i].reset, {table_rows[i].name, " after writes to the gaps"});
   end
   reg_check(A_STATUS, 32'h0, "STATUS after writes to the gaps");
@@ -375,12 +410,13 @@ endtask
 // most 1,400 cycles (section 12.5). Writes land at random delays so that
 // they meet every phase of the CRC pass. A value that is neither the old
 // nor the new CRC is counted and reported. After a swap both CRC registers
-// must name the swapped sets within 1,400 cycles.
+// must name the swapped sets within 1,400 cycles. LATENT=0 builds must read
+// 0 in both at every access.
 task automatic wset_crc_wait(input wset_t words, input bit [31:0] old_crc, input longint write_edge,
                              output longint latency, output int others);
   bit [31:0] expected;
   bit [31:0] value;
-  expected = wset_crc(words);
+  expected = wset_crc_read(words);
   others   = 0;
   latency  = -1;
   while (cycle - write_edge < 1600) begin
@@ -417,8 +453,9 @@ task automatic test_probe_wset_crc();
 
   // first access after reset: the specification gives no reset value
   reg_read(A_SH_W_CRC, value);
-  first_crc_ok = (value == wset_crc(shadow));
-  $display("SH_W_CRC at the first access after reset: %08h, default set %08h", value, wset_crc(shadow));
+  first_crc_ok = (value == wset_crc_read(shadow));
+  $display("SH_W_CRC at the first access after reset: %08h, default set %08h, expected %08h", value,
+           wset_crc(shadow), wset_crc_read(shadow));
   wait_cycles(1400);
   wset_crc_check(shadow, active, "1,400 cycles after reset");
   check_value("default set CRC of the testbench package against this test's", set_crc(shadow), wset_crc(shadow));
@@ -433,7 +470,7 @@ task automatic test_probe_wset_crc();
     wait_cycles($urandom_range(1500));
     n = (trial < 3) ? ((trial == 0) ? 0 : (trial == 1) ? IDX_SET_ID : IDX_SHIFT + 10)
                     : $urandom_range(SET_WORDS - 1);
-    old_crc = wset_crc(shadow);
+    old_crc = wset_crc_read(shadow);
     data    = $urandom();
     if (wset_merge(n, shadow[n], data, 4'hF) == shadow[n]) data = ~data;
     reg_write(set_word_addr(n), data);
@@ -449,23 +486,24 @@ task automatic test_probe_wset_crc();
                        (latency < 0) ? "after more than 1,600 cycles" : $sformatf("after %0d cycles", latency)));
     end
     if (latency > worst) worst = latency;
-    reg_check(A_SH_W_CRC, wset_crc(shadow), $sformatf("SH_W_CRC after the write of %s", set_word_name(n)));
+    reg_check(A_SH_W_CRC, wset_crc_read(shadow), $sformatf("SH_W_CRC after the write of %s", set_word_name(n)));
   end
   $display("single writes: longest time to the new CRC %0d cycles, %0d late, %0d reads of other values",
            worst, late, others_total);
+  if (!LATENT) check_value("reads of a CRC other than 0 in a build without weights", others_total, 0);
 
   // a burst of every word, timed from its last write
   wset_random(8'h3C, next_set);
-  old_crc = wset_crc(shadow);
+  old_crc = wset_crc_read(shadow);
   for (int n = 0; n < SET_WORDS; n++) reg_write(set_word_addr(n), next_set[n]);
   write_edge = u_apb.done_cycle;
   shadow     = next_set;
   wset_crc_wait(shadow, old_crc, write_edge, latency, others);
-  $display("burst of 652 words: new CRC after %0d cycles, %0d reads of other values", latency, others);
+  $display("burst of 653 words: new CRC after %0d cycles, %0d reads of other values", latency, others);
   if (latency < 0 || latency > 1400)
     fail($sformatf("SH_W_CRC shows the CRC after a burst ending at cycle %0d only after %0d cycles",
                    write_edge, latency));
-  reg_check(A_ACT_W_CRC, wset_crc(active), "ACT_W_CRC after the shadow writes");
+  reg_check(A_ACT_W_CRC, wset_crc_read(active), "ACT_W_CRC after the shadow writes");
 
   // the swap: both registers name the other set within 1,400 cycles
   model_set(shadow);
@@ -485,7 +523,7 @@ task automatic test_probe_wset_crc();
       while ((!sh_done || !act_done) && cycle - header_edge < 1600) begin
         if (!act_done) begin
           reg_read(A_ACT_W_CRC, value);
-          if (value == wset_crc(shadow)) begin
+          if (value == wset_crc_read(shadow)) begin
             act_done = 1'b1;
             $display("ACT_W_CRC names the swapped-in set %0d cycles after the header", u_apb.done_cycle - header_edge);
             check(u_apb.done_cycle - header_edge <= 1400, "ACT_W_CRC late after the swap");
@@ -493,7 +531,7 @@ task automatic test_probe_wset_crc();
         end
         if (!sh_done) begin
           reg_read(A_SH_W_CRC, value);
-          if (value == wset_crc(active)) begin
+          if (value == wset_crc_read(active)) begin
             sh_done = 1'b1;
             $display("SH_W_CRC names the swapped-out set %0d cycles after the header", u_apb.done_cycle - header_edge);
             check(u_apb.done_cycle - header_edge <= 1400, "SH_W_CRC late after the swap");
@@ -567,7 +605,8 @@ task automatic test_probe_wset_lock();
   check(still >= 200, "no header waited behind the held link");
   reg_check(A_BANK_COUNT, 32'h0000_0400, "BANK_COUNT with four frames on bank 1");
   reg_write(set_word_addr(7), set_new[7] ^ 32'h0101_0101);
-  reg_check(set_word_addr(7), set_new[7] ^ 32'h0101_0101, "SH_W1[7] written while bank 1 holds four frames");
+  reg_check(set_word_addr(7), wset_readable(7, set_new[7] ^ 32'h0101_0101),
+            "SH_W1[7] written while bank 1 holds four frames");
   reg_write(set_word_addr(7), set_new[7]);
 
   // swap pending: every shadow write refused
@@ -809,7 +848,7 @@ task automatic test_probe_wset_reset_load();
   u_source.send_frame(f);
   drain(1);
   wset_bank_compare(set_c, 1'b1, "after the load that followed the reset");
-  reg_check(A_ACT_W_CRC, wset_crc(set_c), "ACT_W_CRC of the set loaded after the reset");
+  reg_check(A_ACT_W_CRC, wset_crc_read(set_c), "ACT_W_CRC of the set loaded after the reset");
   report_stats();
   check_clean_run(1);
   check_value("weight-set ID of frame 0", wset_frame_id(0), 8'hC5);
@@ -902,9 +941,9 @@ task automatic test_probe_wset_swap_edge();
         sets[shadow_bank][n] = marker;
         model_set(sets[shadow_bank]);
       end
-      reg_check(set_word_addr(n), sets[shadow_bank][n],
+      reg_check(set_word_addr(n), wset_readable(n, sets[shadow_bank][n]),
                 $sformatf("%s after a write %0d cycles from the swapping header", set_word_name(n), offset));
-      reg_check(set_word_addr(n, 1'b1), sets[active_bank][n],
+      reg_check(set_word_addr(n, 1'b1), wset_readable(n, sets[active_bank][n]),
                 $sformatf("%s after a shadow write %0d cycles from the swapping header", set_word_name(n, 1'b1), offset));
       trial++;
     end
@@ -957,7 +996,7 @@ task automatic test_probe_wset_crc_swap();
   int        others;
   int        active_bank;
   int        frames;
-  int        delays[$] = '{8, 40, 120, 300, 500, 600, 640, 650, 652, 654, 656, 660, 700, 900, 1300};
+  int        delays[$] = '{8, 40, 120, 300, 500, 600, 640, 650, 652, 653, 654, 656, 660, 700, 900, 1300};
   frame_c    f;
 
   max_cycles = 400_000;
@@ -983,8 +1022,8 @@ task automatic test_probe_wset_crc_swap();
     longint    header_edge;
     shadow_bank = 1 - active_bank;
     wait_cycles(1500);
-    sh_before = wset_crc(sets[shadow_bank]);
-    n = $urandom_range(SET_WORDS - 2);
+    sh_before = wset_crc_read(sets[shadow_bank]);
+    n = wset_other_word();
     sets[shadow_bank][n] = (sets[shadow_bank][n] ^ $urandom_range(1, 255)) & wset_word_mask(n);
     sets[shadow_bank][IDX_SET_ID] = 32'(8'h70 + i);
     reg_write(set_word_addr(n), sets[shadow_bank][n]);
@@ -992,8 +1031,8 @@ task automatic test_probe_wset_crc_swap();
     write_edge = u_apb.done_cycle;
     model_set(sets[shadow_bank]);
     reg_write(A_COMMAND, 32'h2);
-    act_expected = wset_crc(sets[shadow_bank]);
-    sh_expected  = wset_crc(sets[active_bank]);
+    act_expected = wset_crc_read(sets[shadow_bank]);
+    sh_expected  = wset_crc_read(sets[active_bank]);
     f = workload_frame(PM_WL_BEAMLINE, frames, 8, 8);
     header_edge = -1;
     fork
@@ -1089,7 +1128,7 @@ task automatic test_probe_wset_crc_both();
     bit [31:0] active_crc;
     shadow_bank = 1 - active_bank;
     wait_cycles(1500);
-    n = $urandom_range(SET_WORDS - 2);
+    n = wset_other_word();
     sets[shadow_bank][n] = (sets[shadow_bank][n] ^ $urandom_range(1, 255)) & wset_word_mask(n);
     sets[shadow_bank][IDX_SET_ID] = 32'(8'h40 + i + 1);
     reg_write(set_word_addr(n), sets[shadow_bank][n]);
@@ -1097,7 +1136,7 @@ task automatic test_probe_wset_crc_both();
     write_edge = u_apb.done_cycle;
     model_set(sets[shadow_bank]);
     reg_write(A_COMMAND, 32'h2);
-    active_crc = wset_crc(sets[shadow_bank]);
+    active_crc = wset_crc_read(sets[shadow_bank]);
     f = workload_frame(PM_WL_BEAMLINE, frames, 8, 8);
     if (cycle < write_edge + delays[i]) wait_cycles(int'(write_edge + delays[i] - cycle));
     u_source.send_header(f);
@@ -1118,7 +1157,7 @@ task automatic test_probe_wset_crc_both();
     while (cycle < header_edge + 1700) begin
       if (cycle >= next_write && cycle < header_edge + 1300) begin
         int m;
-        m = $urandom_range(IDX_SET_ID - 1);
+        m = wset_other_word();
         sets[shadow_bank][m] = (sets[shadow_bank][m] ^ $urandom_range(1, 255)) & wset_word_mask(m);
         reg_write(set_word_addr(m), sets[shadow_bank][m]);
         last_shadow_write = u_apb.done_cycle;
@@ -1189,18 +1228,18 @@ task automatic test_probe_wset_crc_race();
     wait_cycles(1400);
     for (int r = 0; r < 2; r++) begin
       reg_read(A_SH_W_CRC, value);
-      if (value != wset_crc(shadow)) begin
+      if (value != wset_crc_read(shadow)) begin
         wrong++;
         if (wrong <= 5)
           fail($sformatf("second write %0d cycles after the first (at cycle %0d): SH_W_CRC reads %08h %0d cycles later, expected %08h",
                          second_edge - first_edge, second_edge, value, u_apb.done_cycle - second_edge,
-                         wset_crc(shadow)));
+                         wset_crc_read(shadow)));
       end
       wait_cycles(100);
     end
   end
   check_value("reads of a stale SH_W_CRC", wrong, 0);
-  reg_check(A_ACT_W_CRC, wset_crc(active), "ACT_W_CRC after the shadow writes");
+  reg_check(A_ACT_W_CRC, wset_crc_read(active), "ACT_W_CRC after the shadow writes");
   wset_bank_compare(shadow, 1'b0, "at the end");
 endtask
 
@@ -1228,6 +1267,7 @@ task automatic test_probe_wset_version();
   reg_check(A_ACT_CODING, LATENT ? 32'h1 : 32'h0, "ACT_CODING of this build");
   reg_check(A_STATUS, 32'h0, "STATUS of this build");
   reg_check(A_COUNTER + addr_t'(4 * C_SLICE_PARITY), 32'h0, "SLICE_PARITY of this build");
+  reg_check(A_COUNTER + addr_t'(4 * C_NORM_FLAGGED_FRAMES), 32'h0, "NORM_FLAGGED_FRAMES of this build");
   if (LATENT && RAD_HARD) check_value("VERSION of the default build", expected, 32'h0002_0003);
 endtask
 

@@ -10,10 +10,33 @@ function automatic void model_set(const ref wset_t words);
   for (int n = 0; n < SET_WORDS; n++) pm_weight_word(int'(words[IDX_SET_ID][7:0]), n, words[n]);
 endfunction
 
+// A set word as the build reads it back. LATENT=0 builds keep the set ID
+// alone, and their CRC registers read 0.
+function automatic bit [31:0] readable_word(const ref wset_t words, input int n);
+  /* verilator no_inline_task */
+  return (LATENT || n == IDX_SET_ID) ? words[n] : 32'h0;
+endfunction
+
+function automatic bit [31:0] readable_crc(const ref wset_t words);
+  /* verilator no_inline_task */
+  return LATENT ? set_crc(words) : 32'h0;
+endfunction
+
+// Shadow words that a LATENT=0 build accepts and ignores
+function automatic bit write_ignored(input addr_t addr);
+  /* verilator no_inline_task */
+  addr_t word;
+  word = {addr[12:2], 2'b00};
+  if (LATENT) return 1'b0;
+  return word == A_SH_CODING || (word >= A_SH_W_SHIFT && word < A_SH_W_SET_ID) || word == A_SH_W_NORM_LIMITS
+      || (word >= A_SH_W1 && word < A_ACT_W1) || (word >= A_SH_W2 && word < A_ACT_W2);
+endfunction
+
 // Every word of one bank against a set
 task automatic bank_check(const ref wset_t words, input bit active, input string when);
   /* verilator no_inline_task */
-  for (int n = 0; n < SET_WORDS; n++) reg_check(set_word_addr(n, active), words[n], {set_word_name(n, active), " ", when});
+  for (int n = 0; n < SET_WORDS; n++)
+    reg_check(set_word_addr(n, active), readable_word(words, n), {set_word_name(n, active), " ", when});
 endtask
 
 // ----------------------------------------------------------------------------
@@ -73,6 +96,7 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("W_SHIFT_WORD(80)", 10);
   header_expect("COUNTER(0)", A_COUNTER);
   header_expect("COUNTER(30)", A_COUNTER + 4 * 30);
+  header_expect("COUNTER(31)", A_COUNTER + 4 * 31);
   header_expect("LOG_WORD0(0)", A_LOG);
   header_expect("LOG_WORD0(15)", A_LOG + 8 * 15);
   header_expect("LOG_WORD1(0)", A_LOG + 4);
@@ -105,6 +129,21 @@ function automatic void header_check(input reg_desc_t table_rows[$]);
   header_expect("IRQ_LOG_OVERFLOW", 32'(1) << IRQ_LOG_OVERFLOW);
   header_expect("IRQ_RESTART_DONE", 32'(1) << IRQ_RESTART_DONE);
   header_expect("IRQ_SEU_CORRECTED", 32'(1) << IRQ_SEU_CORRECTED);
+  header_expect("IRQ_NORM_FLAG", 32'(1) << IRQ_NORM_FLAG);
+  header_expect("IRQ_ALL", 32'hFF);
+  header_expect("IRQ_MASK_RESET", 32'h7);
+  header_expect("W_CRC_RESET", 32'h7777_78F5);
+  header_expect("W_NORM_LIMITS_RESET", 32'h0);
+  header_expect("NORM_LIMITS(200,3)", 32'h0003_00C8);
+  header_expect("NORM_LIMITS_MASK", 32'h07FF_0FFF);
+  header_expect("NORM_BLOCK_LIMIT", 32'hFFF);
+  header_expect("NORM_FRAME_LIMIT", 32'h7FF);
+  header_expect("NORM_SNAP_C", 32'h7FF);
+  header_expect("NORM_SNAP_S", 32'h3F_FFFF);
+  header_expect("NORM_SNAP_FLAG", 32'h0001_0000);
+  header_expect("NORM_SNAP_VALID", 32'h8000_0000);
+  header_expect("EOF_NOT_MEASURED", 32'h0008_0000);
+  header_expect("EOF_NORM_FLAG", 32'h0004_0000);
   header_expect("LOG_CODE", 32'hFF);
   header_expect("LOG_DETAIL", 32'hFF_FFFF);
   header_expect("LOG_COUNT", 32'h1F);
@@ -165,13 +204,14 @@ task automatic test_registers();
   default_set(words);
   bank_check(words, 1'b0, "after reset");
   bank_check(words, 1'b1, "after reset");
-  reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC of the default set");
-  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC of the default set");
+  reg_check(A_SH_W_CRC, readable_crc(words), "SH_W_CRC of the default set");
+  reg_check(A_ACT_W_CRC, readable_crc(words), "ACT_W_CRC of the default set");
+  if (LATENT) check_value("CRC of the default set", set_crc(words), 32'h7777_78F5);
 
   // paddr[1:0] ignored
   for (int low = 1; low < 4; low++) reg_check(A_ID | addr_t'(low), 32'h5041_4145, "ID at an unaligned address");
   for (int low = 1; low < 4; low++)
-    reg_check(A_ACT_W2 + addr_t'(4 * 127 + low), words[IDX_SHIFT - 1], "ACT_W2[127] at an unaligned address");
+    reg_check(A_ACT_W2 + addr_t'(4 * 127 + low), readable_word(words, IDX_SHIFT - 1), "ACT_W2[127] at an unaligned address");
 
   // read-only registers refuse writes
   foreach (table_rows[i]) begin
@@ -185,27 +225,31 @@ task automatic test_registers();
   counter_check(C_ROW_CRC_ERRORS, 0);
   reg_write(A_COUNTER + addr_t'(4 * C_SLICE_PARITY), 32'h5, 1'b1);
   counter_check(C_SLICE_PARITY, 0);
+  reg_write(A_COUNTER + addr_t'(4 * C_NORM_FLAGGED_FRAMES), 32'h5, 1'b1);
+  counter_check(C_NORM_FLAGGED_FRAMES, 0);
   reg_write(A_LOG + addr_t'(8), 32'h1234, 1'b1);
   reg_check(A_LOG + addr_t'(8), 32'h0, "LOG word 2 after a refused write");
   reg_write(set_word_addr(4, 1'b1), 32'h0102_0304, 1'b1);
-  reg_check(set_word_addr(4, 1'b1), words[4], "ACT_W1[4] after a refused write");
+  reg_check(set_word_addr(4, 1'b1), readable_word(words, 4), "ACT_W1[4] after a refused write");
   reg_write(set_word_addr(511, 1'b1), 32'h0102_0304, 1'b1);
-  reg_check(set_word_addr(511, 1'b1), words[511], "ACT_W1[511] after a refused write");
+  reg_check(set_word_addr(511, 1'b1), readable_word(words, 511), "ACT_W1[511] after a refused write");
   reg_write(set_word_addr(IDX_W2, 1'b1), 32'h0102_0304, 1'b1);
-  reg_check(set_word_addr(IDX_W2, 1'b1), words[IDX_W2], "ACT_W2[0] after a refused write");
+  reg_check(set_word_addr(IDX_W2, 1'b1), readable_word(words, IDX_W2), "ACT_W2[0] after a refused write");
   reg_write(set_word_addr(IDX_SHIFT - 1, 1'b1), 32'h0102_0304, 1'b1);
-  reg_check(set_word_addr(IDX_SHIFT - 1, 1'b1), words[IDX_SHIFT - 1], "ACT_W2[127] after a refused write");
+  reg_check(set_word_addr(IDX_SHIFT - 1, 1'b1), readable_word(words, IDX_SHIFT - 1), "ACT_W2[127] after a refused write");
+  reg_write(A_ACT_W_NORM_LIMITS, 32'h07FF_0FFF, 1'b1);
+  reg_check(A_ACT_W_NORM_LIMITS, 32'h0, "ACT_W_NORM_LIMITS after a refused write");
 
   // read-write registers: fields, byte strobes, restore
   foreach (table_rows[i]) begin
     if (table_rows[i].access != ACC_RW || table_rows[i].addr == A_SH_ROI) continue;
-    expected = (table_rows[i].addr == A_SH_CODING && !LATENT) ? 32'h0 : table_rows[i].fields;
+    expected = write_ignored(table_rows[i].addr) ? 32'h0 : table_rows[i].fields;
     reg_write(table_rows[i].addr, 32'hFFFF_FFFF);
     reg_check(table_rows[i].addr, expected, {table_rows[i].name, " after writing all ones"});
     pattern  = 32'hA5C3_3C5A;
     reg_write(table_rows[i].addr, 32'h0);
     reg_write(table_rows[i].addr, pattern, 1'b0, 4'b0101);
-    expected = (table_rows[i].addr == A_SH_CODING && !LATENT) ? 32'h0 :
+    expected = write_ignored(table_rows[i].addr) ? 32'h0 :
                (pattern & 32'h00FF_00FF & table_rows[i].fields);
     reg_check(table_rows[i].addr, expected, {table_rows[i].name, " after a write with strobes 0101"});
     reg_write(table_rows[i].addr, table_rows[i].reset);
@@ -229,10 +273,10 @@ task automatic test_registers();
 
   // unmapped addresses, among them the weight window of the 4 KB map and
   // the quarter above ACT_W2
-  unmapped = '{13'h0024, 13'h003C, 13'h0058, 13'h005C, 13'h0078, 13'h00FC, 13'h0134, 13'h013C,
-               13'h0174, 13'h017C, 13'h0188, 13'h01FC, 13'h027C, 13'h0284, 13'h02FC, 13'h0388,
-               13'h03FC, 13'h0400, 13'h0404, 13'h05A8, 13'h07FC, 13'h1C00, 13'h1C04, 13'h1E00,
-               13'h1FFC};
+  unmapped = '{13'h0024, 13'h003C, 13'h0058, 13'h005C, 13'h0078, 13'h00FC, 13'h0138, 13'h013C,
+               13'h0178, 13'h017C, 13'h0188, 13'h018C, 13'h019C, 13'h01A0, 13'h01FC, 13'h0284,
+               13'h02FC, 13'h0388, 13'h03FC, 13'h0400, 13'h0404, 13'h05A8, 13'h07FC, 13'h1C00,
+               13'h1C04, 13'h1E00, 13'h1FFC};
   foreach (unmapped[i]) begin
     check(!is_mapped(unmapped[i]), $sformatf("address %04h listed as unmapped is in the map", unmapped[i]));
     u_apb.read(unmapped[i], value, err);
@@ -254,18 +298,26 @@ task automatic test_registers();
   words[IDX_SHIFT + 1]  = 32'h1234_5678;
   words[IDX_SHIFT + 10] = 32'h0000_0007;
   words[IDX_SET_ID]     = 32'h0000_00A7;
+  words[IDX_NORM_LIMITS] = 32'h0123_0456;
   foreach (words[n]) begin
     if (n inside {0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT + 1, IDX_SHIFT + 10, IDX_SET_ID})
       reg_write(set_word_addr(n), words[n]);
   end
+  // bits 31:27 and 15:12 of the limits word read 0 and ignore writes
+  reg_write(A_SH_W_NORM_LIMITS, 32'hF923_F456);
   model_set(words);
   wait_cycles(1400);
-  reg_check(set_word_addr(77), words[77], "SH_W1[77]");
-  reg_check(set_word_addr(IDX_W2), words[IDX_W2], "SH_W2[0]");
-  reg_check(A_SH_W_CRC, set_crc(words), "SH_W_CRC after shadow writes");
+  reg_check(set_word_addr(77), readable_word(words, 77), "SH_W1[77]");
+  reg_check(set_word_addr(IDX_W2), readable_word(words, IDX_W2), "SH_W2[0]");
+  reg_check(A_SH_W_NORM_LIMITS, readable_word(words, IDX_NORM_LIMITS), "SH_W_NORM_LIMITS");
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0000_0000, 1'b0, 4'b0000);
+  reg_check(A_SH_W_NORM_LIMITS, readable_word(words, IDX_NORM_LIMITS), "SH_W_NORM_LIMITS after a write without strobes");
+  reg_check(A_SH_W_SET_ID, 32'h0000_00A7, "SH_W_SET_ID");
+  reg_check(A_SH_W_CRC, readable_crc(words), "SH_W_CRC after shadow writes");
   shadow_words = words;
   default_set(words);
-  reg_check(A_ACT_W_CRC, set_crc(words), "ACT_W_CRC after shadow writes");
+  reg_check(A_ACT_W_CRC, readable_crc(words), "ACT_W_CRC after shadow writes");
+  reg_check(A_ACT_W_NORM_LIMITS, 32'h0, "ACT_W_NORM_LIMITS after shadow writes");
 
   // write-one-to-set with nothing to do, and without the strobe of its byte
   reg_write(A_COMMAND, 32'h0);
@@ -278,8 +330,8 @@ task automatic test_registers();
   reg_check(A_COUNTER_CLEAR, 32'h0, "COUNTER_CLEAR");
   reg_write(A_LOG_CLEAR, 32'h1);
   reg_check(A_LOG_CLEAR, 32'h0, "LOG_CLEAR");
-  reg_write(A_IRQ_STATUS, 32'h7F);
-  irq_status_check(7'h00);
+  reg_write(A_IRQ_STATUS, 32'hFF);
+  irq_status_check(8'h00);
 
   // swap: the shadow set is complete before the request, a second request
   // adds nothing, and every shadow write is refused until a header takes it
@@ -303,16 +355,18 @@ task automatic test_registers();
   reg_write(set_word_addr(511), 32'h0000_0000, 1'b1);
   reg_write(set_word_addr(IDX_W2), 32'h0000_0000, 1'b1);
   reg_write(set_word_addr(IDX_W2 + 127), 32'h1111_1111, 1'b1, 4'b1000);
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0000_0000, 1'b1);
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0000_0000, 1'b1, 4'b0000);
   reg_write(A_IRQ_MASK, 32'h0000_0007);
   reg_check(A_SH_ROI, (32'd32 << 16) | 32'd64, "SH_ROI after a write refused with the swap pending");
   reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after a write refused with the swap pending");
   foreach (shadow_words[n]) begin
-    if (n inside {0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT, IDX_SHIFT + 10, IDX_SET_ID})
-      reg_check(set_word_addr(n), shadow_words[n],
+    if (n inside {0, 77, 511, IDX_W2, IDX_W2 + 127, IDX_SHIFT, IDX_SHIFT + 10, IDX_SET_ID, IDX_NORM_LIMITS})
+      reg_check(set_word_addr(n), readable_word(shadow_words, n),
                 {set_word_name(n), " after a write refused with the swap pending"});
   end
   wait_cycles(1400);
-  reg_check(A_SH_W_CRC, set_crc(shadow_words), "SH_W_CRC after writes refused with the swap pending");
+  reg_check(A_SH_W_CRC, readable_crc(shadow_words), "SH_W_CRC after writes refused with the swap pending");
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP still pending");
 
   u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, 64, 32));
@@ -323,14 +377,15 @@ task automatic test_registers();
   reg_check(A_ACT_ROI, (32'd32 << 16) | 32'd64, "ACT_ROI after the swap");
   reg_check(A_ACT_RC_T7, 32'h0000_0123, "ACT_RC_T7 after the swap");
   reg_check(A_ACT_CODING, LATENT ? 32'h2 : 32'h0, "ACT_CODING after the swap");
-  reg_check(A_ACT_W_SHIFT + addr_t'(40), 32'h0000_0007, "ACT_W_SHIFT[10] after the swap");
+  reg_check(A_ACT_W_SHIFT + addr_t'(40), LATENT ? 32'h0000_0007 : 32'h0, "ACT_W_SHIFT[10] after the swap");
   reg_check(A_SH_RC_T7, 32'h0000_0123, "SH_RC_T7 after the swap copied it");
   reg_check(A_ACT_W_SET_ID, 32'hA7, "ACT_W_SET_ID after the swap");
-  reg_check(A_ACT_W_SHIFT, shadow_words[IDX_SHIFT], "ACT_W_SHIFT[0] after the swap");
-  reg_check(A_ACT_W_SHIFT + addr_t'(4), 32'h1234_5678, "ACT_W_SHIFT[1] after the swap");
+  reg_check(A_ACT_W_SHIFT, readable_word(shadow_words, IDX_SHIFT), "ACT_W_SHIFT[0] after the swap");
+  reg_check(A_ACT_W_SHIFT + addr_t'(4), LATENT ? 32'h1234_5678 : 32'h0, "ACT_W_SHIFT[1] after the swap");
+  reg_check(A_ACT_W_NORM_LIMITS, LATENT ? 32'h0123_0456 : 32'h0, "ACT_W_NORM_LIMITS after the swap");
   bank_check(shadow_words, 1'b1, "after the swap");
   bank_check(words, 1'b0, "after the swap");
-  reg_check(A_ACT_W_CRC, set_crc(shadow_words), "ACT_W_CRC after the swap");
+  reg_check(A_ACT_W_CRC, readable_crc(shadow_words), "ACT_W_CRC after the swap");
   reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after the swap");
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT after the frames");
   counter_check(C_FRAMES_IN, 2);
@@ -341,11 +396,13 @@ task automatic test_registers();
   reg_write(A_SH_W_SET_ID, 32'h0000_00B3);
   reg_check(A_SH_W_SET_ID, 32'h0000_00B3, "SH_W_SET_ID written after the swap");
   reg_write(set_word_addr(77), 32'h0506_0708, 1'b0, 4'b0010);
-  reg_check(set_word_addr(77), (words[77] & 32'hFFFF_00FF) | 32'h0000_0700,
+  reg_check(set_word_addr(77), LATENT ? ((words[77] & 32'hFFFF_00FF) | 32'h0000_0700) : 32'h0,
             "SH_W1[77] written after the swap with strobes 0010");
   reg_write(set_word_addr(IDX_W2 + 64), 32'h0506_0708, 1'b0, 4'b1000);
-  reg_check(set_word_addr(IDX_W2 + 64), (words[IDX_W2 + 64] & 32'h00FF_FFFF) | 32'h0500_0000,
+  reg_check(set_word_addr(IDX_W2 + 64), LATENT ? ((words[IDX_W2 + 64] & 32'h00FF_FFFF) | 32'h0500_0000) : 32'h0,
             "SH_W2[64] written after the swap with strobes 1000");
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0506_0708, 1'b0, 4'b0100);
+  reg_check(A_SH_W_NORM_LIMITS, LATENT ? 32'h0006_0000 : 32'h0, "SH_W_NORM_LIMITS written after the swap with strobes 0100");
 
   // restart with nothing in flight completes at once
   reg_write(A_COMMAND, 32'h1);
@@ -460,6 +517,7 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   reg_write(set_word_addr(IDX_W2 + 9), 32'hCAFE_F00D, 1'b1);
   reg_write(A_SH_W_SHIFT + addr_t'(4 * 5), 32'h0000_0001, 1'b1);
   reg_write(A_SH_RC_T7, 32'h0000_0456, 1'b1);
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0001_0001, 1'b1);
   reg_check(A_COMMAND, 32'h2, "COMMAND.SWAP pending after the trailer");
   reg_check(A_SH_W_SET_ID, 32'h5A, "SH_W_SET_ID after a write refused with the swap pending");
   reg_check(set_word_addr(9), words[9], "SH_W1[9] after a write refused with the swap pending");
@@ -467,6 +525,7 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   reg_check(A_SH_W_SHIFT + addr_t'(4 * 5), words[IDX_SHIFT + 5],
             "SH_W_SHIFT[5] after a write refused with the swap pending");
   reg_check(A_SH_RC_T7, 32'h0000_07D0, "SH_RC_T7 after a write refused with the swap pending");
+  reg_check(A_SH_W_NORM_LIMITS, 32'h0, "SH_W_NORM_LIMITS after a write refused with the swap pending");
 
   // header takes the swap in the cycle of a shadow write, which is refused
   f = workload_frame(PM_WL_BEAMLINE, 2, 64, 64);
@@ -494,7 +553,9 @@ task automatic swap_lock_run(input bit upset, output int unsigned stream[$]);
   reg_write(set_word_addr(IDX_W2 + 127), 32'hCAFE_F00D, 1'b1);
   reg_write(A_SH_W_SHIFT + addr_t'(4 * 10), 32'h0000_0001, 1'b1);
   reg_write(A_SH_W_SET_ID, 32'h33, 1'b1);
+  reg_write(A_SH_W_NORM_LIMITS, 32'h0001_0001, 1'b1);
   reg_check(A_SH_W_SET_ID, 32'h0, "SH_W_SET_ID after a refused write");
+  reg_check(A_SH_W_NORM_LIMITS, 32'h0, "SH_W_NORM_LIMITS of bank 1 after a refused write");
   reg_check(set_word_addr(9), words[9], "SH_W1[9] of bank 1 after a refused write");
   reg_check(set_word_addr(IDX_W2 + 127), words[IDX_W2 + 127], "SH_W2[127] of bank 1 after a refused write");
   reg_check(A_SH_W_SHIFT + addr_t'(4 * 10), words[IDX_SHIFT + 10], "SH_W_SHIFT[10] of bank 1 after a refused write");

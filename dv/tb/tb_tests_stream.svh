@@ -71,13 +71,43 @@ endtask
 // ----------------------------------------------------------------------------
 // workload_200, workload_20
 // ----------------------------------------------------------------------------
+// Latent-norm limits recommended for the default set
+localparam int WORKLOAD_NORM_BLOCK_LIMIT = 800;
+localparam int WORKLOAD_NORM_FRAME_LIMIT = 16;
+localparam int WORKLOAD_BEAM_OFF_FRAME   = 100;
+localparam int WORKLOAD_SATURATED_FRAME  = 150;
+localparam int WORKLOAD_SNAPSHOT_PERIOD  = 3000;
+
 task automatic test_workload(input int frames);
-  longint degraded;
-  real    ratio16;
-  real    ratio12;
+  longint    degraded;
+  real       ratio16;
+  real       ratio12;
+  bit [31:0] limits;
+  bit        sent;
   setup();
+
+  // the default set with its limits, swapped in by the first header
+  limits = (32'(WORKLOAD_NORM_FRAME_LIMIT) << 16) | 32'(WORKLOAD_NORM_BLOCK_LIMIT);
+  reg_write(A_SH_W_NORM_LIMITS, limits);
+  pm_weight_word(0, IDX_NORM_LIMITS, limits);
+  request_swap();
+  flag_watch   = 1'b1;
+  flag_verbose = 1'b0;
+  flag_totals_clear();
+  flag_polls.delete();
+
   measure_start();
-  send_workload(PM_WL_BEAMLINE, 0, frames, 256, 256);
+  sent = 1'b0;
+  fork
+    begin
+      send_workload(PM_WL_BEAMLINE, 0, frames, 256, 256);
+      sent = 1'b1;
+    end
+    while (!sent) begin
+      wait_cycles(WORKLOAD_SNAPSHOT_PERIOD);
+      if (!sent) flag_poll_snapshot();
+    end
+  join
   drain(frames);
   measuring = 1'b0;
   report_stats();
@@ -105,6 +135,18 @@ task automatic test_workload(input int frames);
     if (ratio16 < 4.5) fail($sformatf("compression ratio %.3f : 1 is below the 4.5 : 1 target", ratio16));
   end else begin
     $display("note: the 4.5 : 1 target applies to the 200-frame run");
+  end
+
+  // latent-norm flag of every frame against the model
+  reg_check(A_ACT_W_NORM_LIMITS, LATENT ? limits : 32'h0, "ACT_W_NORM_LIMITS");
+  $display("latent-norm limits: block %0d, frame %0d", WORKLOAD_NORM_BLOCK_LIMIT, WORKLOAD_NORM_FRAME_LIMIT);
+  flag_final_check("latent-norm");
+  flag_snapshot_check("after the last frame");
+  flag_polls_check("latent-norm");
+  check_value("end-of-frame words checked for the latent-norm bits", flag_checked, frames);
+  if (LATENT && frames > WORKLOAD_SATURATED_FRAME) begin
+    check(WORKLOAD_BEAM_OFF_FRAME inside {flag_flagged}, "the beam-off frame is not flagged");
+    check(WORKLOAD_SATURATED_FRAME inside {flag_flagged}, "the saturated frame is not flagged");
   end
 endtask
 

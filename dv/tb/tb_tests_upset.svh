@@ -18,8 +18,14 @@ localparam int UPSET_QUIET         = 200;  // quiet cycles past the flush timeou
 // upset-free run.
 localparam int UPSET_SLICE_TOTAL   = 40;
 
-// Bits of one weight bank: W1, W2, 81 shifts of 4 bits and the set ID
-localparam int UPSET_BANK_BITS     = 512 * 32 + 128 * 32 + 81 * 4 + 8;
+// Bits of one weight bank: W1, W2, 81 shifts of 4 bits, the set ID and the
+// latent-norm limits
+localparam int UPSET_BANK_BITS     = 512 * 32 + 128 * 32 + 81 * 4 + 8 + 23;
+
+// Latent-norm limits of the campaign's set, so that frames 1 and 2 are
+// measured and the accumulators and the snapshot hold live state
+localparam int UPSET_NORM_BLOCK_LIMIT = 16;
+localparam int UPSET_NORM_FRAME_LIMIT = 4;
 
 // ----------------------------------------------------------------------------
 // Classes
@@ -208,6 +214,37 @@ function automatic void build_segments();
   end
 endfunction
 
+// Sites of the latent-norm state, found by name, and with +upset_list_sites
+// every site of the draw
+function automatic void upset_sites_report();
+  int     norm_sites;
+  longint norm_bits;
+  bit     list_all;
+  list_all   = $test$plusargs("upset_list_sites");
+  norm_sites = 0;
+  norm_bits  = 0;
+  foreach (upset_segments[s]) begin
+    tb_upset_pkg::site_t site;
+    string               name;
+    string               lower;
+    site  = tb_upset_pkg::sites[upset_segments[s].site];
+    name  = site_name(site.path);
+    lower = name.tolower();
+    if (list_all)
+      $display("upset site %s bits %0d to %0d of %0d, copies %0d, depth %0d, class %s", name, upset_segments[s].lsb,
+               upset_segments[s].lsb + upset_segments[s].width - 1, site.width, site.copies, site.depth,
+               UPSET_CLASS_NAMES[upset_segments[s].klass]);
+    if (path_has(lower, "norm") || path_has(lower, "snap") || path_has(name, "g_word[652]")) begin
+      $display("latent-norm site: %s, %0d bits, %0d copies, class %s", name, upset_segments[s].width, site.copies,
+               UPSET_CLASS_NAMES[upset_segments[s].klass]);
+      norm_sites++;
+      norm_bits += upset_segments[s].bits;
+    end
+  end
+  $display("upset draw list: %0d sites in %0d segments, of which %0d latent-norm sites with %0d bits",
+           tb_upset_pkg::sites.size(), upset_segments.size(), norm_sites, norm_bits);
+endfunction
+
 // ----------------------------------------------------------------------------
 // Draw
 // ----------------------------------------------------------------------------
@@ -387,6 +424,8 @@ task automatic upset_run(input int index, input longint run_cycles);
   snapshot_enable = (run_cycles < 0);
   flush_cycles    = UPSET_FLUSH;
   reg_write(A_FLUSH_TIMEOUT, 32'(UPSET_FLUSH));
+  reg_write(A_SH_W_NORM_LIMITS, (32'(UPSET_NORM_FRAME_LIMIT) << 16) | 32'(UPSET_NORM_BLOCK_LIMIT));
+  pm_weight_word(0, IDX_NORM_LIMITS, (32'(UPSET_NORM_FRAME_LIMIT) << 16) | 32'(UPSET_NORM_BLOCK_LIMIT));
   set_roi(UPSET_ROI, UPSET_ROI);
   upset_words.delete();
   upset_word_cycles.delete();
@@ -661,6 +700,7 @@ task automatic test_upset_campaign();
   allowed = UPSET_ALLOWED * count / UPSET_TOTAL;
 
   build_segments();
+  upset_sites_report();
   for (int k = 0; k < UPSET_REQUIRED; k++)
     check(upset_class_bits[k] > 0, $sformatf("no site found for class %s", UPSET_CLASS_NAMES[k]));
   check(upset_class_bits[UC_WEIGHTS] >= longint'(2 * 3 * UPSET_BANK_BITS),
@@ -693,6 +733,8 @@ task automatic test_upset_campaign();
            golden_cycles, upset_golden_words.size(), golden_packets.size(), upset_first_beat, last_packet);
   $display("upset-free run blocks: INTRA %0d, RAW %0d, SKIP %0d, LATENT %0d", model_stat(PM_STAT_BLK_INTRA),
            model_stat(PM_STAT_BLK_RAW), model_stat(PM_STAT_BLK_SKIP), model_stat(PM_STAT_BLK_LATENT));
+  $display("upset-free run end-of-frame words: %0d with the latent-norm flag, %0d not measured, of %0d",
+           model_stat(PM_STAT_NORM_FLAGGED), model_stat(PM_STAT_NORM_UNMEASURED), model_stat(PM_STAT_FRAMES));
   if (golden_packets.size() == 0 || upset_first_beat < 0) begin
     fail("the upset-free run sent no packet");
     return;

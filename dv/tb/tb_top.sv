@@ -269,9 +269,9 @@ module tb_top
   endtask
 
   // IRQ_STATUS.DEGRADED follows the stream unless the test expects it
-  task automatic irq_status_check(input bit [6:0] expected);
+  task automatic irq_status_check(input bit [7:0] expected);
     /* verilator no_inline_task */
-    bit [6:0] value;
+    bit [7:0] value;
     value = expected;
     if (model_stat(PM_STAT_DEGRADED) > 0) value[IRQ_DEGRADED] = 1'b1;
     reg_check(A_IRQ_STATUS, 32'(value), "IRQ_STATUS");
@@ -643,9 +643,9 @@ module tb_top
 `endif
 
   // Flips one bit in copy 1 of a weight bank's SET_ID word and of byte 1 of
-  // its W1 word UPSET_WEIGHT_WORD. The copies exist in the RAD_HARD build
-  // only, so the flip runs in a generate branch started by an event and the
-  // RAD_HARD=0 image still elaborates.
+  // its W1 word UPSET_WEIGHT_WORD. The copies exist in the full RAD_HARD
+  // build only, so the flip runs in a generate branch started by an event
+  // and the other images still elaborate.
   localparam int UPSET_WEIGHT_WORD = 5;
   localparam int UPSET_SET_ID_WORD = 651;  // bank index of SET_ID
   localparam int UPSET_SET_ID_BIT  = 2;
@@ -656,7 +656,7 @@ module tb_top
   int   shadow_upsets     = 0;
 
 `ifndef PAG_NETLIST
-  if (RAD_HARD) begin : g_shadow_upset
+  if (RAD_HARD && LATENT) begin : g_shadow_upset
     always @(shadow_upset) begin
       if (shadow_upset_bank == 0) begin
         u_dut.u_wstore.g_bank[0].u_bank.g_tmr.g_word[UPSET_SET_ID_WORD].u_word.g_tmr.copy1_q[UPSET_SET_ID_BIT] =
@@ -813,6 +813,7 @@ module tb_top
   `include "tb_tests_regs.svh"
   `include "tb_tests_latent.svh"
   `include "tb_tests_hidden.svh"
+  `include "tb_tests_norm.svh"
 `ifndef PAG_NETLIST
   `include "tb_tests_slice.svh"
   `include "tb_tests_upset.svh"
@@ -828,6 +829,7 @@ module tb_top
   `include "tb_tests_probe_stall.svh"
   `include "tb_tests_probe_hidden.svh"
   `include "tb_tests_probe_wset.svh"
+  `include "tb_tests_norm_regs.svh"
 `endif
 
   // Each test runs in a branch of its own, which a simulator that inlines
@@ -876,6 +878,7 @@ module tb_top
         bit found;
         run_tests_latent(found);
         if (!found) run_tests_hidden(found);
+        if (!found) run_tests_norm(found);
 `ifndef PAG_NETLIST
         if (!found) run_tests_upset(found);
         if (!found) run_tests_upset_hang(found);
@@ -891,6 +894,7 @@ module tb_top
         if (!found) run_tests_probe_hidden(found);
         if (!found) run_tests_probe_wset(found);
         if (!found) run_tests_slice(found);
+        if (!found) run_tests_norm_regs(found);
 `endif
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
