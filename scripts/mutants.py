@@ -145,10 +145,27 @@ def read_table():
         fail(f"{TABLE}: an id is used twice")
     return rows
 
+def changed_lines(revision):
+    """Returns the lines of each RTL file added or changed since revision."""
+    diff = subprocess.run(["git", "diff", "-U0", "--no-color", revision, "--", str(RTL)],
+                          capture_output=True, text=True)
+    if diff.returncode != 0:
+        fail(f"git diff against {revision} failed: {diff.stderr.strip()}")
+    lines, path = {}, None
+    for line in diff.stdout.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", line).groups()
+            first, count = int(start), 1 if count is None else int(count)
+            lines.setdefault(path, set()).update(range(first, first + count))
+    return lines
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row[key]) for row in rows for key in ("line", "old_text")}
     tests = dict(item.split("=", 1) for item in args.test)
+    changed = changed_lines(args.changed) if args.changed else None
     pools, candidates = {"control": [], "datapath": []}, {}
     for unit in [unit.removeprefix("rtl/").strip("/") for unit in args.units]:
         if not (RTL / unit).is_dir() or not tests.get(unit):
@@ -159,6 +176,8 @@ def draw(args):
                 continue
             lines = path.read_text().splitlines()
             for number, code in logic_lines(lines):
+                if changed is not None and number not in changed.get(str(path), ()):
+                    continue
                 key, old_text = f"{path}:{number}", lines[number - 1].strip()
                 if (SKIP_LINE.search(code) or RESET_TEST.match(code) or not code.strip()
                         or {(str(path), str(number)), (str(path), old_text)} & taken):
@@ -363,6 +382,8 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="draw: rows to add")
     parser.add_argument("--test", action="append", default=[], metavar="UNIT=TEST")
     parser.add_argument("--seed", default="pagosa-mutants")
+    parser.add_argument("--changed", metavar="REV",
+                        help="draw: only lines added or changed since this git revision")
     parser.add_argument("--build-dir", default="build")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=1800, help="seconds a test or proof may take")
