@@ -451,11 +451,12 @@ task automatic test_probe_wset_crc();
   default_set(shadow);
   default_set(active);
 
-  // first access after reset: the specification gives no reset value
+  // first access after reset: the CRC of the default set (section 12.5)
   reg_read(A_SH_W_CRC, value);
   first_crc_ok = (value == wset_crc_read(shadow));
   $display("SH_W_CRC at the first access after reset: %08h, default set %08h, expected %08h", value,
            wset_crc(shadow), wset_crc_read(shadow));
+  check_value("SH_W_CRC at the first access after reset", value, wset_crc_read(shadow));
   wait_cycles(1400);
   wset_crc_check(shadow, active, "1,400 cycles after reset");
   check_value("default set CRC of the testbench package against this test's", set_crc(shadow), wset_crc(shadow));
@@ -861,10 +862,9 @@ endtask
 // Shadow writes timed against the header that takes a pending swap, from two
 // cycles before it to three after. Before the header the pending swap
 // refuses them (section 12.5). After it the new shadow bank, whose frames
-// have all ended, takes them, and the new active bank never moves. The
-// header's own cycle is not listed among the meeting requests of section
-// 12.6, so there either outcome is accepted but the active bank must still
-// not move. A read of ACT_W_SET_ID in the header's cycle is reported.
+// have all ended, takes them, and the new active bank never moves. In the
+// header's own cycle the write is refused (section 12.6), and a read of
+// ACT_W_SET_ID returns the set ID of the bank active before the header.
 task automatic wset_header_against_write(input frame_c f, input int offset, input bit write, input addr_t addr,
                                          input bit [31:0] data, output bit err, output bit [31:0] rdata,
                                          output longint apb_edge, output longint beat_edge);
@@ -936,6 +936,8 @@ task automatic test_probe_wset_swap_edge();
       end else begin
         $display("write of %s in the cycle of the header that took the swap: %s", set_word_name(n),
                  err ? "refused" : "taken");
+        if (!err) fail($sformatf("write of %s in the cycle of the header that took the swap was not refused",
+                                 set_word_name(n)));
       end
       if (!err) begin
         sets[shadow_bank][n] = marker;
@@ -957,8 +959,9 @@ task automatic test_probe_wset_swap_edge();
   check_value("read edge less header edge", apb_edge - beat_edge, 0);
   $display("ACT_W_SET_ID read in the cycle of the swapping header: %02h (old %02h, new %02h)", rdata,
            sets[active_bank][IDX_SET_ID], sets[1 - active_bank][IDX_SET_ID]);
-  check(rdata == sets[active_bank][IDX_SET_ID] || rdata == sets[1 - active_bank][IDX_SET_ID],
-        $sformatf("ACT_W_SET_ID read %08h in the cycle of the swapping header", rdata));
+  check(rdata == sets[active_bank][IDX_SET_ID],
+        $sformatf("ACT_W_SET_ID read %08h in the cycle of the swapping header, not the set ID of the bank active before it",
+                  rdata));
   active_bank = 1 - active_bank;
   u_source.send_rows(f, 0, 7);
   u_source.send_trailer(f);
