@@ -85,6 +85,8 @@ File                    Contents
 ``pag_mode_ring.sv``    line store between counting and write-back
 ``pag_mode_latent.sv``  lines to ``pag_enc`` and ``pag_dec``, LATENT bit
                         count, step 5 and LATENT candidates (LATENT=1)
+``pag_mode_norm.sv``    block norm, frame statistics, latent-norm flag and
+                        snapshot (LATENT=1)
 ``pag_mode_assert.sv``  bound checker of the schedule and the decision
 ======================= =====================================================
 
@@ -242,7 +244,8 @@ output buffer  4 x 512 x 39  two-port         SECDED 32 + 7, parity in RAD_HARD=
 coder FIFO     128 x 96      two-port         SECDED 88 + 8 on value lines, parity
                                               in RAD_HARD=0, record headers TMR
 poison map     1,024 bits    flops            TMR
-weights        2 x 652 words flops            TMR, parity in RAD_HARD=0
+weights        2 x 653 words flops            TMR, parity in RAD_HARD=0, set
+                                              IDs alone in LATENT=0
 weight slices  4 registers   flops            parity from the voted bits
 mode line ring 35 x 166      flops            none (block in flight), pointer
                                               TMR
@@ -429,15 +432,27 @@ every 8 cycles, so a block's values stay until the next block's arrive.
 7.2 Weight slices
 -----------------
 
-``pag_wstore`` holds both weight banks (652 words each, 41.6 kbit for the
+``pag_wstore`` holds both weight banks (653 words each, 41.6 kbit for the
 two) and sends no whole bank out. Each MAC layer names a bank and an index
-one cycle before it needs the weights, and the store loads the selected
+two cycles before it needs the weights. The store decodes the request into
+a registered select in that cycle, and in the next it loads the selected
 slice into a register of its own after the output voters: the W1 columns of
 a block line (256 weights) for encoder layer 1 and decoder layer 2, and the W2
 rows of a latent pair (64 weights) for encoder layer 2 and decoder layer 1.
 The selection multiplexers therefore sit behind the voters and inside the
 store, and the top level carries four slices of at most 2,240 bits
-(the encoder's W1 slice with its s1 shifts and parity).
+(the encoder's W1 slice with its s1 shifts and parity). Every line and pair
+of a block follows the one before, so each MAC unit knows its next request a
+cycle ahead: ``pag_mode`` sends the next line with each line (field
+``next`` of ``latent_line_t``), the encoder sends the next pair with each
+pair, and the layer-2 requests are counters whose next state is the request.
+The request ports therefore drive only the select registers, and no path
+runs from a port through the bank multiplexers.
+
+LATENT=0 builds read no weights, so their store holds no weight banks. Each
+bank keeps its set ID, and the configuration, the swap and the frame-count
+lock are those of the full build. The weight windows read 0 and their CRC
+registers read 0 (interface section 12.5).
 
 A slice register is a single copy, so it carries one even-parity bit for
 each eight weights and for each shift, computed from the voted bits. The
@@ -459,3 +474,50 @@ beside the slice types (``enc_l1_slice_bad``, ``enc_l2_slice_bad``,
 units and of ``pag_wstore`` call these functions, so the design and its
 assertions check the same bits. The rounding constant 2^(s-1) of every shift
 in both MAC units is ``round_half`` of the same package.
+
+8. Latent-Norm Flag
+===================
+
+``pag_mode_norm`` measures every block from the latents of its block result
+and keeps the statistics of the frame in flight (interface section 7.4). Its
+stages are listed in the following table, in cycles after the block's
+admission A.
+
+====== =====================================================================
+Cycle  Step
+====== =====================================================================
+A+39   16 magnitudes and four sums of four, registered, slice parity errors
+       of the result taken as an exclusion
+A+40   norm n, compared with NORM_BLOCK_LIMIT of the frame's bank, and the
+       bank's error state read as step 5 reads it
+A+41   C, S and the measured bit of the frame updated
+A+42   end record: flag and not-measured bit into its context, snapshot
+       loaded, statistics cleared
+A+43   end record's coder push with bits 18 and 19, snapshot valid for one
+       cycle
+====== =====================================================================
+
+The exclusions known at admission (fresh row, filler block, bad-row mask)
+and those of the counting pass (uncorrectable reference, poison bit,
+zero-filled line) travel in the context as one bit. The frame causes, the
+bank, the limits and the frame number are read from the descriptor of the
+record's tag when they are needed, because a descriptor is held until its
+frame retires and a bank is never written while a frame uses it.
+
+The last block of a frame is added at its A+41 and the end record is judged
+at least a slot later, and the statistics clear at A+42 of every frame start
+and frame end record, before the next frame's first block is added. C, S and
+the measured bit are triplicated with each copy adding to its own vote
+(RAD_HARD=1), or one copy with parity (RAD_HARD=0). The magnitude and norm
+stages are single copies, so an upset there changes the statistics of one
+frame and nothing else. The bound checker asserts the order of a frame's
+records at the decision stage and that the statistics are zero at each
+frame's first block.
+
+``pag_wstore`` holds the snapshot (C, flag, S, frame number and a valid bit)
+and the copy of S and the frame number that a read of NORM_SNAP_COUNT
+latches, both triplicated with each copy computing its own next state.
+``pag_bcode`` carries the flag with the end word's control bits into the
+triplicated end and done registers, so that its frame-flagged event and the
+end word leave together, and ``pag_mon`` counts that event
+(NORM_FLAGGED_FRAMES) and sets IRQ bit 7.
