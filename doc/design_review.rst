@@ -953,3 +953,98 @@ table.
        slice registers hold the same values as before.
      - ``make pnr-pag_wstore``; unit tests ``wstore_latent`` and
        ``wstore_latent_rh0`` and the slice-parity tests unchanged.
+
+4. Latent-Norm Flag
+===================
+
+The plan for the latent-norm anomaly flag (a block norm from the encoder's
+latents, frame statistics in ``pag_mode``, the flag and a not-measured bit in
+the end-of-frame word, the limits in each weight bank and a snapshot in the
+register file) was read before design work by a reviewer with no part in it,
+who had the requirements, the plan and the specification of release 1.1. The
+reviewer worked through the widths of the norm (12 bits), the count C (11
+bits) and the sum S (22 bits), the free bits of the end-of-frame word, the
+register and counter space, and the order of a frame's last block before its
+end record, found no fault there, and added findings A1 to A5. The review of
+release 1.1 had left two findings on the weight store, added as R8 and R9.
+The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A1
+     - After reset, frame 1 delivers slices 0 to 2 and the idle timeout
+       closes it, so rows 3 to 31 stay fresh. Frame 2 carries no cause bit
+       and is measured, and its blocks in those rows read a reference never
+       written. Their latents saturate, about 928 blocks are outlying, the
+       frame is flagged and the alarm raised, and unknown values reach the
+       accumulators in simulation. An ROI growth whose first frame misses the
+       new rows does the same.
+     - medium
+     - A block whose row is fresh when it is issued is not measured
+       (interface section 7.4).
+     - ``norm_a1_fresh``
+   * - A2
+     - RAD_HARD=0: one flipped byte of the active bank puts the bank in its
+       parity-error state, which refuses LATENT, but the slice parity is
+       formed from the stored bits, so no block is left out. About 30 % of
+       the blocks become outlying and every frame is flagged until software
+       rewrites the bank.
+     - medium
+     - A block whose bank step 5 finds in error is not measured.
+     - ``norm_a2_bank_error``
+   * - A3
+     - Every row bad, or a header followed by 32 missing slices, leaves no
+       block measured, and with NORM_FRAME_LIMIT 0 nothing is judged, yet the
+       end-of-frame word says measured and not flagged and the snapshot is
+       overwritten with zeros.
+     - medium
+     - A frame is not measured when no block was measured or
+       NORM_FRAME_LIMIT is 0, and such a frame publishes no snapshot.
+     - ``norm_a3_unmeasured``
+   * - A4
+     - The snapshot (C, flag, S and frame number, 66 bits) takes three APB
+       reads. At an 8 x 8 ROI a frame ends about every 64 cycles, so the
+       reads can pair C of frame k with S of frame k+1.
+     - medium
+     - A read of NORM_SNAP_COUNT latches the sum and the frame number until
+       it is read again (interface section 12.7).
+     - ``norm_snapshot_latch``
+   * - A5
+     - With the limits in the copied configuration, while the weight banks
+       are exchanged at a swap, swapping back to an earlier set keeps the
+       limits of the later one, so the flag goes blind or flags every frame.
+     - low
+     - The limits are word 652 of each weight bank, under its CRC and
+       frame-count lock, and a frame is judged with the limits of its
+       descriptor's bank.
+     - ``norm_a5_swap``
+   * - R8
+     - LATENT=0 builds kept both weight banks although no block reads them.
+       ``make synth`` showed them as about 1.3 million of the 1.52 million
+       cells of ``lite_rh``.
+     - low
+     - LATENT=0 builds keep the set ID, the configuration, the swap and the
+       frame-count lock. Their weight windows read 0 and ignore writes, and
+       the weight CRC registers read 0 (interface section 12.5).
+     - ``make synth`` (cell count of ``lite_rh``), ``norm_lite`` and the
+       register tests on the four builds
+   * - R9
+     - The path from a slice request through the bank and index select of
+       ``pag_wstore`` kept 0.05 ns of slack in ``make synth`` of the full
+       build and 0.07 ns after layout, and the top level, where the slices
+       cross to ``pag_enc`` and ``pag_dec``, is not laid out as one block.
+     - medium
+     - Every MAC unit names its slice one cycle earlier. The store decodes
+       and registers the select in that cycle, and the slice register
+       loads from the registered select in the next, so no latency
+       changes.
+     - ``make synth`` (``pag_wstore`` paths on every build), unit tests
+       ``latent``, ``latent_seed2`` and ``wstore_latent``, and every
+       top-level LATENT test unchanged
