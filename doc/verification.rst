@@ -129,7 +129,11 @@ smoke_backpressure             the smoke stimulus at 32 x 32 with the sink
                                synthesized netlist (section 5)
 workload_200                   200 beamline frames at full ROI, sink always
                                ready: no input stall, no degraded slice,
-                               ratio at least 4.5 : 1, model agreement
+                               ratio at least 4.5 : 1, model agreement, the
+                               recommended latent-norm limits of the default
+                               set with every end-of-frame word and snapshot
+                               read checked and the beam-off and saturated
+                               frames flagged
 workload_20                    the first 20 frames of the same run, on both
                                simulators (``workload_200`` runs on the
                                team's simulator only, section 10)
@@ -178,6 +182,52 @@ counters_irq                   counters and alarm driven by their events
 roi_tall_missing               next frame does not overtake a write-back
 refresh_missing_slice          owed refresh survives a missing slice
 bank_count_empty_frame         bank unlocks after a frame with no rows
+norm_limits_directed           latent-norm flag at 64 x 64 from reset: a
+                               block norm at NORM_BLOCK_LIMIT and one above,
+                               every latent at -128 (n = 2,048), C at
+                               NORM_FRAME_LIMIT - 1 and at it, a frame limit
+                               of 0, the alarm on ``irq``; bits 18 and 19 of
+                               every end-of-frame word and the snapshot
+                               against the model
+norm_a1_fresh                  reset, a frame closed after 3 of 16 slices,
+                               then full frames, and the same after an ROI
+                               growth: fresh rows left out, no flag, not
+                               measured only on the cause frames
+norm_a2_bank_error             RAD_HARD=0: a flip in an active weight byte
+                               with limits set, no frame flagged until the
+                               bank is rewritten, then flags as the model
+                               gives
+norm_a3_unmeasured             every row bad, 32 missing slices (closed by a
+                               trailer and by the next header) and the reset
+                               limits: not measured, snapshot kept
+norm_a5_swap                   two sets with different limits swapped back
+                               and forth, two swaps in a trailer's cycle with
+                               the link held and an upset in the shadow copy:
+                               flags exact on both sides of every swap
+norm_exclusions                limits that count every block: a bad row, a
+                               double reference error, slice parity flips, a
+                               line-buffer double error, a restart with
+                               filler blocks, frames with cause bits 8, 9,
+                               10 and 11
+norm_snapshot_latch            80 frames at 8 x 8, the three snapshot
+                               registers read with random gaps across frame
+                               ends: every read set one measured frame of the
+                               model, latched values held across later frames
+norm_counter_irq,              NORM_FLAGGED_FRAMES against the stream, its
+norm_counter_irq_rh0           clear, IRQ bit 7 off at reset and W1C, each
+                               frame judged by its own bank's block limit, no
+                               log entry for a flag
+norm_reset_traffic             ``rst_n`` in mid-frame under backpressure with
+                               limits set, the first APB transfer after each
+                               reset at edge 4 reading a snapshot, counter or
+                               limits register as 0, then frames exact
+norm_lite, norm_lite_rh0       LATENT=0: every end-of-frame word not
+                               measured, snapshot, counter and weight windows
+                               0, CRC registers 0, writes ignored and refused
+                               as in LATENT=1
+norm_cover_exclusions,         one run that reaches each exclusion of
+norm_cover_exclusions_rh0      interface section 7.4 in a judged frame, for
+                               ``cp_norm_exclusion``
 packet_drop                    one packet lost at the sink, the receiver
                                recovers within the refresh period
 smoke_rh0,                     the same tests on the RAD_HARD=0 build
@@ -559,10 +609,12 @@ probe_wset_unmapped,           every strobe pattern on the active windows and
 probe_wset_unmapped_rh0,       the CRC words, every word of every gap of the
 probe_wset_unmapped_lite       8 KB map read and written: pslverr, reads 0,
                                neither bank, CRC or register moved
-probe_wset_crc,                SH_W_CRC against the test's CRC-32, 32 writes
-probe_wset_crc_rh0,            at random phases and a 652-word burst each
-probe_wset_crc_lite            followed by the new CRC within 1,400 cycles,
-                               both CRCs following a swap
+probe_wset_crc,                SH_W_CRC against the test's CRC-32 from the
+probe_wset_crc_rh0,            first access after reset, 32 writes at random
+probe_wset_crc_lite            phases and a 653-word burst each
+                               followed by the new CRC within 1,400 cycles,
+                               both CRCs following a swap, and 0
+                               throughout on the LATENT=0 build
 probe_wset_crc_race,           a second write 640 to 670 cycles after a first,
 probe_wset_crc_race_rh0        so one meets the end of the CRC pass: the CRC
                                of both writes 1,400 cycles after the second
@@ -585,8 +637,9 @@ probe_wset_swap_consecutive    a swap requested after every header of eight
                                _lite)
 probe_wset_swap_edge,          shadow weight writes two cycles before to three
 probe_wset_swap_edge_rh0,      after the header that takes a swap: refused
-probe_wset_swap_edge_lite      before, taken after, the active bank never
-                               written
+probe_wset_swap_edge_lite      before and in its cycle, taken after, the
+                               active bank never written, and a read of
+                               ACT_W_SET_ID in its cycle returning the old set
 probe_wset_reset_load,         rst_n between two writes of a shadow load and
 probe_wset_reset_load_rh0,     during one held in its access phase: both banks
 probe_wset_reset_load_lite     default, the held write taken at edge 4, CRCs;
@@ -660,7 +713,10 @@ The cover points are listed in the following table. The count of a
 coverpoint is the sum over its legal bins, with the bins hit beside it, and
 the count of a cover property is the number of its matches, both summed over
 every run. The counts are those of the clean-clone two-core run of release
-1.0, before the hidden layer.
+1.0, before the hidden layer, except where a row says "this tree", which is
+``make coverage`` on this tree. For the covergroups added since, only the
+bins hit are given, because the sample counts that Verilator 5.052 writes for
+them are not a count of samples.
 
 .. list-table::
    :header-rows: 1
@@ -708,14 +764,14 @@ every run. The counts are those of the clean-clone two-core run of release
      - 1
    * - ``cp_log_code``
      - every log code 0x01 to 0x0E requested
-     - covergroup, 13 bins
-     - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double
-     - 123, 13 of 13 bins
+     - covergroup, 14 bins
+     - err_bad_crc, err_short_row, err_long_row, err_wrong_index, err_missing_trailer, counters_irq, err_lb_double, err_ref_double_skip, err_ob_double, watchdog_restart, restart_mid_frame, reg_parity_once_rh0, poison_flip_rh0, err_cf_double, latent_slice_parity
+     - 14 of 14 bins (this tree)
    * - ``cp_irq_bit``
-     - every IRQ_STATUS bit 0 to 6 set by its cause
-     - covergroup, 7 bins
-     - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected
-     - 1,047, 7 of 7 bins
+     - every IRQ_STATUS bit 0 to 7 set by its cause
+     - covergroup, 8 bins
+     - err_bad_crc, err_lb_double, watchdog_restart, rate_control, counters_irq, restart_mid_frame, err_single_corrected, norm_counter_irq
+     - 8 of 8 bins (this tree)
    * - ``cp_reset_first_access``
      - after ``rst_n`` under traffic, an input beat, an APB transfer and an output word all complete at edge 4
      - cover property
@@ -740,33 +796,57 @@ every run. The counts are those of the clean-clone two-core run of release
      - LATENT result of ``pag_dec`` missing the bound at a block that is neither forced nor SKIP
      - cover property
      - most full-build tests, e.g. smoke
-     - not yet run on this release
+     - 54,869 (this tree)
    * - ``cp_latent_rejected_cost``
      - LATENT result within the bound and free of slice errors at a block that is neither forced nor SKIP and leaves in another mode
      - cover property
      - rate_control
-     - not yet run on this release
+     - 394 (this tree)
    * - ``cp_latent_veto``
      - block result of ``pag_dec`` with a slice parity error on either side
      - cover property
      - latent_slice_parity, latent_slice_parity_rh0, upset_campaign_0 to _3
-     - not yet run on this release
+     - 22 (this tree)
    * - ``cp_hidden_clamp``
      - hidden value of a block below 0 or above 255, in the encoder and in the decoder, rebuilt from the lines, latent pairs and slices at the ports of ``pag_enc`` and ``pag_dec``
      - covergroup, 4 bins
      - latent_cover_clamps
-     - not yet run on this release
+     - 4 of 4 bins (this tree)
+   * - ``cp_norm_block_limit``
+     - block norm equal to NORM_BLOCK_LIMIT of its bank, and one above it, rebuilt from the latent pairs at the decoder's port
+     - covergroup, 2 bins
+     - norm_counter_irq, norm_limits_directed
+     - 2 of 2 bins (this tree)
+   * - ``cp_norm_frame``
+     - frame flagged, measured and not flagged, and not measured, from the model's result of each end-of-frame word
+     - covergroup, 3 bins
+     - norm_ tests, workload_20
+     - 3 of 3 bins (this tree)
+   * - ``cp_norm_exclusion``
+     - a block left out for each exclusion of interface section 7.4 (substituted line, fresh row, uncorrectable reference, slice parity, bank in error, filler block) in a frame that is judged
+     - covergroup, 6 bins
+     - norm_cover_exclusions, norm_cover_exclusions_rh0
+     - 6 of 6 bins (this tree)
+   * - ``cp_norm_latch_held``
+     - NORM_SNAP_SUM or NORM_SNAP_FRAME read after a later measured frame has ended
+     - cover property
+     - norm_snapshot_latch
+     - 10 (this tree)
    * - ``cp_slice_bank_change``
      - first request of a block on a weight slice port naming another bank than the port's request before it, each of the four ports
      - covergroup, 4 bins
      - latent_cover_clamps
-     - not yet run on this release
+     - 4 of 4 bins (this tree)
 
 The rejection points pair each block result of ``pag_dec`` with the block's
 coder header, which come in the same order, and take the forcing causes from
 the decision's capture. The hidden clamps are not visible at a port, so the
 cover module rebuilds each block's hidden sums from the slices that the
-block reads, in the cycle after each request.
+block reads, two cycles after each request, and an alignment check fails the
+run when a held line or pair does not match the index of its request. Two
+exclusion bins rest on trackers of the testbench: the fresh row is rebuilt
+from the frame causes and slice completion, which may miss a frame whose
+slices are all missing, and the bank in error from the last STATUS read.
 
 The pairs of the mode cross that are not bins are the following. Forced
 blocks are never SKIP, RAW or LATENT, a block without a cause is never
@@ -1163,23 +1243,21 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On this tree the estimate leaves 0.05 ns in the full build on
-       a weight-bank word of ``pag_wstore`` from its slice request register,
-       0.08 ns in the RAD_HARD=0 full build and 0.39 ns in the RAD_HARD=0
-       lite build on the path from the packer's write limit in ``pag_bcode``
-       into the coder's word stage, and 0.17 ns in the RAD_HARD=1 lite build on
-       the APB error output of ``pag_wstore``. With ideal clocks
-       before repair the reference SRAM to SECDED flag path of
-       ``pag_refstore`` misses its budget of the period less 1 ns by 0.73 ns
-       in the full build, and the packer's write limit to the coder's word
-       stage of ``pag_bcode`` misses the period by 0.33 ns. The figures move
-       by a few tenths of a nanosecond from run to run (0.17 ns and 0.28 ns
-       for the same reference path in the run before), and the README gives
-       the figures of each build. Laid out unit by unit (``make pnr``), every
-       unit meets both corners. ``pag_wstore`` keeps 0.07 ns of setup slack
-       at the slow corner and every other unit at least 2.39 ns
-       (``pag_enc``), ``pag_bcode`` 4.05 ns and the reference read path of
-       ``pag_refstore`` 3.33 ns. The top level is not laid out as one block,
+       path. On this tree every path of ``pag_wstore`` keeps at least 1 ns
+       on every build (1.23 ns in the full build, 1.40 ns in the RAD_HARD=0
+       full build, 3.23 ns and 2.95 ns in the lite builds). The estimate
+       leaves 0.36 ns in the full build and 0.05 ns in the RAD_HARD=1 lite
+       build on the reference read paths of ``pag_refstore``, which are
+       budgeted at the period less 1 ns, and 0.77 ns in the RAD_HARD=0 full
+       build and 0.40 ns in the RAD_HARD=0 lite build on the path from the
+       packer's write limit in ``pag_bcode`` into the coder's word stage.
+       With ideal clocks before repair the same reference paths keep 0.24 ns
+       of their budget, and the first stage of ``pag_enc`` after the weight
+       slice registers of ``pag_wstore`` keeps 1.06 ns in the full build and
+       0.76 ns in the RAD_HARD=0 full build. The figures move by a few
+       tenths of a nanosecond from run to run, and the README gives the
+       figures of each build. Laid out unit by unit (``make pnr``), every
+       unit meets both corners. The top level is not laid out as one block,
        so this is a margin to watch at top-level layout and neither a data
        corruption nor a hang.
    * - ``make eqcheck`` not complete
@@ -1204,9 +1282,9 @@ within the requirement or which build it is confined to.
        reference of ``pag_wstore``, and the check of its routed netlist
        takes unknown values as don't-care. The x is the read
        ``bank_words[crc_bank_read_index]`` in ``pag_wstore_bank.sv``, whose
-       10-bit index can name words 652 to 1,023 of the 652-word bank. The
+       10-bit index can name words 653 to 1,023 of the 653-word bank. The
        compare around it selects 0 for those indices, so the x reaches no
-       output, and the index, triplicated, reset to 0 and wrapping after 651,
+       output, and the index, triplicated, reset to 0 and wrapping after 652,
        never reaches them. On the earlier layout the check with unknowns free
        was also equivalent (956 s); on the current one it was not run.
        It is a limit of the check, not a behaviour of the block.
@@ -1223,7 +1301,11 @@ within the requirement or which build it is confined to.
        decoder's accumulators, hidden values, shift copies, request fields
        and held lines are single copies too, as are the entries of the
        ``pag_mode`` line ring and the slice selection of ``pag_wstore``
-       ahead of the parity bits (design review R3 and R4). An upset there
+       ahead of the parity bits (design review R3 and R4). The select of each
+       slice port is a triplicated register, but the bit that loads the
+       slice register is written in every cycle, so a transient in its logic
+       or voter reaches all three copies and can leave one slice register
+       holding the slice of the cycle before, with good parity. An upset there
        in a LATENT block leaves that block of the reference different from
        the receiver's until the row's next refresh.
        ``upset_unprotected_latent`` strikes each of these registers in a
@@ -1277,7 +1359,7 @@ within the requirement or which build it is confined to.
        no effect. The packetizer's quiet count restarts at the next
        write and saturates, so a wrong value closes one partial packet early
        or delays a flush by at most FLUSH_TIMEOUT cycles, and the stream
-       decodes the same. The weight store's bus and CRC read words, CRC
+       decodes the same. The weight store's bus read pages and page number, CRC read words, CRC
        index and pending flags reach only APB read data, so a transient
        gives one wrong weight read, or a wrong SH_W_CRC or ACT_W_CRC for
        under 1,700 cycles until a complete pass ends. The coder FIFO pointers,
@@ -1391,6 +1473,29 @@ within the requirement or which build it is confined to.
        short packet, frames 0 and 1 were lost and every later frame decoded
        exactly. The other cases rest on reasoning, and none of them
        outlasts the next packet start.
+   * - Latent-norm flag: what the recommended limits see
+     - At the recommended limits of the default set (NORM_BLOCK_LIMIT 800,
+       NORM_FRAME_LIMIT 16) a frame is flagged through the blocks that a
+       Bragg peak enters or leaves. On the workload the beam-off and
+       saturated frames and the frame after each are flagged and no other
+       (``workload_200``). A frame that changes every block by a small
+       amount, such as a saturated frame without peaks, is not flagged,
+       although its S is several times that of an ordinary frame, and the
+       frame after an anomalous frame is flagged as well. This is a limit of
+       the measure that interface section 7.4 states, not a fault.
+   * - Single-copy norm stages and upsets of the flag
+     - The magnitude and norm stages of ``pag_mode_norm`` are single copies
+       (microarchitecture section 8), so an upset there can change C, S or
+       the flag of one frame, which changes no pixel. The upset campaign
+       draws the triplicated statistics, limits and snapshot registers (603
+       bits in five sites), but no test strikes the single-copy stages, and
+       the model has no note for an upset in the flag path.
+   * - Two exclusion cover bins from testbench trackers
+     - The fresh-row and bank-in-error bins of ``cp_norm_exclusion`` are
+       taken from trackers of the testbench (section 4), not from the
+       design, so a frame whose slices are all missing can escape the
+       fresh-row tracker. The exclusions themselves are checked frame by
+       frame against the model by the ``norm_`` tests.
    * - Upset classes by bits
      - The campaign draws in proportion to bits, so 93 % of its upsets land in
        SRAM words and most register classes get one or two upsets each.
@@ -1872,28 +1977,28 @@ that ends in a return.
 9.3 Results
 -----------
 
-The following table gives the figures that ``make coverage`` printed in a
-clean-clone CI run of this tree on six cores, merged from its Verilator
-runs (the unit runs and the top-level runs of the four builds), after the
+The following table gives the figures that ``make coverage`` printed for
+this tree, merged from the Verilator runs of ``make test`` on eight cores
+(the unit runs and the top-level runs of the four builds), after the
 exclusions. The target passed, and every cover point of section 4 was hit
-with every legal bin (19 of 19).
+with every legal bin (23 of 23).
 
 ========== ================ ========= ================ =========
 Unit       Lines            %         Branches         %
 ========== ================ ========= ================ =========
-bcode      337 of 338       99.7      522 of 528       98.9
+bcode      342 of 343       99.7      522 of 528       98.9
 blockscan  96 of 96         100.0     174 of 174       100.0
 common     74 of 74         100.0     91 of 91         100.0
-dec        180 of 180       100.0     334 of 334       100.0
-enc        151 of 151       100.0     234 of 234       100.0
+dec        186 of 186       100.0     348 of 348       100.0
+enc        157 of 157       100.0     248 of 248       100.0
 ingest     265 of 265       100.0     381 of 387       98.4
 link       220 of 221       99.5      341 of 348       98.0
-mode       494 of 494       100.0     1,222 of 1,232   99.2
-mon        146 of 146       100.0     172 of 173       99.4
+mode       554 of 554       100.0     1,361 of 1,376   98.9
+mon        148 of 148       100.0     172 of 173       99.4
 refstore   120 of 120       100.0     228 of 228       100.0
 seq        157 of 157       100.0     282 of 282       100.0
-wstore     226 of 226       100.0     294 of 301       97.7
-total      2,466 of 2,468   99.9      4,275 of 4,312   99.1
+wstore     242 of 242       100.0     319 of 326       97.9
+total      2,561 of 2,563   99.9      4,467 of 4,509   99.1
 ========== ================ ========= ================ =========
 
 The lines and branches left are guards that only an upset or a transient
