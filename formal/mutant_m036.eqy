@@ -10,8 +10,9 @@
 # vector of the result and the data of the reconstructed line delay are cut
 # into inputs shared by both sides, which drops the arithmetic from the
 # proof. This is sound because none of them lies in the fan-out of ok_run_q,
-# which each side asserts before the cut. The request counter and the valid
-# and line stages are left unmatched, and the request port is amended into
+# which each side asserts before the cut. The request counter, its copy that
+# steps the unit a cycle later, and the valid and line stages are left
+# unmatched, and the request port is amended into
 # the partitions that read it, so that one partition holds them with the
 # register. Both sides start from the state that reset leaves.
 
@@ -43,6 +44,7 @@ gold-nomatch pair_p1
 gold-nomatch first_p1
 gold-nomatch last_p1
 gold-nomatch request_*
+gold-nomatch load_*
 gold-nomatch hidden_load
 gold-nomatch rec_in
 gold-nomatch u_rec.valid_i

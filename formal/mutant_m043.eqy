@@ -4,17 +4,18 @@
 # Run by scripts/mutants.py in the mutant's copy, where rtl/ holds the mutant
 # and gold_rtl/ the design. Mutant m043 resets hidden_error_q to 1. The
 # register is read only with layer 2 pair 0, which is requested when the last
-# line of layer 1 leaves stage 2. The register is loaded from that line one
-# cycle later, at the same edge that pair 0 enters stage 1, so its reset value
-# never reaches a port.
+# line of layer 1 leaves stage 1. The register is loaded from that line two
+# cycles later, at the same edge that pair 0 enters stage 1, so its reset
+# value never reaches a port.
 #
 # The latent pair is cut into an input shared by both sides, which drops the
 # arithmetic from the proof. This is sound because it does not lie in the
 # fan-out of hidden_error_q, which each side asserts before the cut. The
-# register, the layer 1 stage 3 valid and line, the layer 2 request and its
-# stage 1 are left unmatched, and the request port is amended into the
-# partitions that read it, so that one partition holds them together. Both
-# sides start from the state that reset leaves.
+# register, the last-line flag of layer 1 stage 1, the valid and line of
+# stages 2 and 3, the layer 2 request, its copy that steps the unit a cycle
+# later and its stage 1 are left unmatched, and the request port is amended
+# into the partitions that read it, so that one partition holds them
+# together. Both sides start from the state that reset leaves.
 
 [gold]
 read_slang gold_rtl/pag_pkg.sv gold_rtl/enc/pag_enc.sv --top pag_enc
@@ -37,10 +38,13 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w pag_enc
 [match pag_enc]
 gold-nomatch hidden_error_q
 gold-nomatch block_done
+gold-nomatch l1_last_s1
+gold-nomatch l1_valid_s2
+gold-nomatch l1_line_s2
 gold-nomatch l1_valid_s3
 gold-nomatch l1_line_s3
-gold-nomatch l1_last_s2
 gold-nomatch l2_req_q*
+gold-nomatch l2_load_q*
 gold-nomatch l2_valid_s1
 gold-nomatch l2_pair_s1
 gold-nomatch l2_error_d2
