@@ -75,6 +75,14 @@ export POST_FLOORPLAN_TCL = $(PNR_HOME)/floorplan.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
+# The weight store's APB read pages take their select straight from the
+# address port, which hold repair delays, so timing repair aims at 0.5 ns of
+# setup margin there.
+setup_margin.pag_wstore = 0.5
+ifneq ($(setup_margin.$(PNR_UNIT)),)
+export SETUP_SLACK_MARGIN = $(setup_margin.$(PNR_UNIT))
+endif
+
 # Timing repair rebuilds cones of logic unless pins are left unswapped. In
 # pag_wstore it merged one copy's feedback voter away, and in pag_link it
 # fed the write pointer's copies 0 and 1 from gates shared with feedback
