@@ -6,7 +6,9 @@ hybrid-pixel detector module, written in SystemVerilog for IHP SG13G2 at one
 codes 8 x 8 blocks in SKIP, LATENT, RAW or INTRA against an on-chip reference
 rebuilt by a bit-exact decoder, and sends a B-Code stream in 256-word packets
 on a 32-bit AXI4-Stream. LATENT blocks are coded by a 64-32-16 network with a
-ReLU hidden layer in the encoder and its mirror in the decoder.
+ReLU hidden layer in the encoder and its mirror in the decoder, and every
+frame's end word carries a latent-norm anomaly flag measured from the
+encoder's latents.
 
 ```
  s_axis 128b ──► pag_ingest ──► pag_blockscan ──┐ line buffer, 2 halves (SECDED)
@@ -17,37 +19,42 @@ ReLU hidden layer in the encoder and its mirror in the decoder.
                     │                                 pag_enc ─┘ │  └─► write-back
                     │              (32 hidden, 16 latents) └─► pag_dec (32 hidden, rebuild, bound)
                     └──────── credit, owed rows ◄──────────────────────── pag_bcode
- APB ──► pag_wstore (registers, configuration, weight banks, TMR) ◄──► pag_mon (counters, log, watchdog) ──► irq
+ APB ──► pag_wstore (registers, configuration, weight banks, norm snapshot, TMR) ◄──► pag_mon (counters, log, watchdog) ──► irq
              └── four weight-slice ports ──► pag_enc, pag_dec
 ```
 
 ## Release status
 
-This tree is release 1.1: release 1.0 with the first item of the
-requirements' later work, a hidden layer with ReLU in the encoder and the
-decoder (interface section 6). It is built in the four builds below, tested
-as the test plan (`doc/verification.rst`) describes, synthesized, and laid
-out unit by unit, and the measured results follow, each with the make target
-that measured it. The default weights reproduce release 1.0's transform,
-except that exact negative halves round away from zero, so the compression
-figures are measured on the default set as before. No known data corruption
-or hang of the product build (LATENT=1, RAD_HARD=1) remains: the
-known-issues list of the test plan says of each of its rows why it is
-neither.
+This tree is release 1.2: release 1.1 with the second item of the
+requirements' later work, a latent-norm anomaly flag per frame (interface
+section 7.4), computed from the latents that the encoder forms for every
+block. Release 1.1 had added the first item, a hidden layer with ReLU in the
+encoder and the decoder (interface section 6). The tree is built in the four
+builds below, tested as the test plan (`doc/verification.rst`) describes,
+synthesized, and laid out unit by unit, and the measured results follow,
+each with the make target that measured it. The default weights reproduce
+release 1.0's transform, except that exact negative halves round away from
+zero, so the compression figures are measured on the default set as before,
+and their latent-norm limits turn the flag off until software writes the
+recommended ones. No known data corruption or hang of the product build
+(LATENT=1, RAD_HARD=1) remains: the known-issues list of the test plan says
+of each of its rows why it is neither.
 
 The following checks are incomplete or were not run, and each is in the
 known-issues list:
 
-- `make eqcheck` proved 9 of its 12 jobs on this tree's synthesized full
-  build and its top-level wiring. The job that compares the weight store of
-  the full netlist, beside the RTL of the monitor, with its netlist
-  synthesized alone gave no verdict, and the jobs of the decoder array and
-  of the weight store alone against its RTL had not ended when this was
-  written. No job found a difference. Every unit's routed netlist is proved
-  equal to its RTL (`make pnr`).
-- As in release 1.0, synthesis keeps less than 1 ns of slack on some paths,
-  the top level is not laid out as one block, and KLayout DRC and LVS,
-  simulation of a routed netlist and a netlist upset run were not run.
+- `make eqcheck` proved 10 of its 12 jobs on this tree's synthesized full
+  build and its top-level wiring, among them the weight store alone against
+  its RTL and the decoder array alone against its RTL. The job of the
+  decoder array of the full netlist ended at its budget of 3,600 s with
+  1,423 points open, and the job of the weight store of the full netlist
+  beside the RTL of the monitor found a register without a partner and gave
+  no verdict. No job found a difference. Every changed unit's routed netlist
+  is proved equal to its RTL (`make pnr`).
+- As in release 1.0, synthesis keeps less than 1 ns of slack on some paths
+  outside `pag_wstore`, the top level is not laid out as one block, and
+  KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
+  were not run.
 
 The product build meets the requirement that an upset corrupts decoded
 output for at most the refresh period plus one frame and that nothing hangs,
@@ -85,17 +92,28 @@ column release is recovered with no register write (`upset_hang_recovery`,
   at every pixel. One block every 8 cycles, never stalled. The default
   weights reproduce the single-layer DCT transform of release 1.0.
 - Weights reach the MAC arrays as slices through four registered ports of
-  the weight store, each slice with parity from the voted bits. A slice
-  parity error vetoes LATENT for its block, which is counted and logged.
+  the weight store, each slice with parity from the voted bits. Each MAC
+  unit names its slice a cycle ahead, so the store registers the select
+  before its bank multiplexers. A slice parity error vetoes LATENT for its
+  block, which is counted and logged.
 - Mode decision by exact coded bits with the 134/128 bias, LATENT taken only
   when valid and strictly cheaper, forced INTRA for the refresh row, owed
   rows, bad rows, reset, restart, ROI change and uncorrectable reference words.
 - Slice-level rate control from output-buffer occupancy.
 - B-Code stream with pair coding, frame and slice headers, fixed 256-word
   packets with sequence number and CRC-32, idle fill and flush timeout.
+- Latent-norm anomaly flag per frame: the norm of each block's 16 latents,
+  the count of blocks above NORM_BLOCK_LIMIT and the sum of the norms over
+  the blocks with a usable reference, the flag (count at least
+  NORM_FRAME_LIMIT) and a not-measured bit in bits 18 and 19 of every
+  end-of-frame word. The limits are a word of each weight bank, so a set
+  brings its own. A snapshot of the last measured frame is read over APB,
+  latched by its first word, flagged frames are counted, and an alarm cause
+  of its own is off at reset.
 - APB4 register file (8 KB map) with shadow and active configuration, two
-  weight banks of 652 words with a frame-count lock and a CRC each,
-  counters, error log and alarm.
+  weight banks of 653 words with a frame-count lock and a CRC each,
+  counters, error log and alarm. LATENT=0 builds hold the set IDs alone,
+  and their weight windows read 0.
 - Triplicated control state with one feedback voter per copy (RAD_HARD=1),
   with counters, pointers and state machines that compute each copy's next
   state on its own, or single copies with parity reported once per flip
@@ -143,7 +161,7 @@ without it.
 |-----------|--------------|
 | `lint`    | Verilator `-Wall` and slang on each shipped build, and Verible's format check of every `.sv` file under `rtl/` |
 | `elab`    | synthesis front end reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
-| `test`    | reference-model self-test, unit tests and top-level tests with the upset campaign, 316 runs of 207 tests, 109 of them on both simulators and 98 on the team's simulator alone for the reasons in the test plan |
+| `test`    | reference-model self-test, unit tests and top-level tests with the upset campaign, 346 runs of 223 tests, 123 of them on both simulators and 100 on the team's simulator alone for the reasons in the test plan |
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and progress, voting, the ingest row queue and the packetizer |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
@@ -167,11 +185,14 @@ from the full build unless the row says otherwise.
 | Degraded slices over the 200 frames | 0 | 0 | `make test` (test `workload_200`) |
 | Pixels outside E over the 200 frames (model check) | 0 | 0 | `make test` (test `workload_200`) |
 | LATENT blocks over the 200 frames | 6,567 of 204,800 | reported | `make test` (test `workload_200`) |
+| Latent-norm flag over the 200 frames at the recommended limits of the default set (block 800, frame 16) | frames 100 (beam-off), 101, 150 (saturated) and 151 flagged, frame 0 not measured, C 0 to 71 and S 29,111 to 220,563 over the measured frames; every end-of-frame word and 562 snapshot reads exact | beam-off and saturated frames flagged, exact against the model | `make test` (test `workload_200`) |
+| Latent-norm directed cases: block norm at the limit and one above, every latent at -128 (n = 2,048), C at the frame limit less 1 and at it, frame limit 0 | flags, not-measured bits and snapshots exact in 3 passes of 11 frames | exact against the model | `make test` (test `norm_limits_directed`) |
+| Review cases A1 to A5: fresh rows after a truncated frame and an ROI growth, a weight flip in RAD_HARD=0, frames with no block measured, snapshot reads across frame ends at 8 x 8, two limit sets swapped in a frame's last cycle with a shadow upset | exact against the model; no frame flagged from the weight flip until the bank was rewritten; 31 snapshot read sets over 80 frames, each one frame of the model | exact against the model | `make test` (tests `norm_a1_fresh`, `norm_a2_bank_error`, `norm_a3_unmeasured`, `norm_snapshot_latch`, `norm_a5_swap`) |
 | Hidden-layer set written over APB, 8 full-ROI frames at E=2: LATENT blocks, encoder hidden values clipped by the ReLU or at 255 | 2,041 of 8,192 blocks, 61,961 values clipped; stream, reference and bound exact | exact against the model | `make test` (test `hidden_clip_weights`) |
 | Flips in the weight slice registers on LATENT blocks: blocks vetoed, counted and logged | 9 of 9 (10 flips), stream and reference exact | all | `make test` (test `latent_slice_parity`) |
-| Upsets in triplicated or ECC state that changed no output bit | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
+| Upsets in triplicated or ECC state that changed no output bit, the latent-norm statistics, limits and snapshot among the sites drawn | 1,000 of 1,000 | at least 990 | `make test` (tests `upset_campaign_0` to `_3`) |
 | Weight slice register upsets vetoed and exact | 40 of 40 | all | `make test` (tests `upset_campaign_0` to `_3`) |
-| Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (39 changed no frame, 11 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
+| Unprotected-register upsets decoded wrong beyond refresh period plus one frame | 0 of 50 (41 changed no frame, 9 recovered within 5 frames) | 0 | `make test` (test `upset_unprotected`) |
 | Upsets in the decoder's single-copy paths, its held lines and the mode line ring decoded wrong beyond refresh period plus one frame, or hung | 0 of 32 (11 changed no frame, 21 recovered within 2 frames) | 0 | `make test` (test `upset_unprotected_latent`) |
 | Longest legal input stall counted by the watchdog over the stall probes (drains, link holds and releases, frame tags, missing slices, swaps, a partial packet) | 684 cycles, no expiry at WDOG_LIMIT 1,200 | within the bound of 1,200 | `make test` (tests `probe_stall_*`; count bisected by hand at seed 1) |
 | Random weight sets over the full INT8 range with every shift kind at 0 and 15, loaded over APB and swapped with frames in flight | stream, reference, bound and LATENT counts exact, 6 runs | exact against the model | `make test` (tests `probe_hidden_*`) |
@@ -181,13 +202,12 @@ from the full build unless the row says otherwise.
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Frames decoded wrong beyond the refresh period plus one frame after a one-cycle transient on the packetizer's read enable, in six places | 0 of 6 runs (at most 2 frames wrong, those of the struck packet) | 0 | `make test` (test `link_guard_read`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/` | 99.9 % of lines (2,466 of 2,468), 99.1 % of branches (4,275 of 4,312), every unit at least 99.5 % of lines and 97.7 % of branches | at least 90 % each | `make coverage` |
-| Test plan cover points hit (every legal bin) | 19 of 19 (9 coverpoints of 8 covergroups, 10 cover properties) | all | `make coverage` |
-| `.ci/run` on two cores (`taskset -c 0,1`), clean clone of this tree's RTL and tests, empty HOME, with equivalence checks on the other six cores | 59.0 minutes (3,537 s), every target passed: 318 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on six cores (`taskset -c 2-7`), clean clone of this tree before its last testbench commit, empty HOME, with synthesis beside it | 30.1 minutes (1,804 s), every target passed: 318 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 30 minutes aimed | `bash .ci/run` |
-| `.ci/run` on two cores, clean clone of this tree before the changes to `pag_link`, `pag_mode`, `pag_enc` and `pag_dec` and its last test fixes, empty HOME, with layout, synthesis and tests on the other six cores | 64.2 minutes (3,850 s), every target passed: 316 test runs, 6 proofs, 37 mutants and 2 waived, coverage with 19 of 19 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| Line and branch coverage of `rtl/` | 99.9 % of lines (2,561 of 2,563), 99.1 % of branches (4,467 of 4,509), every unit at least 99.5 % of lines and 97.9 % of branches | at least 90 % each | `make coverage` |
+| Test plan cover points hit (every legal bin) | 23 of 23 (12 coverpoints of 11 covergroups, 11 cover properties) | all | `make coverage` |
+| `.ci/run` on two cores (`taskset -c 0,1`), clean clone of this tree's RTL and tests, empty HOME, with layout and a six-core CI run on the other cores | 32.2 minutes (1,930 s), every target passed: 346 test runs, 6 proofs, 43 mutants and 2 waived, coverage with 23 of 23 cover points | within 60 minutes | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on six cores (`taskset -c 2-7`), clean clone of this tree's RTL and tests, empty HOME, beside the two-core run | 12.0 minutes (718 s), every target passed: 346 test runs, 6 proofs, 43 mutants and 2 waived, coverage with 23 of 23 cover points | within 30 minutes aimed | `bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
-| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 37 and 2 of 39 (6 new rows in `pag_enc`, `pag_dec` and `pag_wstore`) | at most 2 waived | `make mutants` |
+| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 43 and 2 of 45 (6 new rows in `pag_mode`, `pag_bcode` and `pag_wstore`, drawn from the lines of the latent-norm change) | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
 build, all from `make synth` on the RTL of this tree. The estimate slack is
@@ -197,23 +217,26 @@ reference SRAMs are budgeted at the clock period less 1 ns
 
 | Build     | Cells     | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|-----------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 1,974,190 | 167,251    | 27          | 28.27      | +0.05                             | -0.73 (reference read budget)          |
-| `full_nr` | 878,466   | 91,763     | 29          | 16.61      | +0.08                             | +0.96                                  |
-| `lite_rh` | 1,522,115 | 150,553    | 27          | 23.19      | +0.17                             | +0.04                                  |
-| `lite_nr` | 476,178   | 75,042     | 29          | 11.88      | +0.39                             | +1.93                                  |
+| `full_rh` | 2,009,063 | 169,330    | 27          | 28.81      | +0.36                             | +0.24                                  |
+| `full_nr` | 915,035   | 92,626     | 29          | 16.92      | +0.77                             | +0.62                                  |
+| `lite_rh` | 195,129   | 25,086     | 27          | 7.13       | +0.05                             | +0.25                                  |
+| `lite_nr` | 107,608   | 17,568     | 29          | 6.18       | +0.40                             | +1.52                                  |
 
-Every build meets 64 MHz by the estimate, but not every path keeps the 1 ns
-of margin that layout should have: the reference read paths against their
-budget, the weight-bank word paths of `pag_wstore` from its slice request
-register, and the paths of the packer's write limit into the coder's word
-stage in the RAD_HARD=0 builds. These are listed in the known-issues list,
-and their figures move by a few tenths of a nanosecond from run to run. Laid
-out unit by unit, each of these units meets the clock at the slow corner
-(see Layout below). The triplication check of `make synth` passed on `full_rh`
-(45,562 bits, three copy flops each) and on `lite_rh` (45,562 bits). The two weight banks
-of 652 words, triplicated with a feedback voter per copy, are three
-quarters of the full build's area (`pag_wstore`, 1,499,024 cells), and
-LATENT=0 builds keep them too.
+Every build meets 64 MHz by the estimate. Every path of `pag_wstore` keeps
+at least 1 ns by the estimate on every build (1.23 ns in `full_rh`, 1.40 ns
+in `full_nr`, 3.23 ns in `lite_rh`, 2.95 ns in `lite_nr`), now that each
+weight slice is named a cycle ahead and the store registers its select. Not
+every other path keeps the 1 ns of margin that layout should have: the
+reference read paths against their budget, and the paths of the packer's
+write limit into the coder's word stage in the RAD_HARD=0 builds. These are
+listed in the known-issues list, and their figures move by a few tenths of a
+nanosecond from run to run. Laid out unit by unit, each of these units meets
+the clock at the slow corner (see Layout below). The triplication check of
+`make synth` passed on `full_rh` (46,194 bits, three copy flops each) and on
+`lite_rh` (3,727 bits). The two weight banks of 653 words, triplicated with
+a feedback voter per copy, are three quarters of the full build's area
+(`pag_wstore`, 1,529,396 cells). LATENT=0 builds hold the set IDs alone, so
+`lite_rh` has 195,129 cells where it had 1,522,115 with both banks.
 
 ## Layout
 
@@ -222,53 +245,57 @@ lays it out with the stock OpenROAD-flow-scripts flow on IHP SG13G2 at 64 MHz,
 from one `pnr/config.mk` and one `pnr/pag_unit.sdc`, at the slow (1.08 V) and
 fast (1.32 V) corners with a hold margin of 0.2 ns. The SRAM macros come from
 the kit and get a power grid of their own. Every unit is laid out whole. The
-following table gives the figures of `make
-pnr-report` for each unit (slack in ns, worst of all end points). The target
-passed: every unit routed with no negative slack, its routed netlist proved
-equal to its RTL, and, in the nine units with triplicated registers, the
-triplication check of the routed netlist passed (three flip-flops for every
-protected bit after layout repair, each fed by a feedback voter of its own).
+following table gives the figures that the report reader of `make
+pnr-report` prints for each unit (slack in ns, worst of all end points). The
+units whose RTL this tree changed (`pag_enc`, `pag_dec`, `pag_mode`,
+`pag_bcode`, `pag_wstore` and `pag_mon`) were laid out again from it with
+`make pnr-<unit>`. The other five units keep the figures of their layout of
+release 1.1, because neither their files nor the package types they use
+changed.
+Every unit routed with no negative slack, its routed netlist proved equal to
+its RTL, and, in the nine units with triplicated registers, the triplication
+check of the routed netlist passed (three flip-flops for every protected bit
+after layout repair, each fed by a feedback voter of its own).
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Triplication |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
 | `pag_ingest`    | 11,293    | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | 278 bits, pass |
 | `pag_blockscan` | 6,004     | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | 64 bits, pass |
 | `pag_refstore`  | 35,003    | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | 1,024 bits, pass |
-| `pag_enc`       | 151,999   | 0  | 20.5 % | +2.39 | +0.48 | +5.50 | +0.20 | 0 | 0 | yes | none held |
-| `pag_dec`       | 155,670   | 0  | 21.1 % | +3.27 | +0.45 | +5.19 | +0.19 | 0 | 0 | yes | none held |
-| `pag_mode`      | 53,034    | 0  | 53.9 % | +6.30 | +0.44 | +9.06 | +0.14 | 0 | 0 | yes | 9 bits, pass |
-| `pag_bcode`     | 44,425    | 3  | 36.2 % | +4.05 | +0.42 | +5.32 | +0.18 | 0 | 0 | yes | 727 bits, pass |
+| `pag_enc`       | 152,146   | 0  | 20.6 % | +2.40 | +0.48 | +5.99 | +0.20 | 0 | 0 | yes | none held |
+| `pag_dec`       | 156,694   | 0  | 21.2 % | +3.62 | +0.47 | +5.99 | +0.20 | 0 | 0 | yes | none held |
+| `pag_mode`      | 56,110    | 0  | 54.2 % | +6.00 | +0.45 | +8.92 | +0.19 | 0 | 0 | yes | 43 bits, pass |
+| `pag_bcode`     | 46,619    | 3  | 36.6 % | +4.14 | +0.31 | +5.37 | +0.09 | 0 | 0 | yes | 762 bits, pass |
 | `pag_link`      | 16,492    | 8  | 31.0 % | +4.97 | +0.43 | +8.50 | +0.17 | 0 | 0 | yes | 307 bits, pass |
-| `pag_wstore`    | 1,405,899 | 0  | 42.1 % | +0.07 | +0.40 | +4.47 | +0.20 | 0 | 0 | yes | 42,168 bits, pass |
+| `pag_wstore`    | 1,390,646 | 0  | 41.6 % | +0.66 | +0.37 | +4.20 | +0.19 | 0 | 0 | yes | 42,729 bits, pass |
 | `pag_seq`       | 28,621    | 0  | 53.9 % | +2.89 | +0.50 | +4.83 | +0.20 | 0 | 0 | yes | 939 bits, pass |
-| `pag_mon`       | 13,843    | 0  | 53.7 % | +2.54 | +0.47 | +4.75 | +0.19 | 0 | 0 | yes | 46 bits, pass |
+| `pag_mon`       | 13,924    | 0  | 53.6 % | +2.62 | +0.47 | +4.76 | +0.19 | 0 | 0 | yes | 48 bits, pass |
 
-`pag_wstore`, two triplicated banks of 652 words, took 49 minutes on four
-cores and up to 14 GB. Its first layout missed setup at the slow corner by
-0.49 ns on the decoder layer-1 slice register, from the request port through
-the slice parity tree (design review R7). With the parity of every slice
-formed ahead of the request multiplexers, the second layout, above, meets both
-corners. The first layout of `pag_link`, after its packetizer's read side was
-made to step per copy and to start every packet at its first buffer word
-(design review finding 74), failed the triplication check, because timing
-repair had rebuilt the write pointer's next-state logic of two copies from
-gates shared with the third copy's feedback voter (9 of 307 bits). With pins
-left unswapped in `pag_link`, as in `pag_wstore`, the second layout, above,
-passes it. The routed netlists of `pag_enc`, `pag_dec` and `pag_wstore` are
-proved equal to the RTL in two steps, the routed netlist against the unit's
-netlist of synthesis and that netlist against the RTL, because a direct proof
-gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or outgrew the machine's
-memory (`pag_wstore`). The RTL of `pag_enc` and `pag_dec` was proved equal to
-its earlier form after their slice checks moved into the package, and the
-split `pag_mode` to the unit before the split, in netlists of synthesis and
-of layout. The layouts of `pag_bcode`, `pag_mon` and `pag_wstore` were made
-before this tree's white-space formatting of some of their files and the
-new package functions, which change no logic of theirs.
+`pag_wstore`, two triplicated banks of 653 words, took 22 minutes on six
+cores. Its first layout from this tree missed setup at the slow corner by
+0.31 ns (total -1.95 ns) on the APB read path from `paddr` through a bank's
+read page multiplexer, where hold repair of the unbuffered address input had
+added 2 ns and timing repair had left chains of small inverters on the
+select. With timing repair aiming at 0.5 ns of setup margin in this unit
+(`pnr/config.mk`), the second layout, above, meets both corners. Its route
+was resumed once after the disk filled during the fill step, from the saved
+routed database, and its figures are those of that completed run. The
+routed netlists of `pag_enc`, `pag_dec` and `pag_wstore` are proved equal to the RTL in two steps, the routed netlist against the
+unit's netlist of synthesis and that netlist against the RTL, because a
+direct proof gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or outgrew the
+machine's memory (`pag_wstore`). On this tree the two steps took 3 s and 98 s
+for `pag_enc`, 3 s and 53 s for `pag_dec`. The first layout of `pag_link`,
+after its packetizer's read side was made to step per copy (design review
+finding 74), failed the triplication check, because timing repair had
+rebuilt the write pointer's next-state logic of two copies from gates shared
+with the third copy's feedback voter. With pins left unswapped in
+`pag_link`, as in `pag_wstore`, its second layout passes it.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own, or by next-state logic
-of its own behind that voter, except in the 13 registers (178 bits) of the
+of its own behind that voter, except in the 29 registers (508 bits) of the
 full build that are written in every cycle, which the check lists (`make
-synth`, triplication check). Simulation of a routed netlist, a proof of the
+synth`, triplication check). Most of them are the read pages and CRC words
+of the weight store, which reach only APB read data. Simulation of a routed netlist, a proof of the
 whole synthesized netlist as one job, and KLayout DRC and LVS were not run.
 Open items are listed in the known-issues list of `doc/verification.rst`.
