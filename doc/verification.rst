@@ -1084,7 +1084,14 @@ exactly once within 25 lines of its line, on a proof that does not read the
 mutated file or does not end with a proof, on a time-out, on an exception in
 a worker (a full disk, say), which it reports with its reason, and on more
 than two waived rows in the table. ``scripts/mutants.py draw`` adds rows, half of
-them on control lines, from lines drawn with ``shuf`` on a fixed seed.
+them on control lines, from lines drawn with ``shuf`` on a fixed seed. With
+``--changed REV`` it draws only from the lines that the tree added or changed
+since a revision. The rows m048 to m053 were drawn so from the latent-norm
+change (``pag_mode``, ``pag_bcode`` and ``pag_wstore``), and each is killed by
+its unit test. Rows whose lines moved further than 25 lines were given their
+new line numbers, and m044 follows its line, renamed with the decoder's
+early slice request, with the same fault. The proofs of m036 and m043 leave
+the registers of the early request unmatched as well.
 
 ====== ================================= ========================== ===============================================
 Row    Change                            Outcome                    Reason
@@ -1150,16 +1157,20 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
 outside CI. ``make synth`` ran on all four builds of this tree, and ``make
-netlist-sim`` passed on its full build. ``make pnr`` laid out every unit from
-this tree's RTL, and ``make pnr-report`` passed: every routed netlist is
-proved equal to its RTL, and the triplication check passed on each of the
-nine units that hold triplicated registers. The layouts of ``pag_bcode``,
-``pag_mon`` and ``pag_wstore`` were made before the white-space formatting
-of some of their files and the new slice-check functions of the package,
-which change no logic of theirs. ``make eqcheck`` proved 9 of its 12 jobs
-on this tree's netlist (section 7). The netlist test is one test at a 32 x 32 ROI. KLayout
-DRC and LVS, simulation of a routed netlist and a netlist upset run are not
-run.
+netlist-sim`` passed on its full build (1,932 cycles from unknown values).
+``make pnr-<unit>`` laid out again from this tree every unit whose RTL it
+changed (``pag_enc``, ``pag_dec``, ``pag_mode``, ``pag_bcode``,
+``pag_wstore`` and ``pag_mon``), proved each routed netlist equal to its RTL
+and checked the triplication of the four among them that hold triplicated
+registers. The other five units keep their layouts of release 1.1, whose RTL
+is unchanged, so ``make pnr-report`` over all eleven was not run on one
+build folder. The first layout of ``pag_wstore`` from this tree missed setup at the slow
+corner by 0.31 ns on the APB read path from ``paddr`` through a read page
+multiplexer; the second, with timing repair aiming at 0.5 ns of setup margin
+in that unit, meets both corners with 0.66 ns at the slow corner. ``make eqcheck`` proved 10 of its 12 jobs on this
+tree's netlist (section 7). The netlist test is one test at a 32 x 32 ROI.
+KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
+are not run.
 
 The randomized top-level tests were also run outside CI on new seeds, on the
 team's simulator: 311 runs over the four builds, among them 375 further
@@ -1191,7 +1202,10 @@ and ``probe_idle_random`` on 12, and all passed. Verilator compiles their code
 into its top-level images, so it checks that code as well, but runs none of
 them.
 
-The tests of the hidden layer ran in full ``make test`` runs on both
+The latent-norm tests ran in full ``make test`` runs on both simulators,
+where every registered test passed on seed 1, and ``make coverage`` passed on
+the same tree. They were not run on further seeds. The tests of the hidden
+layer ran in full ``make test`` runs on both
 simulators, where every registered test passed, and ``make coverage`` and
 ``make mutants`` passed on the same tree. The figures of the new tests are
 listed in the following table.
@@ -1261,22 +1275,21 @@ within the requirement or which build it is confined to.
        so this is a margin to watch at top-level layout and neither a data
        corruption nor a hang.
    * - ``make eqcheck`` not complete
-     - On the synthesized full build of this tree, ``make eqcheck`` proved
-       9 of its 12 jobs and the top's wiring (8,487 port bits, 0 faults):
-       ``rst_sync``, ``ingest_blockscan``, ``seq``, ``refstore``, ``mode``,
-       ``bcode_link``, ``enc_unit``, ``dec_unit`` and, with registers paired
-       by name, ``enc`` (983 s). ``pag_wstore`` is proved in two steps
-       through its netlist synthesized alone, as the coder arrays are. The
-       job ``wstore_mon`` (that netlist beside the RTL of ``pag_mon``, with
-       registers paired) ended without a verdict after 1,536 s, on a port
-       or register that rests on a register without a partner. The jobs
-       ``dec`` and ``wstore_unit`` had not ended when this list was written.
-       On the netlist before this tree's change to ``pag_link``,
-       ``wstore_unit`` was equal, and ``dec`` and ``wstore_mon`` had no
-       verdict in 2,700 s with registers paired or free. No job found a
-       difference. Every unit is proved equal to its RTL in its routed
-       netlist (``make pnr``), and the netlist test of this tree's full build
-       passed.
+     - On the synthesized full build of this tree (2,009,063 cells),
+       ``make eqcheck`` proved 10 of its 12 jobs and the top's wiring (8,745
+       port bits, 0 faults): ``rst_sync``, ``ingest_blockscan``, ``seq``,
+       ``refstore``, ``mode``, ``bcode_link``, ``enc`` (paired registers,
+       327 s), ``enc_unit``, ``dec_unit`` and ``wstore_unit`` (313 s). The
+       job ``dec`` (the decoder of the full netlist against its netlist
+       synthesized alone, registers paired) ended at its budget of 3,600 s
+       with 1,423 compare points open, all on the merged group sums
+       ``group_l2`` of the layer-2 array. The job ``wstore_mon`` (the weight
+       store synthesized alone beside the RTL of ``pag_mon``) ended after
+       729 s without a verdict, because a register of the full netlist has
+       no partner in the pairing. Both had no verdict on release 1.1 either.
+       No job found a difference. Every unit is proved equal to its RTL in
+       its routed netlist (``make pnr``), and the netlist test of this
+       tree's full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist
@@ -2125,3 +2138,6 @@ start first. A clean-clone run of this tree on two cores (``taskset -c
 earlier run of the same changes, before this tree's last RTL and test
 fixes, took 3,850 s (64.2 minutes) with layout, synthesis and tests on the
 other six cores, and the tree before them took 6,025 s (100.4 minutes).
+The latent-norm tree, with 346 test runs and 45 mutant rows, passed every
+target on two cores in 1,930 s (32.2 minutes), while a six-core run of the
+same tree (``taskset -c 2-7``, 718 s) and a layout shared the other cores.
