@@ -293,7 +293,9 @@ Word Bits     Field
 0    15:14    E (0 in LATENT=0 builds)
 0    13:12    0
 0    11:8     frame causes: [8] first after reset, [9] first after restart,
-              [10] ROI change, [11] frame-number gap
+              [10] ROI change (ROI differs from that of the previous header
+              accepted, 0 in the first frame after reset or restart),
+              [11] frame-number gap
 0    7:0      0
 1    31:0     frame number
 2    31:0     timestamp bits 47:16
@@ -1199,7 +1201,8 @@ SLICE_PARITY reads 0.
 12.1 Access
 -----------
 
-Every register is 32 bits wide and completes with zero wait states. Byte
+Every register is 32 bits wide and completes with zero wait states. Bits
+outside a register's listed fields read 0 and ignore writes. Byte
 strobes are honoured on every writable register. A write with no strobe set
 to a register that would accept the write completes without pslverr and
 changes nothing, and one that would be refused is refused as with strobes. The access types used are
@@ -1430,10 +1433,8 @@ Bank index  Shadow word   Contents
             LIMITS
 =========== ============= =====================================================
 
-SH_W_SHIFT[10] holds t in bits 3:0. Its bits 31:4 read 0 and ignore writes,
-and so do bits 31:8 of SH_W_SET_ID and bits 15:12 and 31:27 of
-SH_W_NORM_LIMITS. The active words (ACT_W1, ACT_W2, ACT_W_SHIFT,
-ACT_W_SET_ID, ACT_W_NORM_LIMITS) have the same layout. Both banks reset to the
+SH_W_SHIFT[10] holds t in bits 3:0. The active words (ACT_W1, ACT_W2,
+ACT_W_SHIFT, ACT_W_SET_ID, ACT_W_NORM_LIMITS) have the same layout. Both banks reset to the
 default set of section 6.2, so SH_W_SHIFT[0..3] reset to 0x9999_9999,
 SH_W_SHIFT[4..9] to 0 and SH_W_SHIFT[10] to 0x0000_0009.
 
