@@ -12,6 +12,9 @@ module pag_mon
     input  logic                             rst_n,
     input  logic           [            2:0] rst_tmr_n,
     // register access
+    input  logic                             psel,
+    input  logic                             pwrite,
+    input  logic           [ APB_ADDR_W-1:0] paddr,
     input  reg_req_t                         wstore_mon_req,
     output logic           [ APB_DATA_W-1:0] mon_wstore_rdata,
     output logic                             mon_wstore_err,
@@ -46,22 +49,21 @@ module pag_mon
   localparam int AddrTop = APB_ADDR_W - 1;
 
   // register decode
-  logic                                             access;
+  mon_sel_t                                         setup_sel;
+  logic        [COUNTER_INDEX_W-1:0]                setup_counter_index;
+  logic                                             setup_listed;
+  logic                                             setup_read_only;
+  logic        [     APB_DATA_W-1:0]                setup_rdata;
+  logic                                             setup_err;
+  logic        [     APB_DATA_W-1:0]                rdata_q;
+  logic                                             err_q;
   logic                                             write;
   logic        [          IRQ_W-1:0]                write_mask;
   logic        [          IRQ_W-1:0]                write_ones;
   logic                                             sel_irq_status;
   logic                                             sel_irq_mask;
-  logic                                             sel_counter;
-  logic        [COUNTER_INDEX_W-1:0]                counter_index;
   logic                                             sel_counter_clear;
-  logic                                             sel_log;
-  logic                                             sel_log_status;
   logic                                             sel_log_clear;
-  logic                                             listed;
-  logic                                             read_only;
-  logic        [     APB_DATA_W-1:0]                counter_rdata;
-  logic        [     APB_DATA_W-1:0]                reg_rdata;
 
   // register actions
   logic                                             counter_clear;
@@ -70,16 +72,19 @@ module pag_mon
 
   // counters
   logic        [   NUM_COUNTERS-1:0][    INC_W-1:0] counter_inc;
-  logic        [   NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_value;
+  logic        [      COUNTER_W-1:0]                counter_next;
 
   // error log
   log_req_t    [    LOG_SOURCES-1:0]                log_req;
-  logic        [     APB_DATA_W-1:0]                log_rdata;
-  log_status_t                                      log_status;
+  logic        [     APB_DATA_W-1:0]                log_next_rdata;
+  log_status_t                                      log_next_status;
   logic                                             log_overflow_event;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker only
   logic        [    LOG_ENTRIES-1:0]                log_entry_we;
+  logic        [   NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_value;
+  logic        [     APB_DATA_W-1:0]                log_rdata;
+  log_status_t                                      log_status;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             log_tmr_error;
 
@@ -106,8 +111,7 @@ module pag_mon
   // Register decode
   // ==========================================================================
   // paddr[1:0] is ignored, so decode compares word addresses
-  assign access = wstore_mon_req.valid;
-  assign write  = wstore_mon_req.valid && wstore_mon_req.write;
+  assign write = wstore_mon_req.valid && wstore_mon_req.write;
 
   // Byte strobes, every writable bit lies in byte 0
   always_comb begin
@@ -118,23 +122,11 @@ module pag_mon
 
   assign write_ones = wstore_mon_req.wdata[IRQ_W-1:0] & write_mask;
 
+  // Writes act in the access phase, and no writable register refuses one
   assign sel_irq_status = (wstore_mon_req.addr[AddrTop:2] == REG_IRQ_STATUS[AddrTop:2]);
   assign sel_irq_mask = (wstore_mon_req.addr[AddrTop:2] == REG_IRQ_MASK[AddrTop:2]);
   assign sel_counter_clear = (wstore_mon_req.addr[AddrTop:2] == REG_COUNTER_CLEAR[AddrTop:2]);
-  assign sel_log_status = (wstore_mon_req.addr[AddrTop:2] == REG_LOG_STATUS[AddrTop:2]);
   assign sel_log_clear = (wstore_mon_req.addr[AddrTop:2] == REG_LOG_CLEAR[AddrTop:2]);
-
-  // COUNTER[n] at 0x200 + 4n and LOG word at 0x300 + 8n + 4w fill 128-byte
-  // windows. The index is compared at 32 bits, because 32 counters fill the
-  // window and NUM_COUNTERS does not fit the index width.
-  assign counter_index = wstore_mon_req.addr[2+:COUNTER_INDEX_W];
-  assign sel_counter   = (wstore_mon_req.addr[AddrTop:7] == REG_COUNTER_BASE[AddrTop:7]) &&
-                         (int'(counter_index) < NUM_COUNTERS);
-  assign sel_log = (wstore_mon_req.addr[AddrTop:7] == REG_LOG_BASE[AddrTop:7]);
-
-  assign listed    = sel_irq_status || sel_irq_mask || sel_counter || sel_counter_clear ||
-                     sel_log || sel_log_status || sel_log_clear;
-  assign read_only = sel_counter || sel_log || sel_log_status;
 
   // Write actions
   assign counter_clear = write && sel_counter_clear && write_ones[0];
@@ -142,37 +134,66 @@ module pag_mon
   assign irq_mask_write = write && sel_irq_mask;
   assign irq_w1c = (write && sel_irq_status) ? write_ones : '0;
 
-  // Read data
+  // Reads decode the setup-phase address. COUNTER[n] at 0x200 + 4n and LOG
+  // word at 0x300 + 8n + 4w fill 128-byte windows. The index is compared at
+  // 32 bits, because 32 counters fill the window and NUM_COUNTERS does not
+  // fit the index width.
+  assign setup_sel.irq_status = (paddr[AddrTop:2] == REG_IRQ_STATUS[AddrTop:2]);
+  assign setup_sel.irq_mask = (paddr[AddrTop:2] == REG_IRQ_MASK[AddrTop:2]);
+  assign setup_sel.counter_clear = (paddr[AddrTop:2] == REG_COUNTER_CLEAR[AddrTop:2]);
+  assign setup_sel.log_status = (paddr[AddrTop:2] == REG_LOG_STATUS[AddrTop:2]);
+  assign setup_sel.log_clear = (paddr[AddrTop:2] == REG_LOG_CLEAR[AddrTop:2]);
+
+  assign setup_counter_index = paddr[2+:COUNTER_INDEX_W];
+  assign setup_sel.counter       = (paddr[AddrTop:7] == REG_COUNTER_BASE[AddrTop:7]) &&
+                                   (int'(setup_counter_index) < NUM_COUNTERS);
+  assign setup_sel.log = (paddr[AddrTop:7] == REG_LOG_BASE[AddrTop:7]);
+
+  // ==========================================================================
+  // Read register
+  // ==========================================================================
+  // APB holds paddr and pwrite from the setup phase into the access phase. In
+  // every cycle with psel high the register loads the word that the address
+  // selects, as the state will be after the coming edge, so that the access
+  // phase returns the state of its own cycle from a flop. A transfer waiting
+  // for the port to open reloads in every cycle it waits.
+  assign setup_listed = (setup_sel != '0);
+  assign setup_read_only = setup_sel.counter || setup_sel.log || setup_sel.log_status;
+  assign setup_err = !setup_listed || (pwrite && setup_read_only);
+
   always_comb begin
-    counter_rdata = '0;
-    for (int n = 0; n < NUM_COUNTERS; n++) begin
-      if (counter_index == COUNTER_INDEX_W'(n)) begin
-        counter_rdata = counter_value[n];
-      end
+    setup_rdata = '0;
+    if (setup_sel.irq_status) begin
+      setup_rdata = APB_DATA_W'(irq_status_d);
+    end
+    if (setup_sel.irq_mask) begin
+      setup_rdata = APB_DATA_W'(irq_mask_d);
+    end
+    if (setup_sel.counter) begin
+      setup_rdata = counter_next;
+    end
+    if (setup_sel.log) begin
+      setup_rdata = log_next_rdata;
+    end
+    if (setup_sel.log_status) begin
+      setup_rdata = {23'd0, log_next_status.overflow, 3'd0, log_next_status.count};
     end
   end
 
-  always_comb begin
-    reg_rdata = '0;
-    if (sel_irq_status) begin
-      reg_rdata = APB_DATA_W'(irq_status_q);
-    end
-    if (sel_irq_mask) begin
-      reg_rdata = APB_DATA_W'(irq_mask_q);
-    end
-    if (sel_counter) begin
-      reg_rdata = counter_rdata;
-    end
-    if (sel_log) begin
-      reg_rdata = log_rdata;
-    end
-    if (sel_log_status) begin
-      reg_rdata = {23'd0, log_status.overflow, 3'd0, log_status.count};
+  // A plain flop, like the read source in pag_wstore: it is reloaded in every
+  // setup phase, so an upset spoils one transfer at most.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+      err_q   <= 1'b0;
+    end else if (psel) begin
+      rdata_q <= setup_rdata;
+      err_q   <= setup_err;
     end
   end
 
-  assign mon_wstore_rdata = (access && listed) ? reg_rdata : '0;
-  assign mon_wstore_err   = access && (!listed || (wstore_mon_req.write && read_only));
+  assign mon_wstore_rdata = rdata_q;
+  assign mon_wstore_err   = err_q;
 
   // ==========================================================================
   // Upsets
@@ -235,6 +256,8 @@ module pag_mon
       .rst_n              (rst_n),
       .regs_counters_clear(counter_clear),
       .evt_counters_inc   (counter_inc),
+      .regs_counters_index(setup_counter_index),
+      .counters_regs_next (counter_next),
       .counters_regs_value(counter_value)
   );
 
@@ -266,6 +289,10 @@ module pag_mon
       .src_log_req            (log_req),
       .ingest_log_frame_number(ingest_mon_frame_number),
       .regs_log_clear         (log_clear),
+      .regs_log_next_entry    (paddr[3+:LOG_INDEX_W]),
+      .regs_log_next_word     (paddr[2]),
+      .log_regs_next_rdata    (log_next_rdata),
+      .log_regs_next_status   (log_next_status),
       .regs_log_entry         (wstore_mon_req.addr[3+:LOG_INDEX_W]),
       .regs_log_word          (wstore_mon_req.addr[2]),
       .log_regs_rdata         (log_rdata),
@@ -366,5 +393,9 @@ module pag_mon
   // Only the watchdog settings are used here
   logic unused_misc_cfg;
   assign unused_misc_cfg = ^{wstore_mon_misc_cfg.idle_timeout, wstore_mon_misc_cfg.flush_timeout};
+
+  // Byte address bits
+  logic unused_paddr;
+  assign unused_paddr = ^paddr[1:0];
 
 endmodule

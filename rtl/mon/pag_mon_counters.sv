@@ -6,11 +6,13 @@ module pag_mon_counters
   import pag_pkg::*;
   import pag_mon_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   regs_counters_clear,
-    input  logic [NUM_COUNTERS-1:0][    INC_W-1:0] evt_counters_inc,
-    output logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] counters_regs_value
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      regs_counters_clear,
+    input  logic [   NUM_COUNTERS-1:0][    INC_W-1:0] evt_counters_inc,
+    input  logic [COUNTER_INDEX_W-1:0]                regs_counters_index,
+    output logic [      COUNTER_W-1:0]                counters_regs_next,
+    output logic [   NUM_COUNTERS-1:0][COUNTER_W-1:0] counters_regs_value
 );
 
   // The counters are statistics that steer no decision and reach no output
@@ -61,5 +63,16 @@ module pag_mon_counters
   end
 
   assign counters_regs_value = count_q;
+
+  // Next value of the counter at the setup-phase index. count_d equals
+  // count_q in a cycle with no increment and no clear.
+  always_comb begin
+    counters_regs_next = '0;
+    for (int n = 0; n < NUM_COUNTERS; n++) begin
+      if (regs_counters_index == COUNTER_INDEX_W'(n)) begin
+        counters_regs_next = count_d[n];
+      end
+    end
+  end
 
 endmodule

@@ -15,6 +15,11 @@ module pag_mon_log
     input  logic        [FRAME_NUM_W-1:0] ingest_log_frame_number,
     // register access
     input  logic                          regs_log_clear,
+    input  logic        [LOG_INDEX_W-1:0] regs_log_next_entry,
+    input  logic                          regs_log_next_word,
+    output logic        [ APB_DATA_W-1:0] log_regs_next_rdata,
+    output log_status_t                   log_regs_next_status,
+    // current values
     input  logic        [LOG_INDEX_W-1:0] regs_log_entry,
     input  logic                          regs_log_word,
     output logic        [ APB_DATA_W-1:0] log_regs_rdata,
@@ -34,12 +39,15 @@ module pag_mon_log
   // state
   log_status_t                                         status_q;
   log_status_t                                         status_d;
+  log_status_t                                         status_next;
   logic                                                status_en;
   logic                                                full;
   logic                                                write;
   logic        [  LOG_ENTRIES-1:0][    APB_DATA_W-1:0] entry_info_q;
   logic        [  LOG_ENTRIES-1:0][   FRAME_NUM_W-1:0] entry_frame_q;
   logic                                                entry_held;
+  logic                                                next_entry_held;
+  logic                                                next_entry_written;
 
   // Lower code of two requests, an idle request always loses
   function automatic log_req_t lower_code(input log_req_t a, input log_req_t b);
@@ -120,13 +128,39 @@ module pag_mon_log
     end
   end
 
-  // Read
+  // Current values
   assign entry_held = ({1'b0, regs_log_entry} < status_q.count);
 
   always_comb begin
     log_regs_rdata = '0;
     if (entry_held) begin
       log_regs_rdata = regs_log_word ? entry_frame_q[regs_log_entry] : entry_info_q[regs_log_entry];
+    end
+  end
+
+  // ==========================================================================
+  // Next-value read
+  // ==========================================================================
+  // The values that status and entries take at the coming edge, for the read
+  // register loaded in the setup phase. The stored entry is selected before
+  // the request of the cycle is merged, so the selection tree meets only the
+  // last multiplexer.
+  assign status_next          = status_en ? status_d : status_q;
+  assign log_regs_next_status = status_next;
+
+  assign next_entry_held      = ({1'b0, regs_log_next_entry} < status_next.count);
+  assign next_entry_written   = write && (status_q.count == {1'b0, regs_log_next_entry});
+
+  always_comb begin
+    log_regs_next_rdata = '0;
+    if (next_entry_held) begin
+      if (next_entry_written) begin
+        log_regs_next_rdata = regs_log_next_word ? ingest_log_frame_number :
+                                                   {winner.code, winner.detail};
+      end else begin
+        log_regs_next_rdata = regs_log_next_word ? entry_frame_q[regs_log_next_entry] :
+                                                   entry_info_q[regs_log_next_entry];
+      end
     end
   end
 

@@ -13,6 +13,19 @@ package pag_mon_pkg;
   localparam int COUNTER_INDEX_W = $clog2(NUM_COUNTERS);
 
   // --------------------------------------------------------------------------
+  // Register decode
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic irq_status;
+    logic irq_mask;
+    logic counter;
+    logic counter_clear;
+    logic log;
+    logic log_status;
+    logic log_clear;
+  } mon_sel_t;
+
+  // --------------------------------------------------------------------------
   // Error log
   // --------------------------------------------------------------------------
   localparam int LOG_INDEX_W = $clog2(LOG_ENTRIES);
