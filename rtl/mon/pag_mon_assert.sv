@@ -18,6 +18,7 @@ module pag_mon_assert
     input logic        [NUM_COUNTERS-1:0][COUNTER_W-1:0] counter_value,
     input logic                                          log_clear,
     input log_status_t                                   log_status,
+    input logic        [  APB_DATA_W-1:0]                log_rdata,
     input logic        [ LOG_ENTRIES-1:0]                log_entry_we,
     input logic        [       IRQ_W-1:0]                irq_status_q,
     input logic        [       IRQ_W-1:0]                irq_mask_q,
@@ -133,9 +134,49 @@ module pag_mon_assert
   // ==========================================================================
   // Register port
   // ==========================================================================
-  a_quiet_when_idle :
+  // The word and error registered in the setup phase are those of the
+  // state in the access phase
+  localparam int AddrTop = APB_ADDR_W - 1;
+
+  logic [APB_DATA_W-1:0] current_rdata;
+  logic                  current_err;
+
+  always_comb begin
+    logic [AddrTop:2] word;
+    logic             read_only;
+    word          = wstore_mon_req.addr[AddrTop:2];
+    current_rdata = '0;
+    current_err   = 1'b0;
+    read_only     = 1'b0;
+    if (word == REG_IRQ_STATUS[AddrTop:2]) begin
+      current_rdata = APB_DATA_W'(irq_status_q);
+    end else if (word == REG_IRQ_MASK[AddrTop:2]) begin
+      current_rdata = APB_DATA_W'(irq_mask_q);
+    end else if (word[AddrTop:7] == REG_COUNTER_BASE[AddrTop:7]) begin
+      current_rdata = counter_value[word[2+:COUNTER_INDEX_W]];
+      read_only     = 1'b1;
+    end else if (word[AddrTop:7] == REG_LOG_BASE[AddrTop:7]) begin
+      current_rdata = log_rdata;
+      read_only     = 1'b1;
+    end else if (word == REG_LOG_STATUS[AddrTop:2]) begin
+      current_rdata = {23'd0, log_status.overflow, 3'd0, log_status.count};
+      read_only     = 1'b1;
+    end else if (word != REG_COUNTER_CLEAR[AddrTop:2] && word != REG_LOG_CLEAR[AddrTop:2]) begin
+      current_err = 1'b1;
+    end
+    if (wstore_mon_req.write && read_only) begin
+      current_err = 1'b1;
+    end
+  end
+
+  a_read_word_is_current :
   assert property (@(posedge clk) disable iff (in_reset)
-    !wstore_mon_req.valid |-> !mon_wstore_err && (mon_wstore_rdata == '0));
+    wstore_mon_req.valid && !wstore_mon_req.write |-> mon_wstore_rdata == current_rdata)
+  else $error("mon: registered read word differs from the state of the access phase");
+
+  a_error_is_current :
+  assert property (@(posedge clk) disable iff (in_reset)
+    wstore_mon_req.valid |-> mon_wstore_err == current_err);
 
   a_refused_read_is_zero :
   assert property (@(posedge clk) disable iff (in_reset)

@@ -100,6 +100,12 @@ module tb_mon;
   logic                             rst_n_ext;
   logic                             rst_sync_n;
   logic           [            2:0] rst_tmr_n;
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic           [ APB_ADDR_W-1:0] paddr;
+  logic           [ APB_DATA_W-1:0] pwdata;
+  logic           [            3:0] pstrb;
   reg_req_t                         req;
   logic           [ APB_DATA_W-1:0] mon_wstore_rdata;
   logic                             mon_wstore_err;
@@ -145,6 +151,9 @@ module tb_mon;
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .rst_tmr_n              (rst_tmr_n),
+      .psel                   (psel),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
       .wstore_mon_req         (req),
       .mon_wstore_rdata       (mon_wstore_rdata),
       .mon_wstore_err         (mon_wstore_err),
@@ -172,6 +181,40 @@ module tb_mon;
       .mode_mon_log           (mode_log),
       .irq                    (irq)
   );
+
+  // The bus side of pag_wstore: a transfer is taken in its setup phase and
+  // reaches the monitor in the access phase, once the port has opened on
+  // the first edge after reset
+  logic     port_open_q;
+  logic     setup_done_q;
+  reg_req_t request_q;
+  logic     access;
+  logic     capture;
+
+  assign access  = psel && penable && port_open_q;
+  assign capture = psel && !access;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      port_open_q  <= 1'b0;
+      setup_done_q <= 1'b0;
+      request_q    <= '0;
+    end else begin
+      port_open_q  <= 1'b1;
+      setup_done_q <= capture;
+      if (capture) begin
+        request_q <= '{valid: 1'b1, write: pwrite, addr: paddr, wdata: pwdata, strb: pstrb};
+      end
+    end
+  end
+
+  assign req = '{
+          valid: setup_done_q && port_open_q,
+          write: request_q.write,
+          addr: request_q.addr,
+          wdata: request_q.wdata,
+          strb: request_q.strb
+      };
 
   // ==========================================================================
   // Testbench state
@@ -477,9 +520,6 @@ module tb_mon;
                      longint'(data));
         reads_checked++;
       end
-    end else begin
-      expect_equal("idle read data", longint'(mon_wstore_rdata), 0);
-      expect_equal("idle error", longint'(mon_wstore_err), 0);
     end
     expect_equal("irq", longint'(irq), longint'(m_irq));
     expect_equal("watchdog restart", longint'(mon_seq_wdog_restart),
@@ -489,14 +529,6 @@ module tb_mon;
 
   // One-cycle inputs back to idle
   function automatic void clear_pulses();
-    // an idle bus still carries a stale listed address
-    req           = '{
-        valid: 1'b0,
-        write: 1'($urandom()),
-        addr: 13'h200 + 13'(4 * ($urandom() % Counters)),
-        wdata: $urandom(),
-        strb: 4'($urandom())
-    };
     ingest_evt    = '0;
     blockscan_evt = '0;
     refstore_evt  = '0;
@@ -519,8 +551,11 @@ module tb_mon;
   // model runs in one process so that the simulators build it once.
   logic was_in_reset;
 
+  logic access_done;
+
   always @(negedge clk) begin
     if (!rst_sync_n) model_reset();
+    access_done = access;
     check_outputs();
     if (rst_sync_n) model_step();
     was_in_reset = !rst_sync_n;
@@ -537,17 +572,104 @@ module tb_mon;
   // ==========================================================================
   // Register access
   // ==========================================================================
-  task automatic reg_read(input logic [12:0] addr, output logic [31:0] data, output logic err);
-    req = '{valid: 1'b1, write: 1'b0, addr: addr, wdata: $urandom(), strb: 4'($urandom())};
+  // Pulses that a test sets before an access are moved to its access phase
+  typedef struct {
+    ingest_evt_t    ingest_evt;
+    blockscan_evt_t blockscan_evt;
+    refstore_evt_t  refstore_evt;
+    mode_evt_t      mode_evt;
+    bcode_evt_t     bcode_evt;
+    link_evt_t      link_evt;
+    seq_evt_t       seq_evt;
+    wstore_evt_t    wstore_evt;
+    log_req_t       ingest_log;
+    log_req_t       blockscan_log;
+    log_req_t       refstore_log;
+    log_req_t       link_log;
+    log_req_t       seq_log;
+    log_req_t       bcode_log;
+    log_req_t       mode_log;
+  } pulses_t;
+
+  function automatic pulses_t take_pulses();
+    pulses_t pulses;
+    pulses = '{
+        ingest_evt: ingest_evt,
+        blockscan_evt: blockscan_evt,
+        refstore_evt: refstore_evt,
+        mode_evt: mode_evt,
+        bcode_evt: bcode_evt,
+        link_evt: link_evt,
+        seq_evt: seq_evt,
+        wstore_evt: wstore_evt,
+        ingest_log: ingest_log,
+        blockscan_log: blockscan_log,
+        refstore_log: refstore_log,
+        link_log: link_log,
+        seq_log: seq_log,
+        bcode_log: bcode_log,
+        mode_log: mode_log
+    };
+    clear_pulses();
+    return pulses;
+  endfunction
+
+  function automatic void give_pulses(input pulses_t pulses);
+    ingest_evt    = pulses.ingest_evt;
+    blockscan_evt = pulses.blockscan_evt;
+    refstore_evt  = pulses.refstore_evt;
+    mode_evt      = pulses.mode_evt;
+    bcode_evt     = pulses.bcode_evt;
+    link_evt      = pulses.link_evt;
+    seq_evt       = pulses.seq_evt;
+    wstore_evt    = pulses.wstore_evt;
+    ingest_log    = pulses.ingest_log;
+    blockscan_log = pulses.blockscan_log;
+    refstore_log  = pulses.refstore_log;
+    link_log      = pulses.link_log;
+    seq_log       = pulses.seq_log;
+    bcode_log     = pulses.bcode_log;
+    mode_log      = pulses.mode_log;
+  endfunction
+
+  // APB phases, each one cycle. Pulses set before a call fall in its cycle.
+  task automatic bus_setup(input bit write, input logic [12:0] addr, input logic [31:0] data = '0,
+                           input logic [3:0] strb = 4'hF);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
     tick();
-    data = seen_rdata;
-    err  = seen_err;
+  endtask
+
+  task automatic bus_access(output logic [31:0] data, output logic err);
+    penable = 1'b1;
+    tick();
+    psel    = 1'b0;
+    penable = 1'b0;
+    data    = seen_rdata;
+    err     = seen_err;
+  endtask
+
+  task automatic reg_read(input logic [12:0] addr, output logic [31:0] data, output logic err);
+    pulses_t pulses;
+    pulses = take_pulses();
+    bus_setup(1'b0, addr, $urandom(), 4'($urandom()));
+    give_pulses(pulses);
+    bus_access(data, err);
   endtask
 
   task automatic reg_write(input logic [12:0] addr, input logic [31:0] data,
                            input logic [3:0] strb = 4'hF);
-    req = '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data, strb: strb};
-    tick();
+    pulses_t        pulses;
+    logic    [31:0] unused_data;
+    logic           err;
+    pulses = take_pulses();
+    bus_setup(1'b1, addr, data, strb);
+    give_pulses(pulses);
+    bus_access(unused_data, err);
   endtask
 
   // Read and compare with a value worked out by the test itself
@@ -768,27 +890,25 @@ module tb_mon;
     clear_all();
     ingest_evt.dropped_beat = 1'b1;
     tick();
-    ingest_evt.dropped_beat = 1'b1;
-    tick();
 
     // an event is added in the cycle after it, and a read in the cycle of
     // an increment returns the value before it
     ingest_evt.dropped_beat = 1'b1;
-    reg_read(counter_addr(CntDropped), data, err);
+    bus_setup(1'b0, counter_addr(CntDropped));
+    ingest_evt.dropped_beat = 1'b1;
+    bus_access(data, err);
     expect_equal("DROPPED_BEATS read with increment", longint'(data), 1);
-    expect_read("DROPPED_BEATS after increment", counter_addr(CntDropped), 32'd2);
     expect_read("DROPPED_BEATS after the last increment", counter_addr(CntDropped), 32'd3);
 
     // clear in the cycle of an increment leaves 0, and an event beside the
     // clear is added after it
     ingest_evt.dropped_beat = 1'b1;
     link_evt.packet         = 1'b1;
-    tick();
+    bus_setup(1'b1, AddrCounterClear, 32'h1);
     ingest_evt.dropped_beat = 1'b1;
-    reg_write(AddrCounterClear, 32'h1);
-    expect_read("DROPPED_BEATS cleared with increment", counter_addr(CntDropped), 32'd0);
-    expect_read("PACKETS cleared with increment", counter_addr(CntPackets), 32'd0);
+    bus_access(data, err);
     expect_read("DROPPED_BEATS event beside the clear", counter_addr(CntDropped), 32'd1);
+    expect_read("PACKETS cleared with increment", counter_addr(CntPackets), 32'd0);
 
     // a clear needs bit 0 in an enabled byte
     link_evt.packet = 1'b1;
@@ -807,6 +927,8 @@ module tb_mon;
   endtask
 
   task automatic test_saturation();
+    logic [31:0] data;
+    logic        err;
     clear_all();
     deposit(CntSaturated, 64'hFFFF_FFF0);
     expect_read("SATURATED_PIXELS deposited", counter_addr(CntSaturated), 32'hFFFF_FFF0);
@@ -836,9 +958,10 @@ module tb_mon;
     end
     expect_read("IN_STALL_CYCLES saturated", counter_addr(CntInStall), 32'hFFFF_FFFF);
 
-    // a saturated counter clears
+    // a saturated counter clears, also in the cycle of an increment
     ingest_evt.in_stall = 1'b1;
-    reg_write(AddrCounterClear, 32'h1);
+    bus_setup(1'b1, AddrCounterClear, 32'h1);
+    bus_access(data, err);
     expect_read("IN_STALL_CYCLES cleared", counter_addr(CntInStall), 32'h0);
     expect_read("SATURATED_PIXELS cleared", counter_addr(CntSaturated), 32'h0);
   endtask
@@ -1072,8 +1195,7 @@ module tb_mon;
     expect_read("status with cause masked", AddrIrqStatus, 32'h1 << BitRestart);
 
     // irq rises with the mask write, in the cycle after it
-    req = '{valid: 1'b1, write: 1'b1, addr: AddrIrqMask, wdata: 32'h20, strb: 4'hF};
-    tick();
+    reg_write(AddrIrqMask, 32'h20);
     expect_equal("irq after unmasking", longint'(irq), 1);
 
     // mask writes honour byte strobes
@@ -1275,6 +1397,157 @@ module tb_mon;
     end
   endtask
 
+  // Reads are registered in the setup phase and return the state of the
+  // access phase. Pulses set before bus_setup fall in the setup phase, and
+  // those set before bus_access in the access phase.
+  task automatic expect_access(input string what, input logic [31:0] value);
+    logic [31:0] data;
+    logic        err;
+    bus_access(data, err);
+    expect_equal({what, " read"}, longint'(data), longint'(value));
+    expect_equal({what, " error"}, longint'(err), 0);
+  endtask
+
+  task automatic test_registered_reads();
+    logic [31:0] data;
+    logic        err;
+    clear_all();
+
+    // counter read in the cycle of its increment, from an event in the
+    // setup phase, returns the value before it
+    ingest_evt.dropped_beat = 1'b1;
+    tick();
+    ingest_evt.dropped_beat = 1'b1;
+    bus_setup(1'b0, counter_addr(CntDropped));
+    expect_access("DROPPED_BEATS in the cycle of its increment", 32'd1);
+    expect_read("DROPPED_BEATS after the increment", counter_addr(CntDropped), 32'd2);
+
+    // an event in the access phase is not yet counted
+    bus_setup(1'b0, counter_addr(CntDropped));
+    ingest_evt.dropped_beat = 1'b1;
+    expect_access("DROPPED_BEATS with an event in the access phase", 32'd2);
+    expect_read("DROPPED_BEATS after that event", counter_addr(CntDropped), 32'd3);
+
+    // a clear and a read back to back: the increment of the clear's cycle
+    // is lost, and the event of the clear's cycle is counted after it
+    link_evt.packet = 1'b1;
+    bus_setup(1'b1, AddrCounterClear, 32'h1);
+    ingest_evt.dropped_beat = 1'b1;
+    bus_access(data, err);
+    bus_setup(1'b0, counter_addr(CntDropped));
+    expect_access("DROPPED_BEATS right after a clear", 32'd1);
+    bus_setup(1'b0, counter_addr(CntPackets));
+    expect_access("PACKETS right after a clear", 32'd0);
+
+    // IRQ_STATUS with a cause in the access phase returns the value before
+    // it, and with a cause in the setup phase the bit set
+    reg_write(AddrIrqStatus, IrqAll);
+    bus_setup(1'b0, AddrIrqStatus);
+    bcode_evt.degraded_slice = 1'b1;
+    expect_access("IRQ_STATUS with a cause in the access phase", 32'h0);
+    seq_evt.restart_done = 1'b1;
+    bus_setup(1'b0, AddrIrqStatus);
+    expect_access("IRQ_STATUS with a cause in the setup phase",
+                  (32'h1 << BitDegraded) | (32'h1 << BitRestart));
+
+    // W1C and a read back to back, and a cause in the W1C's cycle stays set
+    bus_setup(1'b1, AddrIrqStatus, 32'h1 << BitDegraded);
+    bus_access(data, err);
+    bus_setup(1'b0, AddrIrqStatus);
+    expect_access("IRQ_STATUS right after a W1C", 32'h1 << BitRestart);
+    bus_setup(1'b1, AddrIrqStatus, IrqAll);
+    link_evt.ob_corrected = 1'b1;
+    bus_access(data, err);
+    bus_setup(1'b0, AddrIrqStatus);
+    expect_access("IRQ_STATUS right after a W1C with a cause", 32'h1 << BitCorrected);
+    bus_setup(1'b1, AddrIrqStatus, IrqAll);
+    bus_access(data, err);
+    bcode_evt.degraded_slice = 1'b1;
+    bus_setup(1'b0, AddrIrqStatus);
+    expect_access("IRQ_STATUS with a cause right after a W1C", 32'h1 << BitDegraded);
+    reg_write(AddrIrqStatus, IrqAll);
+
+    // IRQ_MASK write and read back to back
+    bus_setup(1'b1, AddrIrqMask, 32'hA5, 4'b0001);
+    bus_access(data, err);
+    bus_setup(1'b0, AddrIrqMask);
+    expect_access("IRQ_MASK right after a write", 32'hA5);
+    reg_write(AddrIrqMask, 32'h07);
+
+    // a log entry read in the cycle it is written returns 0, and one
+    // written in the setup phase is read
+    reg_write(AddrLogClear, 32'h1);
+    frame_number = 32'h0BAD_0001;
+    bus_setup(1'b0, log_addr(0, 0));
+    ingest_log = '{valid: 1'b1, code: 8'h01, detail: 24'h00ABCD};
+    expect_access("LOG[0] in the cycle it is written", 32'h0);
+    expect_read("LOG[0] after it is written", log_addr(0, 0), 32'h0100_ABCD);
+    frame_number = 32'h0BAD_0002;
+    seq_log      = '{valid: 1'b1, code: 8'h0B, detail: 24'h000123};
+    bus_setup(1'b0, log_addr(1, 1));
+    expect_access("LOG[1] frame written in the setup phase", 32'h0BAD_0002);
+    link_log = '{valid: 1'b1, code: 8'h09, detail: 24'h000456};
+    bus_setup(1'b0, log_addr(2, 0));
+    expect_access("LOG[2] written in the setup phase", 32'h0900_0456);
+
+    // LOG_STATUS with an error in the setup phase and in the access phase
+    link_log = '{valid: 1'b1, code: 8'h09, detail: 24'h000789};
+    bus_setup(1'b0, AddrLogStatus);
+    link_log = '{valid: 1'b1, code: 8'h09, detail: 24'h00078A};
+    expect_access("LOG_STATUS with errors in both phases", 32'd4);
+    expect_read("LOG_STATUS after both errors", AddrLogStatus, 32'd5);
+
+    // a log clear and a read back to back: the error of the clear's cycle
+    // is not logged, and one in the read's setup phase is
+    bus_setup(1'b1, AddrLogClear, 32'h1);
+    ingest_log = '{valid: 1'b1, code: 8'h01, detail: 24'h0000CC};
+    bus_access(data, err);
+    bus_setup(1'b0, AddrLogStatus);
+    expect_access("LOG_STATUS right after a clear", 32'h0);
+    ingest_log = '{valid: 1'b1, code: 8'h02, detail: 24'h0000DD};
+    bus_setup(1'b0, log_addr(0, 0));
+    expect_access("LOG[0] written in the setup phase after a clear", 32'h0200_00DD);
+    reg_write(AddrLogClear, 32'h1);
+    reg_write(AddrIrqStatus, IrqAll);
+  endtask
+
+  // The first access after reset waits at the closed port, with an event in
+  // the first cycle after reset, before the access phase
+  task automatic test_first_access();
+    logic [31:0] data;
+    logic        err;
+
+    ingest_evt.row_crc_error = 1'b1;
+    first_access_after_reset(counter_addr(CntRowCrc), data, err);
+    expect_equal("COUNTER[0] in the first access after reset", longint'(data), 0);
+    expect_read("COUNTER[0] in the next access", counter_addr(CntRowCrc), 32'd1);
+
+    seq_evt.restart_done = 1'b1;
+    first_access_after_reset(AddrIrqStatus, data, err);
+    expect_equal("IRQ_STATUS in the first access after reset", longint'(data),
+                 longint'(32'h1 << BitRestart));
+
+    first_access_after_reset(AddrIrqMask, data, err);
+    expect_equal("IRQ_MASK in the first access after reset", longint'(data), 32'h7);
+
+    frame_number = 32'h0FA5_0001;
+    ingest_log   = '{valid: 1'b1, code: 8'h03, detail: 24'h00_0412};
+    first_access_after_reset(log_addr(0, 0), data, err);
+    expect_equal("LOG[0] in the first access after reset", longint'(data), 32'h0300_0412);
+    expect_read("LOG[0] frame after reset", log_addr(0, 1), 32'h0FA5_0001);
+
+    frame_number = 32'h0FA5_0002;
+    ingest_log   = '{valid: 1'b1, code: 8'h03, detail: 24'h00_0413};
+    first_access_after_reset(log_addr(0, 1), data, err);
+    expect_equal("LOG[0] frame in the first access after reset", longint'(data), 32'h0FA5_0002);
+
+    link_log = '{valid: 1'b1, code: 8'h09, detail: 24'h00_0001};
+    first_access_after_reset(AddrLogStatus, data, err);
+    expect_equal("LOG_STATUS in the first access after reset", longint'(data), 32'd1);
+    expect_equal("LOG_STATUS error in the first access after reset", longint'(err), 0);
+    clear_all();
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -1296,8 +1569,9 @@ module tb_mon;
   endfunction
 
   task automatic random_cycle(input int stall_mode, input int event_rate);
-    int          pick;
-    logic [12:0] addr;
+    int              pick;
+    logic     [12:0] addr;
+    reg_req_t        transfer;
 
     // events
     ingest_evt.row_crc_error       = chance(event_rate);
@@ -1351,11 +1625,16 @@ module tb_mon;
       mode_log = '{valid: 1'b1, code: CodeSliceParity, detail: 24'($urandom())};
     if (chance(20)) frame_number = frame_number + 1;
 
-    // register access
-    if (chance(400)) begin
+    // register access, one transfer at a time. A transfer waits while the
+    // port is closed.
+    if (psel && !penable) begin
+      penable = 1'b1;
+    end else if (psel && !access_done) begin
+      penable = 1'b1;
+    end else if (chance(400)) begin
       pick = $urandom_range(999);
       if (pick < 450) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b0,
             addr: random_listed_addr(),
@@ -1363,7 +1642,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else if (pick < 550) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b0,
             addr: 13'($urandom()),
@@ -1371,7 +1650,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else if (pick < 700) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b1,
             addr: AddrIrqStatus,
@@ -1379,7 +1658,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else if (pick < 800) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b1,
             addr: AddrIrqMask,
@@ -1387,7 +1666,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else if (pick < 820) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b1,
             addr: AddrCounterClear,
@@ -1395,7 +1674,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else if (pick < 860) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b1,
             addr: AddrLogClear,
@@ -1403,7 +1682,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else if (pick < 940) begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b1,
             addr: random_listed_addr(),
@@ -1411,7 +1690,7 @@ module tb_mon;
             strb: 4'($urandom())
         };
       end else begin
-        req = '{
+        transfer = '{
             valid: 1'b1,
             write: 1'b1,
             addr: 13'($urandom()),
@@ -1420,8 +1699,16 @@ module tb_mon;
         };
       end
       // paddr[1:0] is ignored
-      addr     = req.addr;
-      req.addr = {addr[12:2], 2'($urandom())};
+      addr    = transfer.addr;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = transfer.write;
+      paddr   = {addr[12:2], 2'($urandom())};
+      pwdata  = transfer.wdata;
+      pstrb   = transfer.strb;
+    end else begin
+      psel    = 1'b0;
+      penable = 1'b0;
     end
 
     // watchdog inputs
@@ -1439,22 +1726,45 @@ module tb_mon;
     tick();
   endtask
 
+  // A read that waits at the closed port through a reset. The pulses set
+  // before the call fall in the first cycle after reset, the register loads
+  // in every waiting cycle, and the access completes in the next cycle.
+  task automatic first_access_after_reset(input logic [12:0] addr, output logic [31:0] data,
+                                          output logic err);
+    pulses_t pulses;
+    pulses    = take_pulses();
+    rst_n_ext = 1'b0;
+    psel      = 1'b1;
+    penable   = 1'b0;
+    pwrite    = 1'b0;
+    paddr     = addr;
+    pwdata    = $urandom();
+    pstrb     = 4'($urandom());
+    repeat (2) tick();
+    penable = 1'b1;
+    repeat (2) tick();
+    rst_n_ext = 1'b1;
+    while (!first_cycle_after_reset) tick();
+    give_pulses(pulses);
+    tick();
+    expect_equal("port closed in the first cycle after reset", longint'(access_done), 0);
+    bus_access(data, err);
+    expect_equal("first access after reset completed", longint'(access_done), 1);
+  endtask
+
   // Reset taken in the middle of a cycle, with traffic going on
   task automatic reset_in_traffic(input int stall_mode, input int event_rate);
     logic [31:0] data;
     logic        err;
     rst_n_ext = 1'b0;
     for (int i = 0; i < 3; i++) random_cycle(stall_mode, event_rate);
-    rst_n_ext = 1'b1;
-    while (!first_cycle_after_reset) random_cycle(stall_mode, event_rate);
     resets_done++;
 
-    // an access in the first cycle after reset, with an event beside it
+    // the first access after reset, with an event in the cycle before it
     ingest_evt.row_crc_error = 1'b1;
-    reg_read(counter_addr(CntRowCrc), data, err);
-    expect_equal("COUNTER[0] in the first cycle after reset", longint'(data), 0);
-    expect_read("COUNTER[0] in the second cycle after reset", counter_addr(CntRowCrc), 32'd0);
-    expect_read("COUNTER[0] in the third cycle after reset", counter_addr(CntRowCrc), 32'd1);
+    first_access_after_reset(counter_addr(CntRowCrc), data, err);
+    expect_equal("COUNTER[0] in the first access after reset", longint'(data), 0);
+    expect_read("COUNTER[0] in the next access", counter_addr(CntRowCrc), 32'd1);
     expect_read("IRQ_MASK after reset in traffic", AddrIrqMask, 32'h7);
   endtask
 
@@ -1482,7 +1792,7 @@ module tb_mon;
       // deposit right after a clear would trip the clear check.
       if (i % 700 == 350) begin
         n = $urandom_range(Counters - 1);
-        if (!m_cleared && m_count[n] < 64'hFFFF_FFF0)
+        if (!m_cleared && !psel && m_count[n] < 64'hFFFF_FFF0)
           deposit(n, 64'hFFFF_FFF0 + longint'($urandom_range(14)));
       end
 
@@ -1524,6 +1834,12 @@ module tb_mon;
     s_axis_tready = 1'b1;
     m_axis_tready = 1'b1;
     seq_mon_admit = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
     clear_pulses();
     model_reset();
 
@@ -1540,6 +1856,8 @@ module tb_mon;
     test_irq();
     test_watchdog();
     test_own_upsets();
+    test_registered_reads();
+    test_first_access();
     test_random();
 
     $display("%s: RAD_HARD=%0d, %0d cycles, %0d reads checked", Name, RAD_HARD, cycle,
