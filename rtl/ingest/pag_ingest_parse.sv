@@ -26,6 +26,8 @@ module pag_ingest_parse
     output logic                                             ingest_seq_desc_valid,
     output logic        [         TAG_W-1:0]                 ingest_seq_desc_tag,
     output frame_desc_t                                      ingest_seq_desc,
+    output logic                                             ingest_seq_trunc_valid,
+    output logic        [         TAG_W-1:0]                 ingest_seq_trunc_tag,
     input  logic        [      NUM_TAGS-1:0]                 seq_ingest_tag_busy,
     input  logic                                             seq_ingest_hold,
     input  logic                                             seq_ingest_flush,
@@ -95,6 +97,7 @@ module pag_ingest_parse
 
   step_t                             step_d;
   logic                              step_en;
+  logic                              close_truncated;
 
   // ==========================================================================
   // Conditions
@@ -414,6 +417,29 @@ module pag_ingest_parse
       parse_row_step_q <= '0;
     end else if (step_en) begin
       parse_row_step_q <= step_d;
+    end
+  end
+
+  // Truncation report
+  // A restart drops the end step of the frame that it aborts, so the
+  // sequencer takes that frame's truncation from this pulse. The flush
+  // overrides frame_d and never raises it.
+  assign close_truncated = (frame_q.state == PARSE_IN) && (frame_d.state == PARSE_CLOSE)
+      && !rows_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_seq_trunc_valid <= 1'b0;
+    end else begin
+      ingest_seq_trunc_valid <= close_truncated;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_seq_trunc_tag <= '0;
+    end else if (close_truncated) begin
+      ingest_seq_trunc_tag <= alloc_q.tag - TAG_W'(1);
     end
   end
 
