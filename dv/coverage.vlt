@@ -19,7 +19,7 @@ coverage_off -file "rtl/common/pag_ram_tp.sv" -lines 55-109       // macro choic
 coverage_off -file "rtl/refstore/pag_refstore.sv" -lines 50-62    // correctable syndromes
 
 // Default arms that the enum cannot reach
-coverage_off -file "rtl/seq/pag_seq.sv" -lines 246-247            // 2-bit event kind, three values with arms of their own
+coverage_off -file "rtl/seq/pag_seq.sv" -lines 249-250            // 2-bit event kind, three values with arms of their own
 coverage_off -file "rtl/link/pag_link_pack.sv" -lines 324         // 2-bit word kind, three values with arms of their own
 coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 167    // 2-bit beat kind, four values with arms of their own
 coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 298    // 2-bit beat kind, four values with arms of their own

@@ -70,6 +70,8 @@ module pag_top
   logic                                               ingest_seq_desc_valid;
   logic           [      TAG_W-1:0]                   ingest_seq_desc_tag;
   frame_desc_t                                        ingest_seq_desc;
+  logic                                               ingest_seq_trunc_valid;
+  logic           [      TAG_W-1:0]                   ingest_seq_trunc_tag;
   logic                                               ingest_seq_evt_valid;
   slice_evt_t                                         ingest_seq_evt;
   logic                                               seq_ingest_evt_ready;
@@ -172,6 +174,8 @@ module pag_top
       .ingest_seq_desc_valid      (ingest_seq_desc_valid),
       .ingest_seq_desc_tag        (ingest_seq_desc_tag),
       .ingest_seq_desc            (ingest_seq_desc),
+      .ingest_seq_trunc_valid     (ingest_seq_trunc_valid),
+      .ingest_seq_trunc_tag       (ingest_seq_trunc_tag),
       .ingest_seq_evt_valid       (ingest_seq_evt_valid),
       .ingest_seq_evt             (ingest_seq_evt),
       .seq_ingest_evt_ready       (seq_ingest_evt_ready),
@@ -226,6 +230,8 @@ module pag_top
       .ingest_seq_desc_valid   (ingest_seq_desc_valid),
       .ingest_seq_desc_tag     (ingest_seq_desc_tag),
       .ingest_seq_desc         (ingest_seq_desc),
+      .ingest_seq_trunc_valid  (ingest_seq_trunc_valid),
+      .ingest_seq_trunc_tag    (ingest_seq_trunc_tag),
       .ingest_seq_evt_valid    (ingest_seq_evt_valid),
       .ingest_seq_evt          (ingest_seq_evt),
       .seq_ingest_evt_ready    (seq_ingest_evt_ready),

@@ -14,6 +14,8 @@ module pag_seq
     input  logic                                         ingest_seq_desc_valid,
     input  logic        [   TAG_W-1:0]                   ingest_seq_desc_tag,
     input  frame_desc_t                                  ingest_seq_desc,
+    input  logic                                         ingest_seq_trunc_valid,
+    input  logic        [   TAG_W-1:0]                   ingest_seq_trunc_tag,
     input  logic                                         ingest_seq_evt_valid,
     input  slice_evt_t                                   ingest_seq_evt,
     output logic                                         seq_ingest_evt_ready,
@@ -61,6 +63,7 @@ module pag_seq
     logic                        by_watchdog;
     logic                        frame_open;    // frame start issued, end not
     logic [TAG_W-1:0]            frame_tag;
+    logic [NUM_TAGS-1:0]         truncated;     // closed short by the parser
     logic [BCOUNT_W-1:0]         next_slice;    // slice after the last one begun
     logic                        in_slice;      // present slice partly issued
     logic [BCOORD_W-1:0]         slice;
@@ -256,8 +259,9 @@ module pag_seq
           candidate.brow = state.next_slice[BCOORD_W-1:0];
           candidate.owed = state.owed[state.next_slice[BCOORD_W-1:0]];
         end else begin
-          candidate.kind    = REC_FRAME_END;
-          candidate.aborted = 1'b1;
+          candidate.kind      = REC_FRAME_END;
+          candidate.aborted   = 1'b1;
+          candidate.truncated = state.truncated[state.frame_tag];
         end
       end
 
@@ -370,6 +374,14 @@ module pag_seq
           if (bcode_seq_owe.brow == next.slice) begin
             next.owe_again = 1'b1;
           end
+        end
+
+        // truncation by tag, until the tag's next header
+        if (ingest_seq_trunc_valid) begin
+          next.truncated[ingest_seq_trunc_tag] = 1'b1;
+        end
+        if (ingest_seq_desc_valid) begin
+          next.truncated[ingest_seq_desc_tag] = 1'b0;
         end
 
         if (sweep_ready) begin

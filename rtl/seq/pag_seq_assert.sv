@@ -11,6 +11,8 @@ module pag_seq_assert
     input logic                         rst_n,
     input logic                         ingest_seq_desc_valid,
     input logic        [     TAG_W-1:0] ingest_seq_desc_tag,
+    input logic                         ingest_seq_trunc_valid,
+    input logic        [     TAG_W-1:0] ingest_seq_trunc_tag,
     input logic                         ingest_seq_evt_valid,
     input slice_evt_t                   ingest_seq_evt,
     input logic                         seq_ingest_evt_ready,
@@ -190,6 +192,33 @@ module pag_seq_assert
   assert property (@(posedge clk) disable iff (in_reset)
     (seq_mon_evt.restart_done == seq_ingest_flush) && (seq_mon_log.valid == seq_ingest_flush))
   else $error("seq: restart done or log apart from the flush");
+
+  // Truncation by tag as the parser reported it, and its value one cycle
+  // earlier, when the record register was loaded
+  logic [NUM_TAGS-1:0] truncated_q;
+  logic [NUM_TAGS-1:0] truncated_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      truncated_q        <= '0;
+      truncated_loaded_q <= '0;
+    end else begin
+      for (int tag = 0; tag < NUM_TAGS; tag++) begin
+        if (ingest_seq_desc_valid && (ingest_seq_desc_tag == TAG_W'(tag))) begin
+          truncated_q[tag] <= 1'b0;
+        end else if (ingest_seq_trunc_valid && (ingest_seq_trunc_tag == TAG_W'(tag))) begin
+          truncated_q[tag] <= 1'b1;
+        end
+      end
+      truncated_loaded_q <= truncated_q;
+    end
+  end
+
+  a_abort_truncated :
+  assert property (@(posedge clk) disable iff (in_reset)
+    (seq_core_rec.valid && (seq_core_rec.kind == REC_FRAME_END) && seq_core_rec.aborted) |->
+      (seq_core_rec.truncated == truncated_loaded_q[seq_core_rec.tag]))
+  else $error("seq: aborted end of tag %0d differs from its truncation", seq_core_rec.tag);
 
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (in_reset) seq_ingest_flush |-> !seq_core_rec.valid)
