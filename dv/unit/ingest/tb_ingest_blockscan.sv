@@ -44,6 +44,8 @@ module tb_ingest_blockscan;
   logic                                             ingest_seq_desc_valid;
   logic           [      TAG_W-1:0]                 ingest_seq_desc_tag;
   frame_desc_t                                      ingest_seq_desc;
+  logic                                             ingest_seq_trunc_valid;
+  logic           [      TAG_W-1:0]                 ingest_seq_trunc_tag;
   logic                                             ingest_seq_evt_valid;
   slice_evt_t                                       ingest_seq_evt;
   logic                                             seq_ingest_evt_ready;
@@ -98,6 +100,8 @@ module tb_ingest_blockscan;
       .ingest_seq_desc_valid      (ingest_seq_desc_valid),
       .ingest_seq_desc_tag        (ingest_seq_desc_tag),
       .ingest_seq_desc            (ingest_seq_desc),
+      .ingest_seq_trunc_valid     (ingest_seq_trunc_valid),
+      .ingest_seq_trunc_tag       (ingest_seq_trunc_tag),
       .ingest_seq_evt_valid       (ingest_seq_evt_valid),
       .ingest_seq_evt             (ingest_seq_evt),
       .seq_ingest_evt_ready       (seq_ingest_evt_ready),
@@ -285,6 +289,10 @@ module tb_ingest_blockscan;
   int got_lb_uncorrectable, got_in_stall, got_tmr_error, seen_stall;
   int tag_stall_cycles, queue_full_cycles, column_stall_cycles;
   int lines_checked, blocks_issued, logs_checked, events_checked;
+  // truncation pulses to the sequencer, each ahead of its frame's end event
+  int trunc_pulse_tags[$];
+  int got_trunc_pulses;
+  int matched_trunc_pulses;
 
   // Model state of the stream, in sending order
   int unsigned next_number;
@@ -745,6 +753,17 @@ module tb_ingest_blockscan;
     end
     expected = exp_events.pop_front();
     events_checked++;
+    if (evt.kind == EVT_FRAME_END && evt.truncated) begin
+      if (trunc_pulse_tags.size() == 0) begin
+        fail($sformatf("truncated end of tag %0d without a truncation pulse", evt.tag));
+      end else begin
+        if (trunc_pulse_tags[0] != int'(evt.tag)) begin
+          fail($sformatf("truncated end of tag %0d after a pulse for another tag", evt.tag));
+        end
+        trunc_pulse_tags.delete(0);
+        matched_trunc_pulses++;
+      end
+    end
     if (evt.kind != expected.kind || evt.tag != expected.tag
         || (evt.kind == EVT_SLICE && (evt.slice != expected.slice || evt.present != expected.present))
         || (evt.kind == EVT_SLICE && evt.present
@@ -876,6 +895,10 @@ module tb_ingest_blockscan;
       got_missing_rows += int'(ingest_mon_evt.missing_rows);
       got_gaps += int'(ingest_mon_evt.frame_gap);
       got_truncated += int'(ingest_mon_evt.truncated);
+      if (ingest_seq_trunc_valid) begin
+        got_trunc_pulses++;
+        trunc_pulse_tags.push_back(int'(ingest_seq_trunc_tag));
+      end
       got_mismatches += int'(ingest_mon_evt.trailer_mismatch);
       got_dropped += int'(ingest_mon_evt.dropped_beat);
       got_saturated += int'(ingest_mon_evt.saturated_pixels);
@@ -1010,6 +1033,14 @@ module tb_ingest_blockscan;
              events_checked, blocks_issued, lines_checked, logs_checked);
   endtask
 
+  // Truncation pulses against the truncated frames sent
+  task automatic check_trunc_pulses(input string step);
+    if (got_trunc_pulses != exp_truncated || matched_trunc_pulses != exp_truncated) begin
+      fail($sformatf("%s: %0d truncation pulses, %0d matched by an end event, expected %0d",
+                     step, got_trunc_pulses, matched_trunc_pulses, exp_truncated));
+    end
+  endtask
+
   function automatic Frame random_frame();
     Frame frame;
     int   width;
@@ -1064,6 +1095,8 @@ module tb_ingest_blockscan;
 
     errors                        = 0;
     cycle                         = 0;
+    got_trunc_pulses              = 0;
+    matched_trunc_pulses          = 0;
     edges_after_release           = 0;
     rst_n                         = 1'b0;
     seq_ingest_hold               = 1'b0;
@@ -1283,6 +1316,7 @@ module tb_ingest_blockscan;
       fail("a stall case was never reached");
     end
     if (got_tmr_error != 0) fail($sformatf("%0d cycles with a TMR error", got_tmr_error));
+    check_trunc_pulses("end of test");
 
     if (errors != 0) begin
       $display("FAIL %s", Name);

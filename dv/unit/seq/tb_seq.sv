@@ -19,6 +19,38 @@ module tb_seq;
   localparam int QueueLimit = SLICE_QUEUE;
   localparam int HazardSlots = 5;  // floor(43 / 8) earlier slots
   localparam int DrainRows = 10;  // fewer block rows wait for the coder to drain
+  localparam int DirectedWidth = 2;
+  localparam int DirectedHeight = 4;
+
+  // Directed restarts after the random run: the aborted end record must carry
+  // the truncation that the parser reported for its frame before the restart
+  // or during its abort, and nothing for a frame that was never closed
+  typedef enum int {
+    D_SEND,
+    D_PUSH,
+    D_ABORT,
+    D_FLUSH
+  } directed_step_e;
+
+  typedef struct packed {
+    logic closed_before;
+    logic closed_in_abort;
+    logic truncated;
+  } directed_case_t;
+
+  localparam int DirectedCases = 6;
+
+  // tags 0, 1, 2, 3, 0, 1 after the reset; the fifth reuses a flagged tag
+  function automatic directed_case_t directed_plan(input int index);
+    case (index)
+      0:       return '{closed_before: 1'b1, closed_in_abort: 1'b0, truncated: 1'b1};
+      1:       return '{closed_before: 1'b0, closed_in_abort: 1'b1, truncated: 1'b1};
+      2:       return '{closed_before: 1'b0, closed_in_abort: 1'b0, truncated: 1'b0};
+      3:       return '{closed_before: 1'b1, closed_in_abort: 1'b0, truncated: 1'b1};
+      4:       return '{closed_before: 1'b0, closed_in_abort: 1'b0, truncated: 1'b0};
+      default: return '{closed_before: 1'b1, closed_in_abort: 1'b0, truncated: 1'b1};
+    endcase
+  endfunction
 
   typedef enum int {
     M_RUN,
@@ -36,6 +68,8 @@ module tb_seq;
   logic                                         desc_valid;
   logic        [   TAG_W-1:0]                   desc_tag;
   frame_desc_t                                  desc;
+  logic                                         trunc_valid;
+  logic        [   TAG_W-1:0]                   trunc_tag;
   logic                                         evt_valid;
   slice_evt_t                                   evt;
   logic                                         evt_ready;
@@ -70,6 +104,8 @@ module tb_seq;
       .ingest_seq_desc_valid   (desc_valid),
       .ingest_seq_desc_tag     (desc_tag),
       .ingest_seq_desc         (desc),
+      .ingest_seq_trunc_valid  (trunc_valid),
+      .ingest_seq_trunc_tag    (trunc_tag),
       .ingest_seq_evt_valid    (evt_valid),
       .ingest_seq_evt          (evt),
       .seq_ingest_evt_ready    (evt_ready),
@@ -121,6 +157,7 @@ module tb_seq;
   bit          m_started      [    NUM_TAGS];
   bit          m_ended        [    NUM_TAGS];
   frame_desc_t m_desc         [    NUM_TAGS];
+  bit          m_truncated    [    NUM_TAGS];
   rec_t        m_rec;
 
   task automatic model_reset();
@@ -147,10 +184,11 @@ module tb_seq;
     end
     for (int h = 0; h < HazardSlots; h++) m_history_valid[h] = 1'b0;
     for (int t = 0; t < NUM_TAGS; t++) begin
-      m_busy[t]    = 1'b0;
-      m_started[t] = 1'b0;
-      m_ended[t]   = 1'b0;
-      m_desc[t]    = '0;
+      m_busy[t]      = 1'b0;
+      m_started[t]   = 1'b0;
+      m_ended[t]     = 1'b0;
+      m_desc[t]      = '0;
+      m_truncated[t] = 1'b0;
     end
   endtask
 
@@ -166,6 +204,11 @@ module tb_seq;
   int         last_height;
   bit         head_shown;
   bit         force_frame;
+  int         close_at;  // events left to push when the parser closes the frame
+  int         close_tag;
+  // draws of the close on a seed of their own, so that they leave the
+  // stream of the other stimulus as it was
+  int         close_seed;
 
   // coder side: frames waiting for their end to be coded
   int         done_tag              [$];
@@ -181,6 +224,14 @@ module tb_seq;
   int         restart_cooldown;
   longint     repeat_restart_at;
   longint     lost_restart_at;
+  // directed cases
+  bit             directed;
+  bit             directed_done;
+  int             directed_index;
+  directed_step_e directed_step;
+  int             directed_tag;
+  bit             directed_pulsed;
+  int             directed_checked;
 
   // coverage
   int         cover_frames;
@@ -216,6 +267,9 @@ module tb_seq;
   int         cover_swept_tags;
   int         cover_sweep_waits;
   int         cover_lost_dones;
+  int         cover_abort_truncated;
+  int         cover_abort_untruncated;
+  int         cover_closes_in_hold;
   longint     upset_cycle;
 
   task automatic fail(input string message);
@@ -300,6 +354,20 @@ module tb_seq;
     event_item.tag       = TAG_W'(tag);
     event_item.truncated = 1'($urandom_range(1));
     pending.push_back(event_item);
+    // the parser closes a truncated frame before its last slices and its end
+    close_tag = tag;
+    close_at  = event_item.truncated ? $dist_uniform(close_seed, 1, height + 1) : -1;
+  endtask
+
+  task automatic close_now();
+    trunc_valid <= 1'b1;
+    trunc_tag   <= TAG_W'(close_tag);
+    close_at = -1;
+  endtask
+
+  task automatic push_pending();
+    queue.push_back(pending.pop_front());
+    if (pending.size() == close_at) close_now();
   endtask
 
   // ==========================================================================
@@ -377,8 +445,9 @@ module tb_seq;
         candidate.brow = BCOORD_W'(m_next_slice);
         candidate.owed = m_owed[m_next_slice];
       end else begin
-        candidate.kind    = REC_FRAME_END;
-        candidate.aborted = 1'b1;
+        candidate.kind      = REC_FRAME_END;
+        candidate.aborted   = 1'b1;
+        candidate.truncated = m_truncated[m_open_tag];
       end
     end
     candidate.valid = 1'b1;
@@ -519,7 +588,11 @@ module tb_seq;
           m_open       = 1'b0;
           m_in_slice   = 1'b0;
           m_ended[tag] = 1'b1;
-          if (candidate.aborted) cover_aborted_frames++;
+          if (candidate.aborted) begin
+            cover_aborted_frames++;
+            if (candidate.truncated) cover_abort_truncated++;
+            else cover_abort_untruncated++;
+          end
         end
         default: ;
       endcase
@@ -615,6 +688,10 @@ module tb_seq;
     end
     if (desc_valid) m_desc[desc_tag] = desc;
 
+    // truncation by tag, until the tag's next header
+    if (trunc_valid) m_truncated[trunc_tag] = 1'b1;
+    if (desc_valid) m_truncated[desc_tag] = 1'b0;
+
     m_phase = (m_phase + 1) % SLOT_CYCLES;
   endtask
 
@@ -627,6 +704,7 @@ module tb_seq;
     int          tag;
 
     desc_valid   <= 1'b0;
+    trunc_valid  <= 1'b0;
     frame_done   <= 1'b0;
     sw_restart   <= 1'b0;
     wdog_restart <= 1'b0;
@@ -634,7 +712,9 @@ module tb_seq;
 
     // coder reports of FIFO read errors, often on the slice being issued and
     // now and then at the slot edge that may issue the slice's last block
-    if (m_phase == SLOT_CYCLES - 1 && m_in_slice && m_bcol == roi_width(m_open_tag) - 1
+    if (directed) begin
+      // no reports while the directed cases run
+    end else if (m_phase == SLOT_CYCLES - 1 && m_in_slice && m_bcol == roi_width(m_open_tag) - 1
         && $urandom_range(9) < 3) begin
       owe.valid <= 1'b1;
       owe.brow  <= BCOORD_W'(m_slice);
@@ -661,12 +741,13 @@ module tb_seq;
       pending.delete();
       head_shown          = 1'b0;
       first_after_restart = 1'b1;
+      close_at            = -1;
     end
 
     // coder reports frame ends some time after their end record, and now and
     // then loses one, which leaves the frame to the sweep after a restart
     if (rec.valid && rec.kind == REC_FRAME_END) begin
-      if ($urandom_range(99) < 2) begin
+      if (!directed && $urandom_range(99) < 2) begin
         cover_lost_dones++;
         // the watchdog restarts once the lost frame holds the input
         if (lost_restart_at < cycle) lost_restart_at = cycle + longint'($urandom_range(100, 600));
@@ -690,7 +771,13 @@ module tb_seq;
 
     // coder credit comes in bursts
     if ($urandom_range(999) < (credit_burst ? 10 : 40)) credit_burst = !credit_burst;
-    credit <= credit_burst ? ($urandom_range(99) < 90) : ($urandom_range(99) < 20);
+    credit <= directed || (credit_burst ? ($urandom_range(99) < 90) : ($urandom_range(99) < 20));
+
+    if (directed) begin
+      directed_inputs();
+      show_head();
+      return;
+    end
 
     // restarts from software, the watchdog or both
     if (restart_cooldown > 0) restart_cooldown--;
@@ -736,11 +823,19 @@ module tb_seq;
       if (!created && pending.size() != 0 && queue.size() < QueueLimit && $urandom_range(
               99
           ) < 25) begin
-        queue.push_back(pending.pop_front());
+        push_pending();
       end
+    end else if (hold && !flush && close_at >= 0 && $dist_uniform(close_seed, 0, 99) < 10) begin
+      // an idle timeout or an early header closes the frame during the hold
+      cover_closes_in_hold++;
+      close_now();
     end
 
-    // head shown once, then held until taken
+    show_head();
+  endtask
+
+  // head shown once, then held until taken
+  task automatic show_head();
     if (queue.size() != 0 && (head_shown || $urandom_range(99) < 70)) begin
       head_shown = 1'b1;
       evt_valid <= 1'b1;
@@ -752,6 +847,108 @@ module tb_seq;
     end
   endtask
 
+  // One frame of DirectedHeight slices per case, its first slice present,
+  // and a restart once the first block of that slice has been issued
+  task automatic directed_inputs();
+    frame_desc_t    frame;
+    slice_evt_t     event_item;
+    directed_case_t plan;
+
+    plan = directed_plan(directed_index);
+    unique case (directed_step)
+      D_SEND: begin
+        if (!hold && !flush && !in_reset && pending.size() == 0 && queue.size() == 0
+            && !m_busy[next_tag]) begin
+          frame                      = '0;
+          frame.hdr.cfg.roi_w_blocks = BCOUNT_W'(DirectedWidth);
+          frame.hdr.cfg.roi_h_blocks = BCOUNT_W'(DirectedHeight);
+          frame.frame_number         = 32'(directed_index);
+          frame.causes.reset         = first_after_reset;
+          frame.causes.restart       = first_after_restart;
+          frame.causes.roi_change    = !first_after_reset && !first_after_restart
+              && (last_width != DirectedWidth || last_height != DirectedHeight);
+          first_after_reset          = 1'b0;
+          first_after_restart        = 1'b0;
+          last_width                 = DirectedWidth;
+          last_height                = DirectedHeight;
+          directed_tag               = next_tag;
+          next_tag                   = (next_tag + 1) % NUM_TAGS;
+          desc_valid <= 1'b1;
+          desc_tag   <= TAG_W'(directed_tag);
+          desc       <= frame;
+
+          event_item      = '0;
+          event_item.kind = EVT_FRAME_START;
+          event_item.tag  = TAG_W'(directed_tag);
+          pending.push_back(event_item);
+          event_item.kind    = EVT_SLICE;
+          event_item.present = 1'b1;
+          pending.push_back(event_item);
+          close_tag = directed_tag;
+          close_at  = -1;
+          // closed after the first slice: the rest missing, the end truncated
+          if (plan.closed_before) begin
+            for (int slice = 1; slice < DirectedHeight; slice++) begin
+              event_item       = '0;
+              event_item.kind  = EVT_SLICE;
+              event_item.tag   = TAG_W'(directed_tag);
+              event_item.slice = BCOORD_W'(slice);
+              pending.push_back(event_item);
+            end
+            event_item           = '0;
+            event_item.kind      = EVT_FRAME_END;
+            event_item.tag       = TAG_W'(directed_tag);
+            event_item.truncated = 1'b1;
+            pending.push_back(event_item);
+            close_at = DirectedHeight;
+          end
+          directed_pulsed = 1'b0;
+          directed_step   = D_PUSH;
+        end
+      end
+
+      D_PUSH: begin
+        if (pending.size() != 0 && queue.size() < QueueLimit) push_pending();
+        if (rec.valid && rec.kind == REC_BLOCK && int'(rec.tag) == directed_tag) begin
+          sw_restart <= 1'b1;
+          directed_step = D_ABORT;
+        end
+      end
+
+      D_ABORT: begin
+        if (plan.closed_in_abort && hold && !directed_pulsed) begin
+          directed_pulsed = 1'b1;
+          close_now();
+        end
+        if (rec.valid && rec.kind == REC_FRAME_END) begin
+          if (int'(rec.tag) != directed_tag || !rec.aborted || rec.truncated !== plan.truncated) begin
+            fail($sformatf(
+                 "directed case %0d: end record tag %0d aborted %b truncated %b, expected tag %0d aborted 1 truncated %b",
+                 directed_index,
+                 rec.tag,
+                 rec.aborted,
+                 rec.truncated,
+                 directed_tag,
+                 plan.truncated
+                 ));
+          end
+          directed_checked++;
+          directed_step = D_FLUSH;
+        end
+      end
+
+      D_FLUSH: begin
+        if (flush) begin
+          directed_index++;
+          directed_step = D_SEND;
+          if (directed_index == DirectedCases) directed_done = 1'b1;
+        end
+      end
+
+      default: ;
+    endcase
+  endtask
+
   task automatic ingest_reset();
     queue.delete();
     pending.delete();
@@ -759,6 +956,10 @@ module tb_seq;
     done_due.delete();
     head_shown        = 1'b0;
     force_frame       = 1'b0;
+    close_at          = -1;
+    close_tag         = 0;
+    trunc_valid       = 1'b0;
+    trunc_tag         = '0;
     first_after_reset = 1'b1;
     next_tag          = 0;
     last_width        = 0;
@@ -800,10 +1001,17 @@ module tb_seq;
     rst_n               = 1'b0;
     rst_tmr_n           = '0;
     first_after_restart = 1'b0;
+    directed            = 1'b0;
+    directed_done       = 1'b0;
+    close_seed          = 1;
+    directed_index      = 0;
+    directed_step       = D_SEND;
+    directed_checked    = 0;
     ingest_reset();
     model_reset();
 
-    while (cycle < RunCycles) begin
+    // random run, then a reset and the directed cases
+    while (!directed_done) begin
       @(negedge clk);
       if (reset_pending) begin
         reset_pending   = 1'b0;
@@ -811,6 +1019,7 @@ module tb_seq;
         reset_countdown = ResetCycles;
         rst_n           = 1'b0;
         rst_tmr_n       = '0;
+        directed        = (cycle >= RunCycles);
         ingest_reset();
         model_reset();
       end else if (in_reset) begin
@@ -834,7 +1043,7 @@ module tb_seq;
         end
       end else begin
         model_cycle();
-        if (cycle == ResetAt) reset_pending = 1'b1;
+        if (cycle == ResetAt || cycle == RunCycles) reset_pending = 1'b1;
         drive_inputs();
       end
       cycle++;
@@ -874,6 +1083,10 @@ module tb_seq;
     require("frame starts waiting for the sweep", cover_sweep_waits, 3);
     require("lost frame ends", cover_lost_dones, 3);
     require("frames retired by a sweep", cover_swept_tags, 3);
+    require("aborted frames with the truncated bit", cover_abort_truncated, 3);
+    require("aborted frames without it", cover_abort_untruncated, 3);
+    require("frames closed during the hold", cover_closes_in_hold, 3);
+    require("directed aborted end records", directed_checked, DirectedCases);
 
     if (errors == 0) begin
       $display("PASS %s", Name);
