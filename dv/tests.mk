@@ -282,6 +282,14 @@ restart_mid_frame.timeout               := 120
 TOP_TESTS                               += restart_after_end
 restart_after_end.timeout               := 180
 
+# one synchronizer chain's first stage released an edge late or early
+TOP_TESTS                               += reset_release_skew
+reset_release_skew.timeout              := 300
+
+TOP_TESTS                               += reset_release_skew_lite
+reset_release_skew_lite.params          := LATENT=0
+reset_release_skew_lite.timeout         := 300
+
 TOP_TESTS                               += registers
 registers.timeout                       := 120
 

@@ -297,4 +297,91 @@ task automatic test_restart_after_end();
   irq_status_check(7'h20);
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
 endtask
+
+// ----------------------------------------------------------------------------
+// reset_release_skew
+// ----------------------------------------------------------------------------
+// rst_n rising close to a clock edge can leave the first stages of the three
+// synchronizer chains on different sides of it. After a reset with the input
+// idle, one chain's first stage is held at 0 through edge 1 (late) or set to
+// 1 before it (early), for each chain and each way, and once not at all. No
+// upset occurs, so TMR_CORRECTIONS and IRQ_STATUS read 0 after every release,
+// the ports open after edge 3, and a frame sent after it decodes exactly.
+localparam int SKEW_NONE  = 0;
+localparam int SKEW_LATE  = 1;
+localparam int SKEW_EARLY = 2;
+
+task automatic release_skewed(input int chain, input int skew);
+  release_reset();
+  if (skew == SKEW_EARLY) begin
+    #1000;
+    release_skew_chain = chain;
+    release_skew_value = 1'b1;
+    ->release_skew;
+  end
+  for (int edge_number = 1; edge_number <= 4; edge_number++) begin
+    @(posedge clk);
+    if (edge_number < 4) begin
+      check_ports_closed($sformatf("at edge %0d after rst_n rose", edge_number));
+    end else if (!(m_axis_tvalid === 1'b1 && m_axis_tdata === IDLE_WORD)) begin
+      fail($sformatf("no idle word at edge 4 (valid %b, data %h)", m_axis_tvalid, m_axis_tdata));
+    end
+    if (edge_number == 1 && skew == SKEW_LATE) begin
+      #1000;
+      release_skew_chain = chain;
+      release_skew_value = 1'b0;
+      ->release_skew;
+    end
+  end
+  #1;
+endtask
+
+task automatic test_reset_release_skew();
+  string     names[3] = '{"no skew", "late", "early"};
+  longint    corrections;
+  bit [31:0] status;
+  if (!RAD_HARD) fail("reset_release_skew needs the synchronizer chains of a RAD_HARD=1 build");
+  u_sink.mode = READY_ALWAYS;
+  for (int pass = 0; pass < 7; pass++) begin
+    int    chain;
+    int    skew;
+    string what;
+    skew  = (pass == 0) ? SKEW_NONE : ((pass - 1) / 3 + 1);
+    chain = (pass == 0) ? 0 : (pass - 1) % 3;
+    what  = (skew == SKEW_NONE) ? names[0] : $sformatf("chain %0d %s", chain, names[skew]);
+
+    // reset with the input idle
+    u_source.abort = 1'b1;
+    assert_reset();
+    u_source.idle(1);
+    u_source.abort = 1'b0;
+    u_sink.clear_stats();
+    repeat (8) @(posedge clk);
+    release_skewed(chain, skew);
+    next_number = 0;
+
+    wait_cycles(300);
+    read_counter(C_TMR_CORRECTIONS, corrections);
+    reg_read(A_IRQ_STATUS, status);
+    $display("%s: TMR_CORRECTIONS %0d, IRQ_STATUS %02h after the release", what, corrections, status);
+    check(corrections == 0, $sformatf("%s: TMR_CORRECTIONS reads %0d after a reset with no upset", what,
+                                      corrections));
+    check(status == 32'h0, $sformatf("%s: IRQ_STATUS reads %08h after a reset with no upset", what, status));
+
+    // the stream after the release
+    flush_cycles = 64;
+    reg_write(A_FLUSH_TIMEOUT, 32'd64);
+    set_roi(64, 64);
+    u_source.send_frame(workload_frame(PM_WL_BEAMLINE, pass, 64, 64));
+    drain(1);
+    report_stats();
+    check_frames_decoded(1);
+    check_sequence(0);
+    counter_check(C_FRAMES_IN, 1);
+    counter_check(C_FRAMES_OUT, 1);
+    error_counters_zero();
+    log_count_check(0);
+    irq_status_check(8'h00);
+  end
+endtask
 `endif

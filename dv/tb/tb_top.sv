@@ -674,6 +674,24 @@ module tb_top
   end
 `endif
 
+  // First stage of one reset synchronizer chain, set in place between clock
+  // edges. The chains exist in the RAD_HARD=1 build only.
+  event release_skew;
+  int   release_skew_chain = 0;
+  bit   release_skew_value = 1'b0;
+
+`ifndef PAG_NETLIST
+  if (RAD_HARD) begin : g_release_skew
+    always @(release_skew) begin
+      case (release_skew_chain)
+        0: u_dut.u_rst_sync.g_tmr.chain0_q[0] = release_skew_value;
+        1: u_dut.u_rst_sync.g_tmr.chain1_q[0] = release_skew_value;
+        default: u_dut.u_rst_sync.g_tmr.chain2_q[0] = release_skew_value;
+      endcase
+    end
+  end
+`endif
+
   // ==========================================================================
   // Sequences
   // ==========================================================================
@@ -869,6 +887,7 @@ module tb_top
       "restart_mid_frame":            fork test_restart_mid_frame(); join
 `ifndef PAG_NETLIST
       "restart_after_end":            fork test_restart_after_end(); join
+      "reset_release_skew":           fork test_reset_release_skew(); join
 `endif
       "registers":                    fork test_registers(); join
       "swap_lock":                    fork test_swap_lock(); join
