@@ -60,7 +60,16 @@ utilization.pag_dec = 20
 
 wide_ports = pag_enc pag_dec pag_wstore
 
+# The reset synchronizer holds ten cells, and at any utilization its core
+# would fall far short of the 100 um that the power ring needs, so its die
+# and core are set outright, the core 20 um inside the die.
+fixed_area_units = pag_rst_sync
+ifneq ($(filter $(PNR_UNIT),$(fixed_area_units)),)
+export DIE_AREA  = 0 0 160 160
+export CORE_AREA = 20 20 140 140
+else
 export CORE_UTILIZATION = $(or $(utilization.$(PNR_UNIT)),50)
+endif
 export PLACE_PINS_ARGS  = $(if $(filter $(PNR_UNIT),pag_wstore),-min_distance 2 -min_distance_in_tracks)
 export IO_PLACER_H      = $(if $(filter $(PNR_UNIT),$(wide_ports)),Metal3 Metal5,Metal3)
 export IO_PLACER_V      = $(if $(filter $(PNR_UNIT),$(wide_ports)),Metal2 Metal4,Metal2)
