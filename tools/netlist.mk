@@ -144,12 +144,17 @@ EQ_ASSUME := wstore_mode_bank_error[1:0]=0 ingest_mon_log[31:27]=0 \
              seq_wstore_bank_count[3]=0 seq_wstore_bank_count[7]=0 \
              rst_tmr_n[2:0]=rst_sync_n[0]
 
-# Jobs proved from a reset of the block, as job=reset input. The
-# synchronizer's copies agree only once rst_n has been low, and the units'
-# jobs take them for one signal. pag_wstore with pag_mon starts from its
-# units' reset, as in the block, so that no power-up state of the candidate
-# counts.
-EQ_FROM_RESET ?= rst_sync=rst_n wstore_mon=rst_sync_n
+# Jobs proved from a reset of the block, as job=reset input. pag_wstore with
+# pag_mon starts from its units' reset, as in the block, so that no power-up
+# state of the candidate counts.
+EQ_FROM_RESET ?= wstore_mon=rst_sync_n
+
+# Jobs proved from any power-up state after a number of clock ticks, as
+# job=ticks. Each copy of the synchronized reset loads the vote of the three
+# chains' stages before the last, so the copies and the voted reset agree
+# from the first tick whatever the chains hold. The units' jobs take the
+# copies for the voted reset (EQ_ASSUME), and this job proves it.
+EQ_SETTLE ?= rst_sync=1
 
 # Jobs in which a reset may not end at a clock edge (race: hold). The units'
 # resets come from the synchronizer, one clock after an edge, and layout times
@@ -168,6 +173,7 @@ EQ_PAIRED ?= enc dec wstore_mon
 EQ_REF = $(GATESYN) ref $(addprefix --lib ,$(SYNTH_LIBS)) -D PAG_SRAM_MACROS
 eq_keys = $(if $(filter $1,$(EQ_RACE_HOLD)),"race: hold") \
           $(foreach r,$(filter $1=%,$(EQ_FROM_RESET)),"reset: {$(lastword $(subst =, ,$r)): 0}" "reset_cycles: 2") \
+          $(foreach r,$(filter $1=%,$(EQ_SETTLE)),"settle_ticks: $(lastword $(subst =, ,$r))") \
           $(if $(filter $1,$(EQ_PAIRED)),"registers: paired")
 eq_loose = $(if $(filter $1,$(EQ_PAIRED)),"golden_x: free","golden_x: dont_care" "hints: ['in/stages']")
 

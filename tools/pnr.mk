@@ -7,7 +7,7 @@ EQCHECK ?= eqcheck
 
 PNR_BUILD   := full_rh
 PNR_UNITS   := pag_ingest pag_blockscan pag_refstore pag_enc pag_dec pag_mode \
-               pag_bcode pag_link pag_wstore pag_seq pag_mon
+               pag_bcode pag_link pag_wstore pag_seq pag_mon pag_rst_sync
 PNR_DIR     := $(BUILD_DIR)/pnr
 PNR_CONFIG  := pnr/config.mk
 PNR_SDC     := pnr/pag_unit.sdc
@@ -16,15 +16,17 @@ PNR_CORES   ?= 6
 PNR_TIMEOUT ?= 10800
 EQ_TIMEOUT  ?= 3600
 
-# Units whose registers are triplicated in a RAD_HARD build
+# Units whose registers or reset synchronizer chains are triplicated in a
+# RAD_HARD build
 PNR_TMR_UNITS := pag_ingest pag_blockscan pag_refstore pag_mode pag_bcode \
-                 pag_link pag_wstore pag_seq pag_mon
+                 pag_link pag_wstore pag_seq pag_mon pag_rst_sync
 
 # Parameters and reset ports of each unit as the top level sets them. The
-# coder arrays take neither parameter nor triplicated reset.
+# coder arrays take neither parameter nor triplicated reset, and the reset
+# synchronizer takes the chip's reset pin.
 pnr_params = $(if $(filter pag_enc pag_dec,$1),,$(if $(filter pag_mode pag_wstore,$1),LATENT=$(latent.full)) \
              RAD_HARD=$(rad_hard.rh)) $(PNR_PARAMS.$1)
-pnr_resets = rst_n $(if $(filter pag_enc pag_dec,$1),,rst_tmr_n)
+pnr_resets = $(if $(filter pag_rst_sync,$1),rst_n_i,rst_n $(if $(filter pag_enc pag_dec,$1),,rst_tmr_n))
 
 pnr_flow    = $(PNR_DIR)/$1/flow
 pnr_results = $(call pnr_flow,$1)/results/ihp-sg13g2/$1/base

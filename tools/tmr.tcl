@@ -15,6 +15,13 @@ set tmr_copy_name {^(.*)\.g_tmr\.copy([012])_q(?:\[([0-9]+)\])?(?:\$_.*)?$}
 set tmr_voter_levels 24
 set tmr_voter_name {^(.*)\.g_tmr\.u_(feedback[012])}
 
+# Reset synchronizer chains are named <instance>.g_tmr.chain<n>_q[<stage>],
+# and the voter in front of the last stage of chain n u_release<n>. Chain n's
+# last stage is copy n of the reset. A synchronizer laid out alone has no
+# instance and is keyed ".". Names are matched in the dotted form of tmr_key.
+set tmr_chain_name {^(?:(.*)\.)?g_tmr\.chain([012])_q(?:\[([0-9]+)\])?(?:\$_.*)?$}
+set tmr_release_name {(?:^|\.)g_tmr\.u_release([012])\.}
+
 proc tmr_copies {cells} {
   set copies [dict create]
   foreach cell $cells {
@@ -33,6 +40,120 @@ proc tmr_copies {cells} {
 # synthesis parts kept modules with a slash, so names are compared in this form.
 proc tmr_key {name} {
   return [string map {/ .} $name]
+}
+
+# Chain flops of every synchronizer, as {instance chain stage} -> cells
+proc tmr_chain_flops {cells} {
+  set flops [dict create]
+  foreach cell $cells {
+    if {[regexp $::tmr_chain_name [tmr_key [get_full_name $cell]] -> instance chain stage]} {
+      if {$instance eq ""} {
+        set instance .
+      }
+      if {$stage eq ""} {
+        set stage 0
+      }
+      dict lappend flops "$instance $chain $stage" $cell
+    }
+  }
+  return $flops
+}
+
+# Problems of one synchronizer in the netlist, none when each copy flop is
+# fed through gates of its own from exactly the three chains' stages before
+# the last, with cells of its own release voter among them. The function of
+# those gates is left to the equivalence check. Only a buffer or inverter
+# driven from one of those stages alone may feed more than one copy, such as
+# a hold buffer of layout: a transient in it acts as an upset of that stage,
+# which the votes mask. Such cells are returned in the variable named by
+# shared_name.
+proc tmr_sync_problems {flops registers instance stages shared_name} {
+  upvar 1 $shared_name shared
+  set shared {}
+  set problems {}
+  for {set stage 0} {$stage < $stages} {incr stage} {
+    foreach chain {0 1 2} {
+      set key "$instance $chain $stage"
+      set found [expr {[dict exists $flops $key] ? [llength [dict get $flops $key]] : 0}]
+      if {$found != 1} {
+        lappend problems "chain$chain stage $stage has $found flops"
+      }
+    }
+  }
+  if {$problems ne {}} {
+    return $problems
+  }
+
+  set last [expr {$stages - 1}]
+  set sources {}
+  foreach chain {0 1 2} {
+    lappend sources [tmr_key [get_full_name [dict get $flops "$instance $chain [expr {$stages - 2}]"]]]
+  }
+  set sources [lsort $sources]
+  set owner [dict create]
+  set gate_cell [dict create]
+  foreach chain {0 1 2} {
+    set copy [dict get $flops "$instance $chain $last"]
+    set data {}
+    foreach pin [get_pins -of_objects $copy -filter {direction == input}] {
+      if {[string match */D [get_full_name $pin]]} {
+        set data $pin
+      }
+    }
+    if {$data eq ""} {
+      lappend problems "copy$chain has no D pin"
+      continue
+    }
+    set starts {}
+    foreach pin [get_fanin -to $data -startpoints_only] {
+      lappend starts [tmr_key [regsub {/[^/]*$} [get_full_name $pin] {}]]
+    }
+    set starts [lsort -unique $starts]
+    if {$starts ne $sources} {
+      lappend problems "copy$chain is fed from [join $starts {, }], not from the three stages before it"
+    }
+    set voters {}
+    set gates 0
+    foreach cell [get_fanin -to $data -only_cells -levels $::tmr_voter_levels] {
+      set name [tmr_key [get_full_name $cell]]
+      if {[dict exists $registers $name]} {
+        continue
+      }
+      incr gates
+      dict lappend owner $name $chain
+      dict set gate_cell $name $cell
+      if {[regexp $::tmr_release_name $name -> voter]} {
+        lappend voters $voter
+      }
+    }
+    set voters [lsort -unique $voters]
+    if {$gates == 0} {
+      lappend problems "copy$chain has no voter in front of it"
+    } elseif {$voters ne $chain} {
+      lappend problems "copy$chain is behind [expr {$voters eq {} ? {no release voter} : "release voters [join $voters {, }]"}]"
+    }
+  }
+
+  dict for {name copies} $owner {
+    if {[llength $copies] < 2} {
+      continue
+    }
+    set cell [dict get $gate_cell $name]
+    set starts {}
+    foreach pin [get_pins -of_objects $cell -filter {direction == input}] {
+      foreach start [get_fanin -to $pin -startpoints_only] {
+        lappend starts [tmr_key [regsub {/[^/]*$} [get_full_name $start] {}]]
+      }
+    }
+    set starts [lsort -unique $starts]
+    if {([get_property $cell is_buffer] || [get_property $cell is_inverter])
+        && [llength $starts] == 1 && [lindex $starts 0] in $sources} {
+      lappend shared "$name ([lindex $starts 0])"
+    } else {
+      lappend problems "copies [join $copies { and }] share $name"
+    }
+  }
+  return $problems
 }
 
 # Feedback voter cells of every register, such as {u_a.u_b feedback1} {cells}
@@ -111,6 +232,18 @@ proc tmr_write_design {file} {
     }
     puts $channel "$register\t[dict get $widths $register]\t$always"
   }
+
+  # One line per reset synchronizer: sync, instance, stages
+  set stages [dict create]
+  dict for {key found} [tmr_chain_flops [all_registers -cells]] {
+    lassign $key instance chain stage
+    if {![dict exists $stages $instance] || $stage >= [dict get $stages $instance]} {
+      dict set stages $instance [expr {$stage + 1}]
+    }
+  }
+  foreach instance [lsort [dict keys $stages]] {
+    puts $channel "sync\t$instance\t[dict get $stages $instance]"
+  }
   close $channel
 }
 
@@ -119,9 +252,12 @@ proc tmr_write_design {file} {
 # -----------------------------------------------------------------------------
 proc tmr_check {name design record summary rad_hard {show 20}} {
   set registers {}
+  set syncs {}
   set channel [open $design r]
   foreach line [split [string trim [read $channel]] "\n"] {
-    if {$line ne ""} {
+    if {[string match "sync\t*" $line]} {
+      lappend syncs [lrange [split $line "\t"] 1 2]
+    } elseif {$line ne ""} {
       lappend registers [split $line "\t"]
     }
   }
@@ -136,11 +272,14 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
   }
   close $channel
 
-  if {$rad_hard && [llength $registers] == 0} {
-    return [tmr_end $summary "tmr $name: FAILED, no triplicated registers in a RAD_HARD=1 build" 1]
+  if {$rad_hard && [llength $registers] == 0 && [llength $syncs] == 0} {
+    return [tmr_end $summary "tmr $name: FAILED, no triplicated registers or synchronizers in a RAD_HARD=1 build" 1]
   }
   if {!$rad_hard && [llength $registers] > 0} {
     return [tmr_end $summary "tmr $name: FAILED, [llength $registers] triplicated registers in a RAD_HARD=0 build" 1]
+  }
+  if {!$rad_hard && [llength $syncs] > 0} {
+    return [tmr_end $summary "tmr $name: FAILED, [llength $syncs] triplicated synchronizers in a RAD_HARD=0 build" 1]
   }
 
   # Each protected bit must hold three distinct copy flops, each loaded
@@ -249,8 +388,49 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
     lappend lines "[llength $stray] copy flops match no register of the RTL, such as $register [expr {$bit eq {} ? 0 : $bit}]"
   }
 
+  # Reset synchronizers: each copy behind a vote of its own
+  set all_flops [dict create]
+  foreach cell [all_registers -cells] {
+    dict set all_flops [tmr_key [get_full_name $cell]] 1
+  }
+  set chains [tmr_chain_flops [all_registers -cells]]
+  set sync_failed {}
+  foreach entry $syncs {
+    lassign $entry instance stages
+    set problems [tmr_sync_problems $chains $all_flops $instance $stages sync_shared]
+    set where [expr {$instance eq "." ? $name : $instance}]
+    if {$problems eq {}} {
+      lappend lines "Reset synchronizer $where: $stages stages, each copy fed through gates of its own from the three chains' stage [expr {$stages - 2}]"
+      if {$sync_shared ne {}} {
+        lappend lines "  buffers of one stage that feed several copies: [join $sync_shared {, }]"
+      }
+    } else {
+      lappend sync_failed $where
+      lappend lines "Reset synchronizer $where:"
+      foreach problem $problems {
+        lappend lines "  $problem"
+      }
+    }
+  }
+  set sync_stray {}
+  dict for {key found} $chains {
+    set instance [lindex $key 0]
+    if {[lsearch -exact -index 0 $syncs $instance] < 0 && $instance ni $sync_stray} {
+      lappend sync_stray $instance
+    }
+  }
+  if {$sync_stray ne {}} {
+    lappend lines "synchronizer chains match no synchronizer of the RTL, such as [lindex $sync_stray 0]"
+  }
+
   # Verdict
   lappend lines ""
+  if {$sync_failed ne {}} {
+    lappend lines "FAILED: [llength $sync_failed] of [llength $syncs] reset synchronizers lack a vote of their own in front of each copy"
+  }
+  if {$sync_stray ne {}} {
+    lappend lines "FAILED: the netlist and the RTL disagree on the synchronizers"
+  }
   if {$short ne {}} {
     lappend lines "FAILED: [llength $short] of $bits protected bits have fewer than 3 flops"
   }
@@ -260,9 +440,9 @@ proc tmr_check {name design record summary rad_hard {show 20}} {
   if {$stray ne {}} {
     lappend lines "FAILED: the netlist and the RTL disagree on the copies"
   }
-  set failed [expr {$short ne {} || $shared ne {} || $stray ne {}}]
+  set failed [expr {$short ne {} || $shared ne {} || $stray ne {} || $sync_failed ne {} || $sync_stray ne {}}]
   if {!$failed && $rad_hard} {
-    lappend lines "PASS tmr $name: $bits bits, [expr {3 * $bits}] copy flops, $count_voters feedback voters"
+    lappend lines "PASS tmr $name: $bits bits, [expr {3 * $bits}] copy flops, $count_voters feedback voters, [llength $syncs] reset synchronizers"
   } elseif {!$failed} {
     lappend lines "PASS tmr $name: no triplicated registers in this build"
   }
