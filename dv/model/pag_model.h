@@ -177,6 +177,10 @@ int         pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* la
 // when there is no such header or the frame did not end.
 int         pm_frame_unknown(int n);
 
+// End-of-frame word of frame header n in stream order, or -1 when there is
+// no such header or its end word has not been decoded.
+int         pm_frame_end(int n, unsigned int* word);
+
 // Latent-norm result of frame header n in stream order, or -1 when there is
 // no such header or its end word has not been decoded. measured is 1 or 0,
 // or -1 when the model accepts either; flag is 1 or 0, or -1 when the model

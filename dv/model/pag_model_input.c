@@ -119,9 +119,13 @@ void pm_in_timeout(void) {
 }
 
 // A restart behind a held header aborts the frame that the header closed.
+// A frame already closed keeps its cause, which gives its truncated bit.
 void pm_in_restart(void) {
   if (pmi.open) close_frame(pmi.open, PMI_CLOSE_RESTART);
-  if (pmi.held) pmi.held->close = PMI_CLOSE_RESTART;
+  if (pmi.held) {
+    pmi.held->close              = PMI_CLOSE_RESTART;
+    pmi.held->closing_at_restart = 1;
+  }
   pmi.held = NULL;
   pmi.epoch++;
   pmi.epoch_headers = 0;
@@ -262,12 +266,17 @@ int pmi_in_slice(pmi_inframe* f, int slice, int* present, int* bad_mask) {
 }
 
 // Truncated bit of the end word: 1, 0, or -1 when it cannot be predicted.
+// A frame closed with rows missing is truncated whatever record ends it, so
+// also when a later restart aborts it. A frame still open at the restart is
+// never closed and is not truncated. A frame whose closing header was held
+// at the restart may end either way.
 int pmi_in_truncated(pmi_inframe* f) {
   advance(f);
   switch (f->close) {
     case PMI_CLOSE_TRAILER:
     case PMI_CLOSE_HEADER:
     case PMI_CLOSE_TIMEOUT: return f->rows_done < f->height;
+    case PMI_CLOSE_RESTART: return f->closing_at_restart ? -1 : 0;
     default:                return -1;
   }
 }

@@ -216,6 +216,7 @@ typedef struct pmi_inframe {
   int       epoch;
   int       causes;           // PMI_CAUSE_RESET, _RESTART and _GAP
   int       close;
+  int       closing_at_restart;  // closed by a header still held at the restart
   int       trailer_mismatch;
   pmi_beat* beats;
   int       nbeats;

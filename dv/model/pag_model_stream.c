@@ -553,6 +553,7 @@ typedef struct {
   int      saturated;
   long     unknown;          // decoder pixels of the ROI not known at its end
   int      norm_done;        // end word decoded
+  uint32_t end_word;
   int      measured;
   int      flag;
   int      count;
@@ -624,6 +625,13 @@ int pm_frame_note(int n, int* frame_number, int* set_id, int* e, int* latent,
 int pm_frame_unknown(int n) {
   if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
   return (int)notes[n].unknown;
+}
+
+int pm_frame_end(int n, unsigned int* word) {
+  if (n < 0 || n >= pmi.stat[PM_STAT_FRAME_HEADERS] || n >= FRAME_NOTES) return -1;
+  if (!notes[n].norm_done) return -1;
+  *word = notes[n].end_word;
+  return 0;
 }
 
 int pm_frame_norm(int n, int* measured, int* flag, int* count, int* sum) {
@@ -775,10 +783,11 @@ static void end_frame(uint32_t w) {
       pmi_error(PM_ERR_HEADER, "frame %u: input open at the restart, end word without the aborted bit",
                 f->fn);
     }
-    if (f->in && !aborted) {
+    if (f->in) {
       int expect = pmi_in_truncated(f->in);
       if (expect >= 0 && expect != truncated) {
-        pmi_error(PM_ERR_HEADER, "frame %u: truncated bit %d, expected %d", f->fn, truncated, expect);
+        pmi_error(PM_ERR_HEADER, "frame %u: truncated bit %d, expected %d%s", f->fn, truncated,
+                  expect, aborted ? " in the aborted end word" : "");
       }
     }
     if (f->in) {
@@ -794,7 +803,10 @@ static void end_frame(uint32_t w) {
     snapshot_compare(f->fn, f->wb, f->hb);
     history_push(f->fn, f->wb, f->hb);
     count_unknown(f->wb, f->hb);
-    if (current_note()) current_note()->unknown = (long)pmi.stat[PM_STAT_UNKNOWN_PIXELS];
+    if (current_note()) {
+      current_note()->unknown  = (long)pmi.stat[PM_STAT_UNKNOWN_PIXELS];
+      current_note()->end_word = w;
+    }
   } else if (input_mode()) {
     // skip input frames up to the one this end word names
     for (int k = 0; k < pmi.nin; k++) {

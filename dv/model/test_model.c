@@ -1434,6 +1434,53 @@ static void broken_run(break_kind what, const char* name, int expect_code) {
 }
 
 // ----------------------------------------------------------------------------
+// Aborted frames closed at the input
+// ----------------------------------------------------------------------------
+// Frame 12 stops after row 39 and is closed by the given event, then a
+// restart aborts it in slice 4, and frame 13 is the first after the restart.
+// Closed by a trailer or the idle timeout its aborted end word must keep the
+// truncated bit. Cut by the restart while open, it must not carry it.
+static void abort_closed_run(const char* name, int close, int sent_truncated, int expect_code) {
+  run_config    rc = {0, 3, 64, 64, 1, 1, 0, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+
+  pm_init(1, 1);
+  pmi_enc_init(&enc);
+  memset(kinds_returned, 0, sizeof kinds_returned);
+  for (int i = 0; i < 4; i++) {
+    uint32_t fn = 10u + (uint32_t)i;
+    pm_wl_frame(rc.kind, rc.seed, i, rc.width, rc.height);
+    spec_defaults(&fs, fn, &rc);
+    frame_defaults(&ef, &rc);
+    if (i == 2) {
+      fs.rows_sent = 40;
+      fs.close     = close;
+    }
+    feed_frame(&fs, &ef);
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : i == 3 ? PMI_CAUSE_RESTART : 0;
+    if (i == 2) {
+      if (close != PMI_CLOSE_RESTART) pm_in_restart();
+      ef.abort_slice = 4;
+      ef.abort_block = 3;
+      ef.truncated   = sent_truncated;
+    }
+    pmi_enc_code_frame(&enc, &ef);
+    drain(1, -1, 0);
+  }
+  if (expect_code) {
+    int found = 0;
+    for (int k = 0; k < 16; k++) found |= kinds_returned[k] && -k == expect_code;
+    check(pm_errors() > 0 && found, "%s: found with code %d (%d errors)", name, expect_code,
+          pm_errors());
+  } else {
+    check(pm_errors() == 0, "%s: clean (%d errors%s%s)", name, pm_errors(),
+          pm_errors() ? ", first: " : "", pm_error_text(0));
+  }
+  pmi_enc_free(&enc);
+}
+
+// ----------------------------------------------------------------------------
 // LATENT veto notes
 // ----------------------------------------------------------------------------
 #define VETO_FRAME 2
@@ -2047,6 +2094,13 @@ int main(void) {
   broken_run(BREAK_CF_UNNOTED, "coder FIFO error not announced", 0);
   broken_run(BREAK_CF_NOT_OWED, "coder FIFO error without the owed refresh", PM_ERR_HEADER);
   broken_run(BREAK_EARLY, "partly received slice decoded while its frame is open", PM_ERR_ORDER);
+
+  abort_closed_run("aborted after a trailer, truncated", PMI_CLOSE_TRAILER, 1, 0);
+  abort_closed_run("aborted after the idle timeout, truncated", PMI_CLOSE_TIMEOUT, 1, 0);
+  abort_closed_run("aborted while open, not truncated", PMI_CLOSE_RESTART, 0, 0);
+  abort_closed_run("aborted after a trailer, truncated bit missing", PMI_CLOSE_TRAILER, 0,
+                   PM_ERR_HEADER);
+  abort_closed_run("aborted while open, truncated bit set", PMI_CLOSE_RESTART, 1, PM_ERR_HEADER);
 
   veto_run("LATENT vetoed for a noted block", 1, 1, 0, 0);
   veto_run("LATENT kept after a veto note", 1, 0, 0, PM_ERR_CODE);
