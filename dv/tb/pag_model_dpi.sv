@@ -104,6 +104,7 @@ package pag_model_dpi;
                                             output int latent_degraded, output int saturated_blocks);
 
   import "DPI-C" function int pm_frame_unknown(input int n);
+  import "DPI-C" function int pm_frame_end(input int n, output int unsigned word);
 
   // Latent-norm judgement of a frame: measured, flag, C and S, each -1
   // where the model accepts any value

@@ -297,4 +297,170 @@ task automatic test_restart_after_end();
   irq_status_check(7'h20);
   reg_check(A_BANK_COUNT, 32'h0, "BANK_COUNT at the end");
 endtask
+
+// ----------------------------------------------------------------------------
+// abort_truncated_end
+// ----------------------------------------------------------------------------
+// At 256 x 40, frame 2 stops after row 23 and is closed by its trailer, by
+// frame 3's header or by the idle timeout. A restart written 40 cycles later,
+// with the link held so that the frame's end record is still pending, aborts
+// it. Its end-of-frame word must carry the truncated bit beside the aborted
+// bit, and the next frame is whole. A fourth pass writes the restart in row
+// 23 with the frame still open, which is aborted and not truncated.
+localparam int ABORT_WIDTH        = 256;
+localparam int ABORT_HEIGHT       = 40;
+localparam int ABORT_ROWS         = 24;
+localparam int ABORT_MARGIN       = 40;
+localparam int ABORT_IDLE_TIMEOUT = 64;
+localparam int ABORT_FLUSH        = 32'h800;   // FLUSH_TIMEOUT reset value
+
+localparam int ABORT_BY_TRAILER = 0;
+localparam int ABORT_BY_HEADER  = 1;
+localparam int ABORT_BY_TIMEOUT = 2;
+localparam int ABORT_OPEN       = 3;
+
+task automatic abort_truncated_pass(input int close_kind);
+  string     name;
+  frame_c    cut;
+  frame_c    closer;
+  frame_c    after;
+  bit        closed;
+  bit        err;
+  bit [31:0] expected_end[3];
+  longint    timeouts_before;
+  longint    close_cycle;
+  longint    write_cycle;
+  int        frames_in;
+  int        restart_log_frame;
+
+  case (close_kind)
+    ABORT_BY_TRAILER: name = "closed by its trailer";
+    ABORT_BY_HEADER:  name = "closed by the next header";
+    ABORT_BY_TIMEOUT: name = "closed by the idle timeout";
+    default:          name = "open at the restart";
+  endcase
+  closed = close_kind != ABORT_OPEN;
+  $display("pass: frame 2 %s, then aborted", name);
+
+  reset_dut();
+  flush_cycles = ABORT_FLUSH;
+  if (close_kind == ABORT_BY_TIMEOUT) reg_write(A_IDLE_TIMEOUT, 32'(ABORT_IDLE_TIMEOUT));
+  reg_write(A_SH_ROI, 32'h0028_0100);
+  reg_write(A_SH_CODING, 32'h1);
+  reg_write(A_COMMAND, 32'h2);
+  next_number = 1;
+
+  // frame 1 whole, frame 2 cut after row 23
+  u_source.send_frame(workload_frame(PM_WL_BEAMLINE, 0, ABORT_WIDTH, ABORT_HEIGHT));
+  cut         = workload_frame(PM_WL_BEAMLINE, 1, ABORT_WIDTH, ABORT_HEIGHT);
+  cut.rows    = ABORT_ROWS;
+  cut.trailer = close_kind == ABORT_BY_TRAILER;
+  if (close_kind == ABORT_OPEN) begin
+    cut.rows          = ABORT_ROWS - 1;
+    cut.partial_beats = ABORT_WIDTH / 16;
+  end
+  timeouts_before = timeouts_seen;
+  u_source.send_frame(cut);
+
+  // the closing event
+  closer = null;
+  if (close_kind == ABORT_BY_HEADER) begin
+    closer = workload_frame(PM_WL_BEAMLINE, 2, ABORT_WIDTH, ABORT_HEIGHT);
+    u_source.send_header(closer);
+  end else if (close_kind == ABORT_BY_TIMEOUT) begin
+    wait (timeouts_seen > timeouts_before);
+    next_cycle();
+  end
+  if (close_kind == ABORT_BY_TRAILER || close_kind == ABORT_BY_TIMEOUT)
+    check(!frame_open, $sformatf("frame 2 %s: the testbench still sees it open", name));
+
+  close_cycle = cycle;
+
+  // link held through the margin, and the frame's end record still pending
+  // at the write, or the case is not reached
+  u_sink.mode = READY_HOLD;
+  wait_cycles(ABORT_MARGIN);
+  check(end_issue_frame != cut.number,
+        $sformatf("frame 2 %s: its end record was issued before the restart, so the case was not reached",
+                  name));
+  u_apb.write(A_COMMAND, 32'h1, err);
+  write_cycle = u_apb.done_cycle;
+  check(!err, "COMMAND.RESTART write returned pslverr");
+  check(end_issue_frame != cut.number,
+        $sformatf("frame 2 %s: its end record was issued in the cycle of the restart write", name));
+  u_sink.mode = READY_ALWAYS;
+  wait_restart_done();
+  $display("frame 2 %s at cycle %0d, restart written at %0d, end record issued at %0d", name, close_cycle,
+           write_cycle, end_issue_cycle);
+
+  // frame 3 whole, or frame 4 when frame 3's header was discarded
+  after = workload_frame(PM_WL_BEAMLINE, 3, ABORT_WIDTH, ABORT_HEIGHT);
+  u_source.send_frame(after);
+  drain(3);
+  report_stats();
+
+  // end words from the specification: never measured at the reset limits
+  expected_end[0] = 32'hE008_0001;
+  expected_end[1] = 32'hE00A_0000 | (32'(closed) << 16) | 32'(cut.number);
+  expected_end[2] = 32'hE008_0000 | 32'(after.number);
+  for (int n = 0; n < 3; n++) begin
+    int          number;
+    int          set_id;
+    int          e;
+    int          latent;
+    int          degraded;
+    int          saturated;
+    int unsigned word;
+    if (pm_frame_note(n, number, set_id, e, latent, degraded, saturated) != 0 ||
+        pm_frame_end(n, word) != 0) begin
+      fail($sformatf("frame 2 %s: frame %0d of the stream was not decoded", name, n + 1));
+      continue;
+    end
+    if (word != expected_end[n])
+      fail($sformatf("frame 2 %s: end-of-frame word of frame %0d is %08h, expected %08h", name, number,
+                     word, expected_end[n]));
+  end
+  check_frames_decoded(3);
+  check_value("aborted end-of-frame words", model_stat(PM_STAT_ABORTED), 1);
+  check_value("end-of-frame words with the truncated bit", model_stat(PM_STAT_TRUNCATED), closed);
+  check_value("frames skipped by the model", model_stat(PM_STAT_FRAMES_SKIPPED),
+              close_kind == ABORT_BY_HEADER);
+
+  frames_in = (close_kind == ABORT_BY_HEADER) ? 4 : 3;
+  counter_check(C_TRUNCATED_FRAMES, closed);
+  counter_check(C_RESTARTS, 1);
+  counter_check(C_FRAMES_IN, frames_in);
+  counter_check(C_FRAMES_OUT, 3);
+  counter_check(C_MISSING_ROWS, 0);
+  counter_check(C_MISSING_SLICES, model_stat(PM_STAT_MISSING));
+  counter_check(C_PACKETS, u_sink.packets);
+  check_sequence(0);
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_RESTARTS) |
+                      (32'(1) << C_MISSING_SLICES));
+
+  // the restart entry names the last header accepted
+  restart_log_frame = (close_kind == ABORT_BY_HEADER) ? closer.number : cut.number;
+  case (close_kind)
+    ABORT_BY_TRAILER: log_check(0, LOG_TRUNCATED, ABORT_ROWS | (TRUNC_TRAILER << 9), cut.number);
+    ABORT_BY_HEADER:  log_check_truncated_by_header(0, ABORT_ROWS, cut.number);
+    ABORT_BY_TIMEOUT: log_check(0, LOG_TRUNCATED, ABORT_ROWS | (TRUNC_IDLE << 9), cut.number);
+    default: ;
+  endcase
+  log_check(closed ? 1 : 0, LOG_RESTART, 0, restart_log_frame);
+  log_count_check(closed ? 2 : 1);
+  irq_status_check(closed ? 8'h21 : 8'h20);
+endtask
+
+task automatic test_abort_truncated_end();
+  int kinds[$] = '{ABORT_BY_TRAILER, ABORT_BY_HEADER, ABORT_BY_TIMEOUT, ABORT_OPEN};
+  foreach (kinds[i]) begin
+    // the next reset clears the model, so take its findings first
+    if (i > 0 && pm_errors() != 0) begin
+      fail($sformatf("the model found %0d mismatches in the pass before", pm_errors()));
+      for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+    end
+    abort_truncated_pass(kinds[i]);
+  end
+endtask
+
 `endif

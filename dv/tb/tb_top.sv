@@ -869,6 +869,7 @@ module tb_top
       "restart_mid_frame":            fork test_restart_mid_frame(); join
 `ifndef PAG_NETLIST
       "restart_after_end":            fork test_restart_after_end(); join
+      "abort_truncated_end":          fork test_abort_truncated_end(); join
 `endif
       "registers":                    fork test_registers(); join
       "swap_lock":                    fork test_swap_lock(); join
