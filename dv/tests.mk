@@ -282,6 +282,9 @@ restart_mid_frame.timeout               := 120
 TOP_TESTS                               += restart_after_end
 restart_after_end.timeout               := 180
 
+TOP_TESTS                               += abort_truncated_end
+abort_truncated_end.timeout             := 300
+
 TOP_TESTS                               += registers
 registers.timeout                       := 120
 
@@ -333,6 +336,10 @@ err_lb_double_lite.timeout              := 120
 TOP_TESTS                               += restart_mid_frame_lite
 restart_mid_frame_lite.params           := LATENT=0
 restart_mid_frame_lite.timeout          := 120
+
+TOP_TESTS                               += abort_truncated_end_lite_rh0
+abort_truncated_end_lite_rh0.params     := LATENT=0 RAD_HARD=0
+abort_truncated_end_lite_rh0.timeout    := 300
 
 TOP_TESTS                               += registers_lite
 registers_lite.params                   := LATENT=0
