@@ -163,6 +163,15 @@ err_single_corrected           single errors change no output word
 err_ob_double                  output-buffer double error, packet lost
 reset_mid_frame                ``rst_n`` under traffic, ports open on time
 restart_mid_frame              software restart under traffic, aborted frame
+abort_truncated_end,           at 256 x 40, frame 2 stops after row 23, is
+abort_truncated_end_lite_rh0   closed by its trailer, the next header or the
+                               idle timeout and is aborted by a restart 40
+                               cycles later with the link held: end-of-frame
+                               word 0xE00B_0002 (aborted and truncated),
+                               TRUNCATED_FRAMES 1, log code 0x04 with 24 rows
+                               and the cause, RESTARTS 1; a restart in row 23
+                               of the open frame gives 0xE00A_0002; every
+                               other end word and the stream exact
 registers, registers_rh0,      reset values and access types of every register
 registers_lite_rh0             of the 8 KB map, both weight banks word for word,
                                unmapped words (among them 0x0400 to 0x07FC and
