@@ -888,6 +888,7 @@ module tb_top
 `ifndef PAG_NETLIST
       "restart_after_end":            fork test_restart_after_end(); join
       "reset_release_skew":           fork test_reset_release_skew(); join
+      "abort_truncated_end":          fork test_abort_truncated_end(); join
 `endif
       "registers":                    fork test_registers(); join
       "swap_lock":                    fork test_swap_lock(); join
