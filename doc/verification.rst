@@ -1148,6 +1148,9 @@ m011   ``rtl/wstore/pag_wstore.sv``  The line was gone in an earlier revision of
                                      register read.
 m018   ``rtl/wstore/pag_wstore.sv``  The line was gone in an earlier revision of the
                                      register decode.
+m023   ``rtl/mon/pag_mon.sv``        The monitor's read data leave from a register
+                                     loaded in the setup phase, so the line that
+                                     gated them with the access is gone.
 m033   ``rtl/enc/pag_enc.sv``        The encoder gained the hidden layer, and its
                                      stages are named by layer (``l1_valid_s1``,
                                      ``l2_valid_s1``), so the line is gone.

@@ -30,7 +30,7 @@ coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 335-337  // 2-bit par
 // (5.052), although the block around it counts more entries than the other
 // arms.
 coverage_off -file "rtl/mode/pag_mode.sv" -lines 70               // slice bound at level 0, taken by the mode test
-coverage_off -file "rtl/mon/pag_mon_log.sv" -lines 46-47          // idle request, taken by every idle cycle
+coverage_off -file "rtl/mon/pag_mon_log.sv" -lines 54-55          // idle request, taken by every idle cycle
 coverage_off -file "rtl/enc/pag_enc.sv" -lines 42-47              // hidden clamp to 0..255, taken by cp_hidden_clamp
 coverage_off -file "rtl/enc/pag_enc.sv" -lines 52-57              // latent saturation to 8 bits
 coverage_off -file "rtl/dec/pag_dec.sv" -lines 68-73              // hidden clamp to 0..255, taken by cp_hidden_clamp
