@@ -90,6 +90,14 @@ File                    Contents
 ``pag_mode_assert.sv``  bound checker of the schedule and the decision
 ======================= =====================================================
 
+Every APB transfer is decoded in its setup phase. ``pag_wstore`` registers
+the request and the source of its read data. ``pag_mon`` takes ``psel``,
+``pwrite`` and ``paddr`` from the pins and, in every cycle with ``psel``
+high, registers its read word and error from the values that its counters,
+log and alarm registers take at the end of that cycle. The access phase
+returns the state of its own cycle from flops, so the monitor's read path
+crosses no unit port through logic.
+
 3. Block-slot Pipeline
 ======================
 
@@ -290,7 +298,8 @@ after the walker and the read slot of ``pag_blockscan``) stay single copies,
 because every stage would need its own voters. Losing the event there stalls
 the input, and the watchdog restart recovers it (section 6.1).
 
-The register holds three copies, each reset by its own synchronizer. Every
+The register holds three copies, each reset by its own copy of the
+synchronized reset. Every
 copy is rewritten in every cycle, with the written value when the enable is
 high and otherwise from a voter of its own. A fourth voter drives the output
 and the mismatch flag, and mismatches are counted. The four voters read the
@@ -356,11 +365,22 @@ other two are the coder's credit count and the packer's write count, both
 registers' copies of the same index. The known-issues list of the test plan
 gives the effect of a transient in each of them.
 
-``pag_rst_sync`` holds three synchronizer chains that shift in a constant, so
-each chain recovers alone and needs no feedback voter.
+``pag_rst_sync`` holds three synchronizer chains that shift in a constant.
+The last flop of each chain loads the majority of the three chains' flops
+before it through a voter of its own, so the three reset copies always leave
+reset in the same cycle, a flip of a first flop reaches no copy, and a flip
+of a last flop or a transient in one voter reaches one copy for one cycle.
+The vote takes one gate delay from the settling time of the first flops.
 
 6.1 Retirement after a restart
 ------------------------------
+
+A restart drops every slice queue event until it ends, among them the end
+event of the frame that it aborts, which carries the frame's truncation.
+``pag_ingest`` therefore also reports each frame that it closes with rows
+missing to ``pag_seq`` as a tag pulse, and the sequencer keeps a triplicated
+truncated bit per tag, set by the pulse and cleared by the tag's next header,
+which the aborted end record takes.
 
 ``pag_seq_desc`` keeps a busy, a started and an ended bit per tag, all
 triplicated. The ended bit is set when the sequencer issues the frame's end

@@ -805,7 +805,10 @@ The compression ratio is readout bits (16 per ROI pixel) over packet bits
 
 ``rst_n`` resets the whole block, including configuration, weights, counters,
 the error log and the output buffer state. Its release is synchronized by two
-flops (three independent synchronizers voted in RAD_HARD builds). Let edge 1
+flops. RAD_HARD builds hold three such chains, and the second flop of each
+loads the majority of the three first flops, so the three copies of the
+internal reset are released in the same cycle even when one first flop
+resolves the release an edge apart from the other two. Let edge 1
 be the first rising edge of ``clk`` at which ``rst_n`` is high. The internal
 reset is released at edge 2, and the ports open after edge 3, so the earliest
 input beat, APB transfer and output word complete at edge 4. The following
@@ -847,6 +850,9 @@ until the restart completes. The sequencer then does the following.
    aborted. The blocks of its open slice that were not yet issued are issued
    as SKIP blocks that do not write the reference, its remaining slices are
    sent as missing slices, and its end-of-frame word has the aborted bit set.
+   Its truncated bit is set as well when the input had closed it with fewer
+   than ROI-height completed rows (section 3.4) no later than the cycle of
+   the restart write or watchdog expiry.
 2. Every other frame whose header was accepted and whose first record has not
    been issued is discarded without any output. A frame whose end record has
    been issued finishes normally and keeps its weight bank's count until its
@@ -1505,6 +1511,11 @@ published                              latches it, the new one is read next
 log clear and an error                 log empty afterwards, error not logged
 restart write and an input beat        beat accepted in the write's cycle is
                                        processed, later beats wait
+restart and the input's close of the   truncated bit set in the aborted end
+frame that it aborts                   word when the close is not later than
+                                       the restart's cycle. A close during
+                                       the restart (early header or idle
+                                       timeout) may set it or not
 restart and frames in flight           section 10.3
 ====================================== ========================================
 
