@@ -791,6 +791,57 @@ The findings are listed in the following table.
        plus one frame on exact. On the
        RTL before the fix every frame from the one in flight on was lost.
        ``make formal-link_pack`` passes with the start addresses.
+   * - 75
+     - A frame closed by its trailer after 24 of 40 rows, then aborted by a
+       restart before its end record was issued, ended with 0xE00A_0002:
+       aborted, but not truncated. The truncation reached the sequencer only
+       in the frame's end event, which the restart drops from the slice
+       queue. The same held for a frame closed by a header or the idle
+       timeout.
+     - medium
+     - Fixed. ``pag_ingest`` reports every frame that it closes with rows
+       missing as a tag pulse from a flop, and ``pag_seq`` keeps a
+       triplicated truncated bit per tag for the aborted end record
+       (interface section 10.3).
+     - ``abort_truncated_end`` and ``abort_truncated_end_lite_rh0``
+       (closed by trailer, header and idle timeout, then aborted, and a
+       frame aborted while open). On the RTL before the fix the three
+       closed frames ended with 0xE00A_0002 on both builds and both
+       simulators. ``seq`` unit test and its checker ``a_abort_truncated``.
+   * - 76
+     - The three reset synchronizer chains released independently. When
+       one first flop resolved the release an edge apart from the other two,
+       one copy of every triplicated register left reset a cycle late or
+       early, and the monitor counted one voter mismatch after a reset with
+       no upset (TMR_CORRECTIONS 1, IRQ_STATUS 0x40).
+     - medium
+     - Fixed. The last flop of each chain loads the majority of the three
+       first flops through a voter of its own, so the copies leave reset in
+       the same cycle. The triplication check of synthesis and of the
+       synchronizer's routed netlist checks that each copy reads the three
+       chains through gates of its own, and its equivalence job proves the
+       copies equal to the voted reset from any state after one edge.
+     - ``reset_release_skew`` and ``reset_release_skew_lite`` (each chain's
+       first flop released an edge late and an edge early). On the RTL
+       before the fix every skewed pass read TMR_CORRECTIONS 1 and
+       IRQ_STATUS 0x40. ``common_rst_sync`` unit test.
+   * - 77
+     - The monitor decoded its APB reads from the weight store's registered
+       request without a register, so the read path crossed three units
+       through logic, while each unit's layout gave its ports 30 % of the
+       period on the premise that they meet registers. The unit layouts
+       did not bound APB reads of the monitor's registers.
+     - medium
+     - The monitor takes ``psel``, ``pwrite`` and ``paddr`` from the pins
+       and registers its read word and error in the setup phase from the
+       values that its state takes at the end of that cycle, so the read
+       rules stay as they were. Other unit ports that are driven through
+       logic, or pass through a unit, remain and are listed in the test
+       plan's known issues.
+     - ``mon`` unit test (reads in the cycle of an increment, a clear, a
+       W1C, a log write and the first access after reset) and the checker
+       twins ``a_read_word_is_current`` and ``a_error_is_current``. The
+       register tests of all four builds. ``make pnr-pag_mon``.
 
 3. Hidden Layer
 ===============

@@ -57,7 +57,9 @@ Test                   RAD_HARD=0  Checks
 common_secded          no          every single and every double error on 80, 64
                                    and 32-bit words
 common_tmr             no          voting, self-correction, parity build
-common_rst_sync        no          release edge, one synchronizer chain upset
+common_rst_sync        no          release edge, copies equal with each first
+                                   flop skewed late or early, a flip of every
+                                   flop
 common_crc32           no          bit-serial reference, 1, 4 and 16 bytes a step
 common_ram             no          latency, hold, same-address behaviour
 common_ram_macros      no          the same on the PDK's SRAM macro models
@@ -162,6 +164,10 @@ err_lb_double                  line-buffer double error mid-slice, substituted
 err_single_corrected           single errors change no output word
 err_ob_double                  output-buffer double error, packet lost
 reset_mid_frame                ``rst_n`` under traffic, ports open on time
+reset_release_skew,            one synchronizer chain's first flop released
+reset_release_skew_lite        an edge late or an edge early, each chain in
+                               turn: ports open at edge 4, TMR_CORRECTIONS 0
+                               and IRQ_STATUS 0, the next frame exact
 restart_mid_frame              software restart under traffic, aborted frame
 abort_truncated_end,           at 256 x 40, frame 2 stops after row 23, is
 abort_truncated_end_lite_rh0   closed by its trailer, the next header or the
