@@ -12,23 +12,20 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # -----------------------------------------------------------------------------
 # Ports
 # -----------------------------------------------------------------------------
-# An output port that feeds another unit is driven from a register, through a
-# voter or a few gates at most, and every input port meets a register, of
-# another unit or of the chip's neighbour on the same clock, the synchronized
-# resets included. As at the top level, the far side of a port is given 30% of
-# the period and the minimum delays take its registers as switching at the
-# clock edge. Ports that are pins of the top level carry the top's own budget.
+# The far side of every port is given 30% of the period, as at the top level,
+# and the minimum delays take its registers as switching at the clock edge.
+# Ports that are pins of the top level carry the top's own budget. This bounds
+# a path between units only where one end of it at the port is a register, or
+# a voter or a few gates behind one, as the monitor's read data and error are
+# for the APB read path. A path from an input port straight through a unit to
+# an output port is given the rest of the period, 40%, which holds at the top
+# only where both of its ends are registers or pins.
 #
-# A path from an input port straight through a unit to an output port is
-# given the rest of the period, 40%. It holds at the top only because both of
-# its ends are registers or pins, as for the monitor's registered read data
-# and error, which pag_wstore takes to prdata and pslverr beside psel and
-# penable.
-#
-# The exception known is seq_wstore_bank_count, a count of frames per weight
-# bank over the sequencer's descriptors, which is driven by logic. pag_wstore
-# takes it to pslverr, to its bank write check and to the BANK_COUNT read, so
-# the unit layouts do not bound those paths.
+# Some ports carry logic on both sides, or pass through a unit: the input
+# unit's s_axis_tready and descriptor valid, the sequencer's event ready, and
+# the sequencer's frame count per weight bank, which pag_wstore takes to
+# pslverr, its bank write check and the BANK_COUNT read. Those paths are
+# bounded only by the timing of the whole top in synthesis.
 set io_share_max 0.30
 set io_share_min 0.00
 
