@@ -1292,6 +1292,49 @@ within the requirement or which build it is confined to.
        unit meets both corners. The top level is not laid out as one block,
        so this is a margin to watch at top-level layout and neither a data
        corruption nor a hang.
+   * - Unit layouts do not bound every path across unit ports (missed)
+     - Each unit is laid out alone with 30 % of the period for the far side
+       of every port (``pnr/pag_unit.sdc``), which bounds a path between
+       units only where one end of it at the port is a register. The
+       monitor's APB read data and error now leave from registers (design
+       review finding 77), but other ports carry logic on both sides or
+       pass through a unit: ``s_axis_tready`` of ``pag_ingest``, which
+       reads the line buffer's column release and the sequencer's hold,
+       flush and tag flags, the input unit's descriptor valid, the
+       sequencer's event ready, and the sequencer's frame count per weight
+       bank, which ``pag_wstore`` takes to ``pslverr``, its bank write
+       check and the STATUS and BANK_COUNT reads into ``prdata``. These
+       paths are bounded only by the timing of the whole top in synthesis,
+       where every path meets the clock by the layout estimate (``make
+       synth``; the worst of them, from a weight store register to
+       ``prdata``, keeps 1.16 ns in the full build). Registering these
+       ports, or budgets per port that add up to the period, is not done.
+   * - Truncated bit of a frame closed during a restart
+     - A restart drops the slice queue's events, so an aborted frame takes
+       its truncated bit from the input unit's report of the close
+       (interface section 10.3), which reaches the sequencer's record two
+       cycles after the close. A frame closed no later than the restart
+       write is always marked. While the input is held, an early header or
+       the idle timeout can still close the open frame, and then the
+       outcome depends on the cycle: a close less than two cycles before the
+       aborted end record leaves bit 16 clear although TRUNCATED_FRAMES may
+       still count it, a close followed by the flush before the input unit
+       has stepped through its missing slices sets bit 16 with no count or
+       log entry, and a close after the end record is neither marked nor
+       counted. The specification leaves the bit free for such a close.
+       These cases were found by reading the RTL and are not simulated.
+   * - Truncation report in single flops
+     - The input unit's truncation pulse and its tag are single flops, like
+       the parser's step register that carries the end event's truncated
+       bit, and the per-tag bits in the sequencer are triplicated. An upset
+       of the pulse or tag can clear or set bit 16 of one aborted frame's
+       end word, which changes no pixel and steers nothing else.
+   * - Constant of the reset synchronizer shared by the chains
+     - The three synchronizer chains shift in one constant, and synthesis
+       drives their three first flops from one tie cell. A transient on
+       that cell at a clock edge would reset every copy for one cycle. A
+       flip of any synchronizer flop reaches at most one copy
+       (``common_rst_sync``), but the tie cell is not struck by any test.
    * - ``make eqcheck`` not complete
      - On the synthesized full build of this tree (2,009,063 cells),
        ``make eqcheck`` proved 10 of its 12 jobs and the top's wiring (8,745
