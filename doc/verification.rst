@@ -1275,23 +1275,21 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On this tree every path of ``pag_wstore`` keeps at least 1 ns
-       on every build (1.23 ns in the full build, 1.40 ns in the RAD_HARD=0
-       full build, 3.23 ns and 2.95 ns in the lite builds). The estimate
-       leaves 0.36 ns in the full build and 0.05 ns in the RAD_HARD=1 lite
-       build on the reference read paths of ``pag_refstore``, which are
-       budgeted at the period less 1 ns, and 0.77 ns in the RAD_HARD=0 full
-       build and 0.40 ns in the RAD_HARD=0 lite build on the path from the
-       packer's write limit in ``pag_bcode`` into the coder's word stage.
-       With ideal clocks before repair the same reference paths keep 0.24 ns
-       of their budget, and the first stage of ``pag_enc`` after the weight
-       slice registers of ``pag_wstore`` keeps 1.06 ns in the full build and
-       0.76 ns in the RAD_HARD=0 full build. The figures move by a few
-       tenths of a nanosecond from run to run, and the README gives the
-       figures of each build. Laid out unit by unit (``make pnr``), every
-       unit meets both corners. The top level is not laid out as one block,
-       so this is a margin to watch at top-level layout and neither a data
-       corruption nor a hang.
+       path. On this tree the estimate leaves 0.14 ns in the full build and
+       0.01 ns in the RAD_HARD=1 lite build on the reference read paths of
+       ``pag_refstore``, which are budgeted at the period less 1 ns, 0.25 ns
+       in the RAD_HARD=0 full build, and 0.57 ns in the full build and
+       0.41 ns in the RAD_HARD=0 full build on the APB read pages of
+       ``pag_wstore`` from ``paddr``, where release 1.2 kept 1.23 ns and
+       1.40 ns. The ``paddr`` pins now also feed the monitor's read decode,
+       which loads them further. With ideal clocks before repair the full
+       build misses by 0.72 ns on the path from the packer's write limit in
+       ``pag_bcode`` into the coder FIFO's credit, whose RTL this tree did
+       not change. The figures move by a few tenths of a nanosecond from
+       run to run, and the README gives the figures of each build. Laid out
+       unit by unit (``make pnr``), every unit meets both corners. The top
+       level is not laid out as one block, so this is a margin to watch at
+       top-level layout and neither a data corruption nor a hang.
    * - Unit layouts do not bound every path across unit ports (missed)
      - Each unit is laid out alone with 30 % of the period for the far side
        of every port (``pnr/pag_unit.sdc``), which bounds a path between

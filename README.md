@@ -36,7 +36,12 @@ each with the make target that measured it. The default weights reproduce
 release 1.0's transform, except that exact negative halves round away from
 zero, so the compression figures are measured on the default set as before,
 and their latent-norm limits turn the flag off until software writes the
-recommended ones. No known data corruption or hang of the product build
+recommended ones. This tree also mends three faults of release 1.2 (design
+review findings 75 to 77): an aborted frame that the input had closed with
+rows missing now keeps the truncated bit of its end word, the three copies
+of the internal reset leave reset in the same cycle, so a reset counts no
+voter mismatch, and the monitor registers its APB read data and error. No
+known data corruption or hang of the product build
 (LATENT=1, RAD_HARD=1) remains: the known-issues list of the test plan says
 of each of its rows why it is neither.
 
@@ -51,6 +56,13 @@ known-issues list:
   beside the RTL of the monitor found a register without a partner and gave
   no verdict. No job found a difference. Every changed unit's routed netlist
   is proved equal to its RTL (`make pnr`).
+- The unit layouts do not bound every path between units (missed). The
+  monitor's APB read path is now registered, but the input unit's
+  `s_axis_tready` and descriptor valid, the sequencer's event ready and its
+  frame count per weight bank into the weight store's `pslverr`, bank write
+  check and `prdata` carry logic on both sides of a unit port, and only the
+  synthesis of the whole top times them (`make synth`, worst of them 1.16 ns
+  of slack in the full build, from a weight store register to `prdata`).
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths
   outside `pag_wstore`, the top level is not laid out as one block, and
   KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
@@ -201,6 +213,8 @@ from the full build unless the row says otherwise.
 | Coder FIFO records held with the admission timer zeroed in every copy | at most 10 of 10, decoded exactly from the refresh period plus one frame on | at most 10 | `make test` (test `cf_timer_zero`) |
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Frames decoded wrong beyond the refresh period plus one frame after a one-cycle transient on the packetizer's read enable, in six places | 0 of 6 runs (at most 2 frames wrong, those of the struck packet) | 0 | `make test` (test `link_guard_read`) |
+| Aborted frames closed at the input by their trailer, the next header or the idle timeout, with rows missing, on the full and the LATENT=0 RAD_HARD=0 builds | end word 0xE00B_0002 (aborted and truncated) in all three, 0xE00A_0002 for the frame aborted while open; TRUNCATED_FRAMES and log exact | exact against the model | `make test` (tests `abort_truncated_end`, `abort_truncated_end_lite_rh0`) |
+| Resets with one synchronizer chain's first flop released an edge late or early, each chain in turn, full and LATENT=0 builds | TMR_CORRECTIONS 0 and IRQ_STATUS 0 after each of the 7 releases (1 and 0x40 after each skewed release on the RTL before the fix) | 0 | `make test` (tests `reset_release_skew`, `reset_release_skew_lite`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/` | 99.9 % of lines (2,561 of 2,563), 99.1 % of branches (4,467 of 4,509), every unit at least 99.5 % of lines and 97.9 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 23 of 23 (12 coverpoints of 11 covergroups, 11 cover properties) | all | `make coverage` |
@@ -217,26 +231,29 @@ reference SRAMs are budgeted at the clock period less 1 ns
 
 | Build     | Cells     | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|-----------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 2,009,063 | 169,330    | 27          | 28.81      | +0.36                             | +0.24                                  |
-| `full_nr` | 915,035   | 92,626     | 29          | 16.92      | +0.77                             | +0.62                                  |
-| `lite_rh` | 195,129   | 25,086     | 27          | 7.13       | +0.05                             | +0.25                                  |
-| `lite_nr` | 107,608   | 17,568     | 29          | 6.18       | +0.40                             | +1.52                                  |
+| `full_rh` | 2,012,499 | 169,378    | 27          | 28.81      | +0.14                             | -0.72                                  |
+| `full_nr` | 914,978   | 92,666     | 29          | 16.90      | +0.25                             | +0.87                                  |
+| `lite_rh` | 194,408   | 25,134     | 27          | 7.13       | +0.01                             | +0.46                                  |
+| `lite_nr` | 107,491   | 17,608     | 29          | 6.18       | +1.05                             | +1.85                                  |
 
-Every build meets 64 MHz by the estimate. Every path of `pag_wstore` keeps
-at least 1 ns by the estimate on every build (1.23 ns in `full_rh`, 1.40 ns
-in `full_nr`, 3.23 ns in `lite_rh`, 2.95 ns in `lite_nr`), now that each
-weight slice is named a cycle ahead and the store registers its select. Not
-every other path keeps the 1 ns of margin that layout should have: the
-reference read paths against their budget, and the paths of the packer's
-write limit into the coder's word stage in the RAD_HARD=0 builds. These are
-listed in the known-issues list, and their figures move by a few tenths of a
-nanosecond from run to run. Laid out unit by unit, each of these units meets
-the clock at the slow corner (see Layout below). The triplication check of
-`make synth` passed on `full_rh` (46,194 bits, three copy flops each) and on
-`lite_rh` (3,727 bits). The two weight banks of 653 words, triplicated with
-a feedback voter per copy, are three quarters of the full build's area
-(`pag_wstore`, 1,529,396 cells). LATENT=0 builds hold the set IDs alone, so
-`lite_rh` has 195,129 cells where it had 1,522,115 with both banks.
+Every build meets 64 MHz by the estimate after repair. With ideal clocks
+before repair the full build misses by 0.72 ns on the path from the packer's
+write limit in `pag_bcode` into the coder FIFO's credit, a unit whose RTL
+this tree did not change. Not every path keeps the 1 ns of margin that
+layout should have: the reference read paths against their budget (+0.14 ns
+in `full_rh`, +0.01 ns in `lite_rh`), the packer paths, and in the full
+builds the APB read pages of `pag_wstore` from `paddr` (+0.57 ns in
+`full_rh`, +0.41 ns in `full_nr`, where release 1.2 kept 1.23 ns and
+1.40 ns). The `paddr` pins now also feed the monitor's read decode. These
+are listed in the known-issues list, and their figures move by a few tenths
+of a nanosecond from run to run. Laid out unit by unit, each of these units
+meets the clock at both corners (see Layout below). The triplication check
+of `make synth` passed on `full_rh` (46,198 bits, three copy flops each, and
+the reset synchronizer) and on `lite_rh` (3,731 bits and the synchronizer).
+The two weight banks of 653 words, triplicated with a feedback voter per
+copy, are three quarters of the full build's area (`pag_wstore`, 1,531,183
+cells). LATENT=0 builds hold the set IDs alone, so `lite_rh` has 194,408
+cells where it had 1,522,115 with both banks.
 
 ## Layout
 
@@ -244,22 +261,29 @@ a feedback voter per copy, are three quarters of the full build's area
 lays it out with the stock OpenROAD-flow-scripts flow on IHP SG13G2 at 64 MHz,
 from one `pnr/config.mk` and one `pnr/pag_unit.sdc`, at the slow (1.08 V) and
 fast (1.32 V) corners with a hold margin of 0.2 ns. The SRAM macros come from
-the kit and get a power grid of their own. Every unit is laid out whole. The
+the kit and get a power grid of their own. Every unit is laid out whole, and
+the reset synchronizer `pag_rst_sync`, which sits in the top level, is laid
+out as a unit of its own on a fixed 160 x 160 um die, so that its routed
+netlist is checked as well. The
 following table gives the figures that the report reader of `make
 pnr-report` prints for each unit (slack in ns, worst of all end points). The
-units whose RTL this tree changed (`pag_enc`, `pag_dec`, `pag_mode`,
-`pag_bcode`, `pag_wstore` and `pag_mon`) were laid out again from it with
-`make pnr-<unit>`. The other five units keep the figures of their layout of
-release 1.1, because neither their files nor the package types they use
-changed.
+units whose RTL this tree changed (`pag_ingest`, `pag_seq`, `pag_mon` and
+`pag_rst_sync`) were laid out again from it with `make pnr-<unit>`.
+`pag_enc`, `pag_dec`, `pag_mode`, `pag_bcode` and `pag_wstore` keep the
+figures of their layout of release 1.2, and `pag_blockscan`, `pag_refstore`
+and `pag_link` those of release 1.1, because neither their files nor the
+package types they use changed since. The unit constraints changed only in
+their comment.
 Every unit routed with no negative slack, its routed netlist proved equal to
 its RTL, and, in the nine units with triplicated registers, the triplication
 check of the routed netlist passed (three flip-flops for every protected bit
-after layout repair, each fed by a feedback voter of its own).
+after layout repair, each fed by a feedback voter of its own). In the routed
+synchronizer the check finds each of the three reset copies fed by the
+three chains' first flops through gates of its own.
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Triplication |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
-| `pag_ingest`    | 11,293    | 0  | 42.9 % | +3.66 | +0.48 | +5.17 | +0.21 | 0 | 0 | yes | 278 bits, pass |
+| `pag_ingest`    | 11,359    | 0  | 42.9 % | +4.00 | +0.48 | +5.32 | +0.20 | 0 | 0 | yes | 278 bits, pass |
 | `pag_blockscan` | 6,004     | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | 64 bits, pass |
 | `pag_refstore`  | 35,003    | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | 1,024 bits, pass |
 | `pag_enc`       | 152,146   | 0  | 20.6 % | +2.40 | +0.48 | +5.99 | +0.20 | 0 | 0 | yes | none held |
@@ -268,8 +292,9 @@ after layout repair, each fed by a feedback voter of its own).
 | `pag_bcode`     | 46,619    | 3  | 36.6 % | +4.14 | +0.31 | +5.37 | +0.09 | 0 | 0 | yes | 762 bits, pass |
 | `pag_link`      | 16,492    | 8  | 31.0 % | +4.97 | +0.43 | +8.50 | +0.17 | 0 | 0 | yes | 307 bits, pass |
 | `pag_wstore`    | 1,390,646 | 0  | 41.6 % | +0.66 | +0.37 | +4.20 | +0.19 | 0 | 0 | yes | 42,729 bits, pass |
-| `pag_seq`       | 28,621    | 0  | 53.9 % | +2.89 | +0.50 | +4.83 | +0.20 | 0 | 0 | yes | 939 bits, pass |
-| `pag_mon`       | 13,924    | 0  | 53.6 % | +2.62 | +0.47 | +4.76 | +0.19 | 0 | 0 | yes | 48 bits, pass |
+| `pag_seq`       | 28,256    | 0  | 53.5 % | +3.41 | +0.47 | +5.04 | +0.20 | 0 | 0 | yes | 943 bits, pass |
+| `pag_mon`       | 14,218    | 0  | 53.7 % | +2.58 | +0.47 | +6.02 | +0.19 | 0 | 0 | yes | 48 bits, pass |
+| `pag_rst_sync`  | 29        | 0  | 3.4 %  | +10.14 | +0.50 | +10.60 | +0.21 | 0 | 0 | yes | 1 synchronizer, pass |
 
 `pag_wstore`, two triplicated banks of 653 words, took 22 minutes on six
 cores. Its first layout from this tree missed setup at the slow corner by
