@@ -1334,21 +1334,21 @@ within the requirement or which build it is confined to.
        flip of any synchronizer flop reaches at most one copy
        (``common_rst_sync``), but the tie cell is not struck by any test.
    * - ``make eqcheck`` not complete
-     - On the synthesized full build of this tree (2,009,063 cells),
-       ``make eqcheck`` proved 10 of its 12 jobs and the top's wiring (8,745
-       port bits, 0 faults): ``rst_sync``, ``ingest_blockscan``, ``seq``,
-       ``refstore``, ``mode``, ``bcode_link``, ``enc`` (paired registers,
-       327 s), ``enc_unit``, ``dec_unit`` and ``wstore_unit`` (313 s). The
-       job ``dec`` (the decoder of the full netlist against its netlist
-       synthesized alone, registers paired) ended at its budget of 3,600 s
-       with 1,423 compare points open, all on the merged group sums
-       ``group_l2`` of the layer-2 array. The job ``wstore_mon`` (the weight
-       store synthesized alone beside the RTL of ``pag_mon``) ended after
-       729 s without a verdict, because a register of the full netlist has
-       no partner in the pairing. Both had no verdict on release 1.1 either.
-       No job found a difference. Every unit is proved equal to its RTL in
-       its routed netlist (``make pnr``), and the netlist test of this
-       tree's full build passed.
+     - On the synthesized full build of this tree (2,012,499 cells), run
+       with ``EQ_WALL=1800``, ``make eqcheck`` proved 10 of its 12 jobs and
+       the top's wiring (8,760 port bits, 0 faults): ``rst_sync``,
+       ``ingest_blockscan``, ``seq``, ``refstore``, ``mode``,
+       ``bcode_link``, ``enc`` (paired registers, 700 s), ``enc_unit``,
+       ``dec_unit`` and ``wstore_unit`` (573 s). The job ``dec`` (the
+       decoder of the full netlist against its netlist synthesized alone,
+       registers paired) ended at its budget with 1,435 compare points
+       open, all on the merged group sums ``group_l2`` of the layer-2
+       array. The job ``wstore_mon`` (the weight store synthesized alone
+       beside the RTL of ``pag_mon``) ran out of its budget with no
+       verdict. Neither had a verdict on release 1.2 either, at the budget
+       of 3,600 s. No job found a difference. Every unit is proved equal to
+       its RTL in its routed netlist (``make pnr``), ``pag_mon`` among them,
+       and the netlist test of this tree's full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
      - The equivalence checker reports one finding of kind x in the
        reference of ``pag_wstore``, and the check of its routed netlist

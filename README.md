@@ -49,13 +49,14 @@ The following checks are incomplete or were not run, and each is in the
 known-issues list:
 
 - `make eqcheck` proved 10 of its 12 jobs on this tree's synthesized full
-  build and its top-level wiring, among them the weight store alone against
-  its RTL and the decoder array alone against its RTL. The job of the
-  decoder array of the full netlist ended at its budget of 3,600 s with
-  1,423 points open, and the job of the weight store of the full netlist
-  beside the RTL of the monitor found a register without a partner and gave
-  no verdict. No job found a difference. Every changed unit's routed netlist
-  is proved equal to its RTL (`make pnr`).
+  build and its top-level wiring (8,760 port bits, 0 faults), among them the
+  reset synchronizer's copies equal to the voted reset from any state after
+  one clock edge, the weight store alone against its RTL and the decoder
+  array alone against its RTL. Run with a budget of 1,800 s a job, the job
+  of the decoder array of the full netlist ended with 1,435 points open, and
+  the job of the weight store of the full netlist beside the RTL of the
+  monitor ran out of time with no verdict. No job found a difference. Every
+  changed unit's routed netlist is proved equal to its RTL (`make pnr`).
 - The unit layouts do not bound every path between units (missed). The
   monitor's APB read path is now registered, but the input unit's
   `s_axis_tready` and descriptor valid, the sequencer's event ready and its
