@@ -1177,18 +1177,18 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 outside CI. ``make synth`` ran on all four builds of this tree, and ``make
 netlist-sim`` passed on its full build (1,932 cycles from unknown values).
 ``make pnr-<unit>`` laid out again from this tree every unit whose RTL it
-changed (``pag_enc``, ``pag_dec``, ``pag_mode``, ``pag_bcode``,
-``pag_wstore`` and ``pag_mon``), proved each routed netlist equal to its RTL
-and checked the triplication of the four among them that hold triplicated
-registers. The other five units keep their layouts of release 1.1, whose RTL
-is unchanged, so ``make pnr-report`` over all eleven was not run on one
-build folder. The first layout of ``pag_wstore`` from this tree missed setup at the slow
-corner by 0.31 ns on the APB read path from ``paddr`` through a read page
-multiplexer; the second, with timing repair aiming at 0.5 ns of setup margin
-in that unit, meets both corners with 0.66 ns at the slow corner. ``make eqcheck`` proved 10 of its 12 jobs on this
-tree's netlist (section 7). The netlist test is one test at a 32 x 32 ROI.
-KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
-are not run.
+changed (``pag_ingest``, ``pag_seq``, ``pag_mon`` and the reset synchronizer
+``pag_rst_sync``, laid out for the first time as a unit of its own), proved
+each routed netlist equal to its RTL and checked its triplication. The other
+units keep their layouts of release 1.2 (``pag_enc``, ``pag_dec``,
+``pag_mode``, ``pag_bcode`` and ``pag_wstore``) and of release 1.1
+(``pag_blockscan``, ``pag_refstore`` and ``pag_link``), whose RTL is
+unchanged, so ``make pnr-report`` over all twelve was not run on one build
+folder. ``make eqcheck`` proved 10 of its 12 jobs on this tree's netlist
+(section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
+LVS, simulation of a routed netlist and a netlist upset run are not run.
+The randomized seed sweeps below were run on release 1.2's tree and not
+repeated on this one.
 
 The randomized top-level tests were also run outside CI on new seeds, on the
 team's simulator: 311 runs over the four builds, among them 375 further
