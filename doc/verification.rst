@@ -2199,4 +2199,8 @@ fixes, took 3,850 s (64.2 minutes) with layout, synthesis and tests on the
 other six cores, and the tree before them took 6,025 s (100.4 minutes).
 The latent-norm tree, with 346 test runs and 45 mutant rows, passed every
 target on two cores in 1,930 s (32.2 minutes), while a six-core run of the
-same tree (``taskset -c 2-7``, 718 s) and a layout shared the other cores.
+same tree (``taskset -c 2-7``, 718 s) and a layout shared the other cores. This tree, with 354 test runs and 44 mutant rows, passed every target on
+two cores in 4,007 s (66.8 minutes), past the 60 minutes aimed at, while
+synthesis of the four builds and the equivalence jobs of the full build ran
+on the other six cores for its first 45 minutes. No run on idle cores was
+made.
