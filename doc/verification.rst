@@ -2191,7 +2191,7 @@ compiled as one C++ file each (401 against 922 CPU seconds for the 22
 smaller ones) and take no build slot, tests that differ only in seed share
 an image, the mutant runner takes the design's verdict of each test from
 ``make test`` instead of running it again, and the longest builds and runs
-start first. A clean-clone run of this tree on two cores (``taskset -c
+start first. A clean-clone run of the hidden-layer tree on two cores (``taskset -c
 0,1``, empty ``HOME``) passed every target in 3,537 s (59.0 minutes), with
 318 test runs, while equivalence checks ran on the other six cores. An
 earlier run of the same changes, before this tree's last RTL and test
