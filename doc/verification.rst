@@ -1272,6 +1272,13 @@ within the requirement or which build it is confined to.
 
    * - Issue
      - Reason
+   * - Two-core CI time over the 60 minutes aimed at
+     - ``.ci/run`` on two cores passed every target in 66.8 minutes on this
+       tree, while synthesis and the equivalence jobs loaded the machine's
+       other six cores for most of the run. The latent-norm tree had taken
+       32.2 minutes beside a lighter load. The run stays under the 90
+       minutes past which run time must be cut, and no run on idle cores
+       was made.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
