@@ -279,7 +279,9 @@ its RTL, and, in the nine units with triplicated registers, the triplication
 check of the routed netlist passed (three flip-flops for every protected bit
 after layout repair, each fed by a feedback voter of its own). In the routed
 synchronizer the check finds each of the three reset copies fed by the
-three chains' first flops through gates of its own.
+three chains' first flops through gates of its own, where it lets a buffer
+that hold repair put on the output of one first flop feed all three voters,
+because an upset there acts as one of that flop.
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Triplication |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
@@ -297,7 +299,7 @@ three chains' first flops through gates of its own.
 | `pag_rst_sync`  | 29        | 0  | 3.4 %  | +10.14 | +0.50 | +10.60 | +0.21 | 0 | 0 | yes | 1 synchronizer, pass |
 
 `pag_wstore`, two triplicated banks of 653 words, took 22 minutes on six
-cores. Its first layout from this tree missed setup at the slow corner by
+cores. Its first layout from release 1.2's tree missed setup at the slow corner by
 0.31 ns (total -1.95 ns) on the APB read path from `paddr` through a bank's
 read page multiplexer, where hold repair of the unbuffered address input had
 added 2 ns and timing repair had left chains of small inverters on the
@@ -308,7 +310,7 @@ routed database, and its figures are those of that completed run. The
 routed netlists of `pag_enc`, `pag_dec` and `pag_wstore` are proved equal to the RTL in two steps, the routed netlist against the
 unit's netlist of synthesis and that netlist against the RTL, because a
 direct proof gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or outgrew the
-machine's memory (`pag_wstore`). On this tree the two steps took 3 s and 98 s
+machine's memory (`pag_wstore`). On release 1.2's tree the two steps took 3 s and 98 s
 for `pag_enc`, 3 s and 53 s for `pag_dec`. The first layout of `pag_link`,
 after its packetizer's read side was made to step per copy (design review
 finding 74), failed the triplication check, because timing repair had
