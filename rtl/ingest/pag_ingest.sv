@@ -52,6 +52,7 @@ module pag_ingest
   logic                          port_open_q;
 
   step_t                         parse_row_step_q;
+  close_t                        parse_row_close_q;
   logic                          row_queue_push;
   slice_evt_t                    row_queue_evt;
   logic        [FRAME_NUM_W-1:0] row_parse_frame_number;
@@ -106,6 +107,7 @@ module pag_ingest
       .row_queue_push            (row_queue_push),
       .row_parse_frame_number    (row_parse_frame_number),
       .parse_row_step_q          (parse_row_step_q),
+      .parse_row_close_q         (parse_row_close_q),
       .parse_tmr_error           (parse_tmr_error)
   );
 
@@ -119,6 +121,7 @@ module pag_ingest
       .rst_n                      (rst_n),
       .rst_tmr_n                  (rst_tmr_n),
       .parse_row_step_q           (parse_row_step_q),
+      .parse_row_close_q          (parse_row_close_q),
       .seq_ingest_flush           (seq_ingest_flush),
       .ingest_blockscan_wr_valid  (ingest_blockscan_wr_valid),
       .ingest_blockscan_wr_half   (ingest_blockscan_wr_half),

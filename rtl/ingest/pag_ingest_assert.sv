@@ -145,6 +145,15 @@ module pag_ingest_assert
     (|u_queue.entry_write) |-> ((model_write_q - model_read_q) < QUEUE_PTR_W'(SLICE_QUEUE)))
   else $error("ingest: slice queue written while full");
 
+  // Log. The close report never meets another logged error of the row stage,
+  // which would take its slot.
+  a_close_report_alone :
+  assert property (@(posedge clk) disable iff (in_reset)
+    u_row.close_valid_q
+      |-> !(u_row.row_mon_evt.row_crc_error || u_row.row_mon_evt.row_length_error
+            || u_row.row_mon_evt.row_index_error || u_row.row_mon_evt.frame_gap
+            || u_row.row_mon_evt.trailer_mismatch));
+
   // Line buffer
   a_write_free :
   assert property (@(posedge clk) disable iff (in_reset)

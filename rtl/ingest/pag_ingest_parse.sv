@@ -38,6 +38,7 @@ module pag_ingest_parse
     input  logic                                             row_queue_push,
     input  logic        [   FRAME_NUM_W-1:0]                 row_parse_frame_number,
     output step_t                                            parse_row_step_q,
+    output close_t                                           parse_row_close_q,
     output logic                                             parse_tmr_error
 );
 
@@ -52,7 +53,6 @@ module pag_ingest_parse
 
   typedef struct packed {
     parse_state_e             state;
-    logic [CAUSE_W-1:0]       cause;        // truncation cause of the close
     logic [SLICE_COUNT_W-1:0] close_slice;  // next slice to report missing
   } frame_state_t;
 
@@ -71,7 +71,7 @@ module pag_ingest_parse
     logic [BCOUNT_W-1:0] height;
   } alloc_state_t;
 
-  localparam frame_state_t FrameReset = '{state: PARSE_OUT, cause: '0, close_slice: '0};
+  localparam frame_state_t FrameReset = '{state: PARSE_OUT, close_slice: '0};
   localparam row_state_t RowReset = '{position: '0, beats: '0, slice_started: 1'b0, half: 1'b0};
   localparam alloc_state_t AllocReset = '{
       tag: '0,
@@ -97,6 +97,7 @@ module pag_ingest_parse
 
   step_t                             step_d;
   logic                              step_en;
+  logic         [       CAUSE_W-1:0] close_cause;
   logic                              close_truncated;
 
   // ==========================================================================
@@ -207,6 +208,7 @@ module pag_ingest_parse
     alloc_en            = 1'b0;
     idle_d              = '0;
     idle_en             = idle_q != '0;
+    close_cause         = '0;
 
     // step defaults, used by the kinds that need them
     step_d              = '0;
@@ -221,7 +223,6 @@ module pag_ingest_parse
     step_d.slice        = frame_q.close_slice[BCOORD_W-1:0];
     step_d.gap          = header_gap;
     step_d.truncated    = !rows_done;
-    step_d.cause        = frame_q.cause;
 
     unique case (frame_q.state)
 
@@ -252,7 +253,7 @@ module pag_ingest_parse
         if (s_axis_tvalid && (beat_kind == BEAT_HEADER)) begin
           // Early header: close first, the header is taken once out of frame
           frame_d.state       = PARSE_CLOSE;
-          frame_d.cause       = TRUNC_HEADER;
+          close_cause         = TRUNC_HEADER;
           frame_d.close_slice = next_slice;
           frame_en            = 1'b1;
         end else if (beat_accept) begin
@@ -265,7 +266,7 @@ module pag_ingest_parse
                 frame_d.state    = PARSE_OUT;
               end else begin
                 frame_d.state       = PARSE_CLOSE;
-                frame_d.cause       = TRUNC_TRAILER;
+                close_cause         = TRUNC_TRAILER;
                 frame_d.close_slice = next_slice;
               end
             end
@@ -302,7 +303,7 @@ module pag_ingest_parse
           idle_en = 1'b1;
           if (idle_expired) begin
             frame_d.state       = PARSE_CLOSE;
-            frame_d.cause       = TRUNC_IDLE;
+            close_cause         = TRUNC_IDLE;
             frame_d.close_slice = next_slice;
             frame_en            = 1'b1;
           end
@@ -421,17 +422,29 @@ module pag_ingest_parse
   end
 
   // Truncation report
-  // A restart drops the end step of the frame that it aborts, so the
-  // sequencer takes that frame's truncation from this pulse. The flush
-  // overrides frame_d and never raises it.
+  // The close is counted, logged and flagged to the sequencer from here,
+  // because a restart flushes the steps that would follow it. The flush
+  // overrides frame_d, so a close is never made in a flush cycle.
   assign close_truncated = (frame_q.state == PARSE_IN) && (frame_d.state == PARSE_CLOSE)
       && !rows_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ingest_seq_trunc_valid <= 1'b0;
+      parse_row_close_q.valid <= 1'b0;
     end else begin
-      ingest_seq_trunc_valid <= close_truncated;
+      parse_row_close_q.valid <= close_truncated;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_row_close_q.cause        <= '0;
+      parse_row_close_q.position     <= '0;
+      parse_row_close_q.missing_rows <= '0;
+    end else if (close_truncated) begin
+      parse_row_close_q.cause        <= close_cause;
+      parse_row_close_q.position     <= row_q.position;
+      parse_row_close_q.missing_rows <= row_q.slice_started ? 4'(BLK_DIM) - 4'(line) : '0;
     end
   end
 
@@ -442,5 +455,7 @@ module pag_ingest_parse
       ingest_seq_trunc_tag <= alloc_q.tag - TAG_W'(1);
     end
   end
+
+  assign ingest_seq_trunc_valid = parse_row_close_q.valid;
 
 endmodule

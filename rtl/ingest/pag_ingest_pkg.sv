@@ -40,7 +40,14 @@ package pag_ingest_pkg;
     logic                    gap;           // header
     logic                    frame_end;     // trailer that ends a complete frame
     logic                    truncated;     // end
-    logic [CAUSE_W-1:0]      cause;         // end
   } step_t;
+
+  // Close of a frame with rows missing, reported from the close itself
+  typedef struct packed {
+    logic                  valid;
+    logic [CAUSE_W-1:0]    cause;
+    logic [POSITION_W-1:0] position;      // rows completed
+    logic [3:0]            missing_rows;  // rows of a partly received slice
+  } close_t;
 
 endpackage

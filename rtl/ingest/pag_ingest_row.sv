@@ -12,6 +12,7 @@ module pag_ingest_row
     input  logic                                     rst_n,
     input  logic        [            2:0]            rst_tmr_n,
     input  step_t                                    parse_row_step_q,
+    input  close_t                                   parse_row_close_q,
     input  logic                                     seq_ingest_flush,
     // line buffer
     output logic                                     ingest_blockscan_wr_valid,
@@ -62,6 +63,10 @@ module pag_ingest_row
 
   logic  [FRAME_NUM_W-1:0] frame_number_q;
   logic                    trailer_mismatch;
+  logic                    close_valid_q;
+  logic  [    CAUSE_W-1:0] close_cause_q;
+  logic  [ POSITION_W-1:0] close_position_q;
+  logic  [            3:0] close_missing_rows_q;
   logic                    frame_truncated;
   logic  [PIX_COUNT_W-1:0] saturated_count;
 
@@ -201,17 +206,43 @@ module pag_ingest_row
   assign row_parse_frame_number = frame_number_q;
 
   // ==========================================================================
+  // Close report
+  // ==========================================================================
+  // Held one cycle more, so that it meets the steps that the parser makes
+  // while closing, none of which logs. A trailer step can log a mismatch
+  // in the cycle before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+    end else begin
+      close_valid_q <= parse_row_close_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_cause_q        <= '0;
+      close_position_q     <= '0;
+      close_missing_rows_q <= '0;
+    end else if (parse_row_close_q.valid) begin
+      close_cause_q        <= parse_row_close_q.cause;
+      close_position_q     <= parse_row_close_q.position;
+      close_missing_rows_q <= parse_row_close_q.missing_rows;
+    end
+  end
+
+  // ==========================================================================
   // Events and log
   // ==========================================================================
   assign trailer_mismatch = is_trailer && (step.data[FRAME_NUM_W-1:0] != frame_number_q);
-  assign frame_truncated = is_end && step.truncated;
+  assign frame_truncated  = close_valid_q;
 
   always_comb begin
     row_mon_evt                  = '0;
     row_mon_evt.row_length_error = is_row_end && length_error;
     row_mon_evt.row_index_error  = is_row_end && !length_error && index_error;
     row_mon_evt.row_crc_error    = is_row_end && !length_error && !index_error && crc_error;
-    row_mon_evt.missing_rows     = is_partial ? 4'(BLK_DIM) - 4'(line) : '0;
+    row_mon_evt.missing_rows     = frame_truncated ? close_missing_rows_q : '0;
     row_mon_evt.frame_gap        = is_header && step.gap;
     row_mon_evt.truncated        = frame_truncated;
     row_mon_evt.trailer_mismatch = trailer_mismatch;
@@ -238,7 +269,7 @@ module pag_ingest_row
     end else if (frame_truncated) begin
       row_mon_log.valid  = 1'b1;
       row_mon_log.code   = LOG_TRUNCATED;
-      row_mon_log.detail = {12'd0, step.cause, step.position};
+      row_mon_log.detail = {12'd0, close_cause_q, close_position_q};
     end else if (row_mon_evt.frame_gap) begin
       row_mon_log.valid  = 1'b1;
       row_mon_log.code   = LOG_FRAME_GAP;
