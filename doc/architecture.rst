@@ -375,12 +375,16 @@ The vote takes one gate delay from the settling time of the first flops.
 6.1 Retirement after a restart
 ------------------------------
 
-A restart drops every slice queue event until it ends, among them the end
-event of the frame that it aborts, which carries the frame's truncation.
-``pag_ingest`` therefore also reports each frame that it closes with rows
-missing to ``pag_seq`` as a tag pulse, and the sequencer keeps a triplicated
-truncated bit per tag, set by the pulse and cleared by the tag's next header,
-which the aborted end record takes.
+A restart drops every slice queue event until it ends and clears the parser,
+so the steps that follow a close (partly received slice, missing slices and
+frame end) may never be made. ``pag_ingest`` therefore reports each frame
+that it closes with rows missing from the close itself. A report register
+takes the cause, the rows completed and the rows missing from a partly
+received slice, and the row stage counts and logs the close from it two
+cycles later, in a cycle whose step logs nothing. The same register sends
+``pag_seq`` a tag pulse, and the sequencer keeps a triplicated truncated bit
+per tag, set by the pulse and cleared by the tag's next header, which the
+aborted end record takes.
 
 ``pag_seq_desc`` keeps a busy, a started and an ended bit per tag, all
 triplicated. The ended bit is set when the sequencer issues the frame's end

@@ -21,9 +21,9 @@ coverage_off -file "rtl/refstore/pag_refstore.sv" -lines 50-62    // correctable
 // Default arms that the enum cannot reach
 coverage_off -file "rtl/seq/pag_seq.sv" -lines 249-250            // 2-bit event kind, three values with arms of their own
 coverage_off -file "rtl/link/pag_link_pack.sv" -lines 324         // 2-bit word kind, three values with arms of their own
-coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 167    // 2-bit beat kind, four values with arms of their own
-coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 298    // 2-bit beat kind, four values with arms of their own
-coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 335-337  // 2-bit parse state, three values with arms of their own
+coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 168    // 2-bit beat kind, four values with arms of their own
+coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 299    // 2-bit beat kind, four values with arms of their own
+coverage_off -file "rtl/ingest/pag_ingest_parse.sv" -lines 336-338  // 2-bit parse state, three values with arms of their own
 
 // Arms that end in a return
 // An if arm that ends in a return is never counted by the simulator
