@@ -21,6 +21,7 @@ module tb_ingest_blockscan;
   localparam int MaxBeats = 40;  // data beats of one sent row, long rows included
   localparam int IdleTimeout = 120;
   localparam int RandomFrames = 12;
+  localparam int FlushOffsets = 20;  // latest restart flush after a close, in cycles
 
   // ==========================================================================
   // Design under test, wired as in the top level
@@ -293,6 +294,10 @@ module tb_ingest_blockscan;
   int trunc_pulse_tags[$];
   int got_trunc_pulses;
   int matched_trunc_pulses;
+  int flushed_trunc_pulses;
+  // queue events dropped while a restart holds the input
+  int dropped_events;
+  int unsigned last_accept_cycle;
 
   // Model state of the stream, in sending order
   int unsigned next_number;
@@ -431,8 +436,11 @@ module tb_ingest_blockscan;
     return frame;
   endfunction
 
+  // Out of line, because Verilator splits the test process between inlined
+  // copies and then reads one copy's frame handle before it is set.
   function automatic void set_row(input Frame frame, input int row, input row_kind_e kind,
                                   input int beats = -1);
+    /* verilator no_inline_task */
     if (beats < 0) beats = frame.width;
     while (frame.rows.size() <= row) frame.rows.push_back('{ROW_GOOD, frame.width});
     frame.rows[row] = '{kind, beats};
@@ -613,9 +621,13 @@ module tb_ingest_blockscan;
   bit          seq_busy;
   int          seq_gap_max;
   int          tag_release_max;
+  logic        seq_take;
   bit          tag_set_pending  [NUM_TAGS];
   int unsigned tag_release_cycle[NUM_TAGS];
   bit          tag_release_armed[NUM_TAGS];
+
+  // The sequencer drops every queue event while it holds the input for a restart
+  assign seq_ingest_evt_ready = seq_take || seq_ingest_hold;
 
   // Tag bookkeeping: busy from the header until a while after the frame end
   initial begin : tags
@@ -742,12 +754,12 @@ module tb_ingest_blockscan;
     issue_record(rec);
   endtask
 
-  task automatic handle_event(input slice_evt_t evt);
+  // Compare an event with the next one expected
+  task automatic check_event(input slice_evt_t evt, output bit expected_any);
     slice_evt_t expected;
-    Frame       frame;
-    rec_t       rec;
 
-    if (exp_events.size() == 0) begin
+    expected_any = exp_events.size() != 0;
+    if (!expected_any) begin
       fail($sformatf("unexpected event %p", evt));
       return;
     end
@@ -771,6 +783,15 @@ module tb_ingest_blockscan;
         || (evt.kind == EVT_FRAME_END && evt.truncated != expected.truncated)) begin
       fail($sformatf("event %p, expected %p", evt, expected));
     end
+  endtask
+
+  task automatic handle_event(input slice_evt_t evt);
+    Frame frame;
+    rec_t rec;
+    bit   expected_any;
+
+    check_event(evt, expected_any);
+    if (!expected_any) return;
 
     frame    = tag_frame[evt.tag];
     if (frame == null) begin
@@ -807,9 +828,9 @@ module tb_ingest_blockscan;
 
   initial begin : sequencer
     slice_evt_t evt;
-    seq_ingest_evt_ready = 1'b0;
-    seq_core_rec         = '0;
-    seq_busy             = 1'b0;
+    seq_take     = 1'b0;
+    seq_core_rec = '0;
+    seq_busy     = 1'b0;
     forever begin
       tick();
       if (!seq_pause && ingest_seq_evt_valid) begin
@@ -817,10 +838,10 @@ module tb_ingest_blockscan;
         if (seq_gap_max > 0 && $urandom_range(3) == 0) begin
           repeat ($urandom_range(seq_gap_max)) tick();
         end
-        evt                  = ingest_seq_evt;
-        seq_ingest_evt_ready = 1'b1;
+        evt      = ingest_seq_evt;
+        seq_take = 1'b1;
         tick();
-        seq_ingest_evt_ready = 1'b0;
+        seq_take = 1'b0;
         handle_event(evt);
         seq_busy = 1'b0;
       end
@@ -899,6 +920,15 @@ module tb_ingest_blockscan;
         got_trunc_pulses++;
         trunc_pulse_tags.push_back(int'(ingest_seq_trunc_tag));
       end
+      if (s_axis_tvalid && s_axis_tready) last_accept_cycle = cycle;
+
+      // Events dropped by a restart are checked in order. The head in the
+      // flush cycle is discarded with its frame and is not checked.
+      if (seq_ingest_hold && !seq_ingest_flush && ingest_seq_evt_valid) begin
+        bit expected_any;
+        check_event(ingest_seq_evt, expected_any);
+        dropped_events++;
+      end
       got_mismatches += int'(ingest_mon_evt.trailer_mismatch);
       got_dropped += int'(ingest_mon_evt.dropped_beat);
       got_saturated += int'(ingest_mon_evt.saturated_pixels);
@@ -962,11 +992,25 @@ module tb_ingest_blockscan;
   // ==========================================================================
   // Steps
   // ==========================================================================
-  task automatic wait_quiet();
+  task automatic wait_quiet(input int limit = 0);
     int quiet;
-    quiet = 0;
+    int waited;
+    quiet  = 0;
+    waited = 0;
     while (quiet < 40) begin
       tick();
+      waited++;
+      if (limit > 0 && waited > limit) begin
+        fail($sformatf(
+             "not quiet after %0d cycles, %0d events and %0d lines still expected",
+             limit,
+             exp_events.size(),
+             exp_lines.size()
+             ));
+        exp_events.delete();
+        exp_lines.delete();
+        return;
+      end
       if (source_beats.size() == 0 && !seq_busy && !ingest_seq_evt_valid && exp_lines.size() == 0
           && exp_events.size() == 0) begin
         quiet++;
@@ -1033,11 +1077,19 @@ module tb_ingest_blockscan;
              events_checked, blocks_issued, lines_checked, logs_checked);
   endtask
 
-  // Truncation pulses against the truncated frames sent
+  // Truncation pulses against the truncated frames sent. The pulse of a frame
+  // that a restart discards has no end event to match.
   task automatic check_trunc_pulses(input string step);
-    if (got_trunc_pulses != exp_truncated || matched_trunc_pulses != exp_truncated) begin
-      fail($sformatf("%s: %0d truncation pulses, %0d matched by an end event, expected %0d",
-                     step, got_trunc_pulses, matched_trunc_pulses, exp_truncated));
+    if (got_trunc_pulses != exp_truncated
+        || matched_trunc_pulses + flushed_trunc_pulses != exp_truncated) begin
+      fail($sformatf(
+           "%s: %0d truncation pulses, %0d matched by an end event, %0d discarded, expected %0d",
+           step,
+           got_trunc_pulses,
+           matched_trunc_pulses,
+           flushed_trunc_pulses,
+           exp_truncated
+           ));
     end
   endtask
 
@@ -1087,6 +1139,226 @@ module tb_ingest_blockscan;
   endfunction
 
   // ==========================================================================
+  // Close followed by a restart
+  // ==========================================================================
+  int close_flush_cases;
+  int close_flush_failed;
+  int close_steps_waited;
+  int close_steps_pending;
+
+  // Queue events and truncation pulses of frames that a restart discards
+  task automatic discard_frames(input int tags[$]);
+    foreach (tags[index]) begin
+      for (int entry = exp_events.size() - 1; entry >= 0; entry--) begin
+        if (int'(exp_events[entry].tag) == tags[index]) exp_events.delete(entry);
+      end
+      for (int entry = trunc_pulse_tags.size() - 1; entry >= 0; entry--) begin
+        if (trunc_pulse_tags[entry] == tags[index]) begin
+          trunc_pulse_tags.delete(entry);
+          flushed_trunc_pulses++;
+        end
+      end
+      tag_release_cycle[tags[index]] = cycle;
+      tag_release_armed[tags[index]] = 1'b1;
+    end
+  endtask
+
+  // Counters and log of one case. After a mismatch the model takes the
+  // counts seen, so that the next case is judged alone.
+  task automatic check_case(input string name, input int base_truncated, input int base_missing);
+    string differences;
+    differences = "";
+    if (got_truncated != exp_truncated) begin
+      differences = {
+        differences,
+        $sformatf(
+            "; truncated +%0d, expected +%0d",
+            got_truncated - base_truncated,
+            exp_truncated - base_truncated
+        )
+      };
+    end
+    if (got_missing_rows != exp_missing_rows) begin
+      differences = {
+        differences,
+        $sformatf(
+            "; missing rows +%0d, expected +%0d",
+            got_missing_rows - base_missing,
+            exp_missing_rows - base_missing
+        )
+      };
+    end
+    if (got_row_crc != exp_row_crc || got_row_length != exp_row_length
+        || got_row_index != exp_row_index || got_gaps != exp_gaps
+        || got_mismatches != exp_mismatches || got_dropped != exp_dropped
+        || got_saturated != exp_saturated || got_frames_in != exp_frames_in
+        || got_lb_corrected != exp_lb_corrected || got_lb_uncorrectable != exp_lb_uncorrectable) begin
+      differences = {differences, "; another counter differs"};
+    end
+    foreach (exp_ingest_log[index]) begin
+      differences = {
+        differences,
+        $sformatf("; log %h %h missing", exp_ingest_log[index].code, exp_ingest_log[index].detail)
+      };
+    end
+    if (differences != "") fail({name, ":", differences.substr(1, differences.len() - 1)});
+
+    got_row_crc          = exp_row_crc;
+    got_row_length       = exp_row_length;
+    got_row_index        = exp_row_index;
+    got_missing_rows     = exp_missing_rows;
+    got_gaps             = exp_gaps;
+    got_truncated        = exp_truncated;
+    got_mismatches       = exp_mismatches;
+    got_dropped          = exp_dropped;
+    got_saturated        = exp_saturated;
+    got_frames_in        = exp_frames_in;
+    got_lb_corrected     = exp_lb_corrected;
+    got_lb_uncorrectable = exp_lb_uncorrectable;
+    exp_ingest_log.delete();
+    exp_lb_log.delete();
+  endtask
+
+  // A frame closed with rows missing while the sequencer takes no event,
+  // then a restart whose flush comes offset cycles after the close
+  // condition, offset 0 being its cycle. The input is held for lead cycles
+  // up to the flush, and the queue's events are dropped meanwhile, as the
+  // sequencer does. With fill_ahead a frame of missing slices fills the
+  // queue before the header, otherwise the frame's own missing slices do.
+  task automatic close_then_flush(input end_kind_e ending, input bit partial,
+                                  input bit fill_ahead, input int offset, input int lead);
+    Frame        filler;
+    Frame        frame;
+    Frame        next_frame;
+    beat_t       closing;
+    int          discarded   [$];
+    int          rows;
+    int          errors_before;
+    int          base_truncated;
+    int          base_missing;
+    int unsigned accept_cycle;
+    int unsigned close_cycle;
+    int unsigned hold_cycle;
+    int unsigned flush_cycle;
+    int unsigned exp_accept_cycle;
+    bit          steps_waited;
+    string       name;
+
+    errors_before  = errors;
+    base_truncated = exp_truncated;
+    base_missing   = exp_missing_rows;
+    close_flush_cases++;
+    seq_pause = 1'b1;
+
+    // Frames
+    if (fill_ahead) begin
+      filler = new_frame(1, 5);
+      cut_rows(filler, 0);
+      send_frame(filler, 0);
+      discarded.push_back(int'(filler.tag));
+      frame = new_frame($urandom_range(2, 1), $urandom_range(3, 1));
+      rows  = 0;
+    end else begin
+      frame = new_frame($urandom_range(2, 1), ($urandom_range(1) != 0) ? 32 : 24);
+      rows  = 8 * $urandom_range(1);
+    end
+    if (partial) rows += $urandom_range(7);
+    cut_rows(frame, rows);
+    if (rows > 0 && $urandom_range(3) == 0) set_row(frame, $urandom_range(rows - 1), ROW_BAD_CRC);
+    if (partial && (rows % 8 == 0 || $urandom_range(1) != 0)) begin
+      frame.rows.push_back('{ROW_NO_END, $urandom_range(frame.width, 1)});
+    end
+    frame.ending = (offset == 0) ? END_FLUSH : ending;
+    send_frame(frame, 0);
+    discarded.push_back(int'(frame.tag));
+    pending_idle = 0;
+
+    // Trailer held back, so that it is offered in the cycle planned for it.
+    // In the flush cycle it is not taken, and it is dropped after the restart.
+    if (frame.ending == END_TRAILER) begin
+      closing = source_beats.pop_back();
+    end else begin
+      closing.kind        = BEAT_TRAILER;
+      closing.data        = {96'($urandom()), 32'(frame.number)};
+      closing.idle_before = 0;
+      closing.has_cfg     = 1'b0;
+      closing.cfg         = '0;
+      if (ending == END_TRAILER) exp_dropped++;
+    end
+
+    while (source_beats.size() > 0) tick();
+    repeat (2) tick();
+    accept_cycle = last_accept_cycle;
+
+    // Plan. A trailer is taken only while the input is open, so at offsets 1
+    // and 2 its hold is shorter than the two cycles that the sequencer gives
+    // at least.
+    close_cycle = accept_cycle + ((ending == END_IDLE) ? IdleTimeout : 20);
+    flush_cycle = close_cycle + offset;
+    if (ending == END_TRAILER && offset > 0 && lead >= offset) lead = offset - 1;
+    hold_cycle = flush_cycle - lead;
+    exp_accept_cycle = (ending == END_TRAILER && offset > 0) ? close_cycle : accept_cycle;
+    name = $sformatf(
+        "close then flush, %s, %s, %s, flush %0d after the close, hold %0d",
+        ending.name(),
+        partial ? "partly received slice" : "no partly received slice",
+        fill_ahead ? "queue filled ahead" : "queue filled by the frame",
+        offset,
+        lead
+    );
+    if (cycle >= hold_cycle) fail({name, ": planned too late"});
+    steps_waited = 1'b0;
+
+    // Close and restart
+    while (cycle < flush_cycle) begin
+      if (cycle >= hold_cycle) seq_ingest_hold = 1'b1;
+      if (cycle > close_cycle && !seq_ingest_hold && ingest_wstore_frame_open
+          && int'(u_ingest.queue_parse_count) == SLICE_QUEUE) begin
+        steps_waited = 1'b1;
+      end
+      if (ending != END_IDLE && cycle == close_cycle - 1) begin
+        @(negedge clk);
+        if (ending == END_HEADER) begin
+          exp_first_flush = 1'b1;
+          exp_half        = 0;
+          next_frame      = new_frame(1, 1);
+          send_frame(next_frame, 0);
+        end else begin
+          source_beats.push_back(closing);
+        end
+      end
+      tick();
+    end
+    seq_ingest_hold  = 1'b1;
+    seq_ingest_flush = 1'b1;
+    if (offset > 0 && ingest_wstore_frame_open) close_steps_pending++;
+    if (steps_waited) close_steps_waited++;
+    tick();
+    seq_ingest_flush = 1'b0;
+    seq_ingest_hold  = 1'b0;
+    if (last_accept_cycle != exp_accept_cycle) begin
+      fail($sformatf(
+           "%s: last beat before the flush taken in cycle %0d, expected %0d",
+           name,
+           last_accept_cycle,
+           exp_accept_cycle
+           ));
+    end
+
+    // Model after the restart
+    repeat (3) tick();
+    if (ending != END_HEADER) begin
+      exp_half        = 0;
+      exp_first_flush = 1'b1;
+    end
+    discard_frames(discarded);
+    seq_pause = 1'b0;
+    wait_quiet(4000);
+    check_case(name, base_truncated, base_missing);
+    if (errors != errors_before) close_flush_failed++;
+  endtask
+
+  // ==========================================================================
   // Test
   // ==========================================================================
   initial begin : test
@@ -1096,7 +1368,14 @@ module tb_ingest_blockscan;
     errors                        = 0;
     cycle                         = 0;
     got_trunc_pulses              = 0;
+    close_flush_cases             = 0;
+    close_flush_failed            = 0;
+    close_steps_waited            = 0;
+    close_steps_pending           = 0;
     matched_trunc_pulses          = 0;
+    flushed_trunc_pulses          = 0;
+    dropped_events                = 0;
+    last_accept_cycle             = 0;
     edges_after_release           = 0;
     rst_n                         = 1'b0;
     seq_ingest_hold               = 1'b0;
@@ -1308,6 +1587,26 @@ module tb_ingest_blockscan;
     send_frame(new_frame(4, 2), 1);
     wait_quiet();
     check_totals("restart");
+
+    // Frames closed with rows missing by each event, then a restart at every
+    // offset from the close condition
+    wstore_misc_cfg.idle_timeout = IDLE_TIMEOUT_W'(IdleTimeout);
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        for (int offset = 0; offset <= FlushOffsets; offset++) begin
+          close_then_flush((kind == 0) ? END_TRAILER : (kind == 1) ? END_HEADER : END_IDLE,
+                           variant[0], variant[1], offset, 2 + (3 * offset + variant + kind) % 8);
+        end
+      end
+    end
+    $display("close then flush: %0d cases, %0d failed", close_flush_cases, close_flush_failed);
+    $display("close then flush: %0d with close steps held by a full queue, %0d still closing",
+             close_steps_waited, close_steps_pending);
+    $display("close then flush: %0d queue events dropped by the restarts", dropped_events);
+    if (close_steps_waited == 0 || close_steps_pending == 0) begin
+      fail("no flush met close steps held by a full queue");
+    end
+    check_totals("close then flush");
 
     if (got_in_stall == 0) fail("no input stall seen at all");
     $display("stall cycles: %0d on a busy tag, %0d on a busy column, %0d with the queue full",
