@@ -293,6 +293,12 @@ reset_release_skew_lite.timeout         := 300
 TOP_TESTS                               += abort_truncated_end
 abort_truncated_end.timeout             := 300
 
+TOP_TESTS                               += restart_truncated_close
+restart_truncated_close.timeout         := 180
+
+TOP_TESTS                               += restart_truncated_kinds
+restart_truncated_kinds.timeout         := 480
+
 TOP_TESTS                               += registers
 registers.timeout                       := 120
 
@@ -348,6 +354,14 @@ restart_mid_frame_lite.timeout          := 120
 TOP_TESTS                               += abort_truncated_end_lite_rh0
 abort_truncated_end_lite_rh0.params     := LATENT=0 RAD_HARD=0
 abort_truncated_end_lite_rh0.timeout    := 300
+
+TOP_TESTS                               += restart_truncated_close_lite_rh0
+restart_truncated_close_lite_rh0.params := LATENT=0 RAD_HARD=0
+restart_truncated_close_lite_rh0.timeout:= 180
+
+TOP_TESTS                               += restart_truncated_kinds_lite_rh0
+restart_truncated_kinds_lite_rh0.params := LATENT=0 RAD_HARD=0
+restart_truncated_kinds_lite_rh0.timeout:= 480
 
 TOP_TESTS                               += registers_lite
 registers_lite.params                   := LATENT=0

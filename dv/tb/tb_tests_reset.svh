@@ -550,4 +550,336 @@ task automatic test_abort_truncated_end();
   end
 endtask
 
+// ----------------------------------------------------------------------------
+// restart_truncated_close, restart_truncated_kinds
+// ----------------------------------------------------------------------------
+// At 256 x 64, frame 1 is sent whole, frame A is uniform noise and frame B
+// stops after row 7, so B is closed with 8 of 64 rows. A has fewer than ten
+// block rows, so B's start waits for the coder to drain, and the link is held
+// low from edge T+20 (T the close) so that it cannot. COMMAND.RESTART is
+// written at T+50 to T+57, which discards B, the link is released 40 cycles
+// after the write, and frame C is sent whole. B's truncation must be counted
+// and logged at every restart edge, whatever event closed B.
+//
+// The kinds test closes B by C's header, by the idle timeout and by a trailer
+// after part of row 11, and by C's header or the idle timeout 1 to 3 cycles
+// after the restart write, with and without part of row 11. Where the close
+// is not the beat after row 7, the link is held from 21 cycles after row 7
+// instead, because the coder would otherwise drain and start B before the
+// write.
+localparam int CLOSE_WIDTH         = 256;
+localparam int CLOSE_HEIGHT        = 64;
+localparam int CLOSE_ROWS          = 8;
+localparam int CLOSE_PARTIAL_ROWS  = 11;
+localparam int CLOSE_PARTIAL_BEATS = 4;
+localparam int CLOSE_HOLD          = 20;
+localparam int CLOSE_FIRST_WRITE   = 50;
+localparam int CLOSE_WRITES        = 8;
+localparam int CLOSE_RELEASE       = 40;
+localparam int CLOSE_OPEN_LIMIT    = 5000;
+localparam int CLOSE_IDLE_TIMEOUT  = 64;
+localparam int CLOSE_FLUSH         = 32'h800;   // FLUSH_TIMEOUT reset value
+localparam int CLOSE_LATE_OFFSETS  = 3;
+
+localparam int CLOSE_BY_TRAILER = 0;
+localparam int CLOSE_BY_HEADER  = 1;
+localparam int CLOSE_BY_TIMEOUT = 2;
+
+localparam string CLOSE_NAMES[3] = '{"its trailer", "C's header", "the idle timeout"};
+
+string close_pass_name = "";
+string close_passes[$];
+bit    close_pass_failed[string];
+
+// Returns one time unit after the given edge
+task automatic wait_for_edge(input longint target);
+  if (cycle - 1 > target) fail($sformatf("%s: edge %0d already passed at %0d", close_pass_name, target, cycle - 1));
+  else if (cycle - 1 < target) wait_cycles(int'(target - (cycle - 1)));
+endtask
+
+task automatic hold_link_from(input longint hold_edge);
+  wait_for_edge(hold_edge - 2);
+  u_sink.mode = READY_HOLD;
+endtask
+
+// One pass from reset. With in_restart set, the close is made offset cycles
+// after the restart write, otherwise the write is made offset cycles after
+// the close.
+task automatic truncated_close_pass(input int close_event, input bit partial, input bit in_restart,
+                                    input int offset);
+  frame_c    first;
+  frame_c    noise;
+  frame_c    cut;
+  frame_c    after;
+  bit        err;
+  bit        by_header;
+  bit        late_hold;
+  int        rows_done;
+  int        detail;
+  int        failures_before;
+  int        truncated_entry;
+  int        restart_entry;
+  longint    slice_edge;
+  longint    last_beat;
+  longint    close_edge;
+  longint    hold_edge;
+  longint    write_edge;
+  longint    open_edge;
+  longint    timeouts_before;
+  longint    headers_before;
+  longint    truncated;
+  longint    missing_rows;
+  longint    restarts;
+  bit [31:0] log_status;
+  bit [31:0] log_word0[2];
+  bit [31:0] log_word1[2];
+  bit [31:0] irq_status;
+  bit [7:0]  irq_expected;
+  bit [31:0] expected_end[3];
+
+  // the next reset clears the model, so take its findings first
+  if (close_pass_name != "" && pm_errors() != 0) begin
+    fail($sformatf("%s: the model found %0d mismatches", close_pass_name, pm_errors()));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+    close_pass_failed[close_pass_name] = 1'b1;
+  end
+
+  by_header = close_event == CLOSE_BY_HEADER;
+  late_hold = partial || in_restart || close_event == CLOSE_BY_TIMEOUT;
+  rows_done = partial ? CLOSE_PARTIAL_ROWS : CLOSE_ROWS;
+  detail    = rows_done | ((by_header ? TRUNC_HEADER :
+                            (close_event == CLOSE_BY_TIMEOUT ? TRUNC_IDLE : TRUNC_TRAILER)) << 9);
+  if (partial) close_pass_name = $sformatf("B with part of row 11 closed by %s", CLOSE_NAMES[close_event]);
+  else close_pass_name = $sformatf("B of 8 rows closed by %s", CLOSE_NAMES[close_event]);
+  if (in_restart) close_pass_name = $sformatf("%s %0d cycle(s) after the restart write", close_pass_name, offset);
+  else close_pass_name = $sformatf("%s at T, restart at T+%0d", close_pass_name, offset);
+  close_passes.push_back(close_pass_name);
+  failures_before = failures;
+  $display("pass: %s", close_pass_name);
+
+  reset_dut();
+  flush_cycles = CLOSE_FLUSH;
+  if (close_event == CLOSE_BY_TIMEOUT) reg_write(A_IDLE_TIMEOUT, 32'(CLOSE_IDLE_TIMEOUT));
+  reg_write(A_SH_ROI, (32'(CLOSE_HEIGHT) << 16) | 32'(CLOSE_WIDTH));
+  reg_write(A_SH_CODING, 32'h1);
+  reg_write(A_COMMAND, 32'h2);
+  next_number = 1;
+  u_sink.mode = READY_ALWAYS;
+
+  // frame 1, A and B back to back
+  first = workload_frame(PM_WL_BEAMLINE, 0, CLOSE_WIDTH, CLOSE_HEIGHT);
+  noise = workload_frame(PM_WL_NOISE, 1, CLOSE_WIDTH, CLOSE_HEIGHT);
+  cut   = workload_frame(PM_WL_BEAMLINE, 2, CLOSE_WIDTH, CLOSE_HEIGHT);
+  after = workload_frame(PM_WL_BEAMLINE, 3, CLOSE_WIDTH, CLOSE_HEIGHT);
+  u_source.send_frame(first);
+  u_source.send_frame(noise);
+  timeouts_before = timeouts_seen;
+  u_source.send_header(cut);
+  u_source.send_rows(cut, 0, CLOSE_ROWS - 1);
+  slice_edge = u_source.last_accept_cycle;
+  if (late_hold) begin
+    hold_edge = slice_edge + CLOSE_HOLD + 1;
+    fork
+      hold_link_from(hold_edge);
+    join_none
+  end
+  if (partial) begin
+    u_source.send_rows(cut, CLOSE_ROWS, CLOSE_PARTIAL_ROWS - 1);
+    u_source.send_row_data(cut, CLOSE_PARTIAL_ROWS, CLOSE_PARTIAL_BEATS);
+  end
+  if (close_event == CLOSE_BY_TRAILER) u_source.send_trailer(cut);
+  last_beat      = u_source.last_accept_cycle;
+  headers_before = headers_accepted;
+
+  // the close at edge T
+  close_edge = last_beat;
+  if (in_restart) begin
+    write_edge = last_beat + CLOSE_IDLE_TIMEOUT - offset;
+    close_edge = write_edge + offset;
+  end else begin
+    if (close_event == CLOSE_BY_HEADER) begin
+      fork
+        u_source.send_frame(after);
+      join_none
+      @(posedge clk);
+      close_edge = last_beat + 1;
+      if (!(s_axis_tvalid === 1'b1 && s_axis_tuser === 2'd1))
+        fail($sformatf("%s: C's header is not presented at edge %0d", close_pass_name, close_edge));
+      #1;
+    end else if (close_event == CLOSE_BY_TIMEOUT) begin
+      wait (timeouts_seen > timeouts_before);
+      #1;
+      close_edge = cycle - 1;
+      check_value($sformatf("%s: idle cycles before the timeout", close_pass_name), close_edge - last_beat,
+                  CLOSE_IDLE_TIMEOUT);
+    end
+    write_edge = close_edge + offset;
+  end
+  if (!late_hold) begin
+    hold_edge = close_edge + CLOSE_HOLD;
+    hold_link_from(hold_edge);
+  end
+
+  // the write at its edge
+  wait_for_edge(write_edge - 2);
+  u_apb.write(A_COMMAND, 32'h1, err);
+  check(!err, $sformatf("%s: COMMAND.RESTART write returned pslverr", close_pass_name));
+  check_value($sformatf("%s: edge of the restart write", close_pass_name), u_apb.done_cycle, write_edge);
+  check_value($sformatf("%s: headers accepted after B's before the restart write, so the case was not reached",
+                        close_pass_name), headers_accepted - headers_before, 0);
+
+  // input closed until the restart completes, C's header offered from the
+  // close edge in the restart, link released 40 cycles after the write
+  open_edge = -1;
+  for (int n = 1; n <= CLOSE_OPEN_LIMIT && (open_edge < 0 || n < CLOSE_RELEASE); n++) begin
+    if (in_restart && by_header && n == offset) begin
+      fork
+        u_source.send_frame(after);
+      join_none
+    end
+    if (n == CLOSE_RELEASE - 1) u_sink.mode = READY_ALWAYS;
+    @(posedge clk);
+    if (open_edge < 0 && s_axis_tready === 1'b1) open_edge = write_edge + longint'(n);
+    #1;
+  end
+  if (open_edge < 0)
+    fail($sformatf("%s: the input is still closed %0d cycles after the restart write", close_pass_name,
+                   CLOSE_OPEN_LIMIT));
+  if (in_restart && open_edge >= 0 && open_edge <= close_edge)
+    fail($sformatf("%s: the input opened at edge %0d, before the close at %0d, so the case was not reached",
+                   close_pass_name, open_edge, close_edge));
+  wait_restart_done();
+  if (!by_header) u_source.send_frame(after);
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(3);
+  report_stats();
+
+  // stream: frame 1, A and C whole, B discarded
+  expected_end[0] = 32'hE008_0000 | 32'(first.number);
+  expected_end[1] = 32'hE008_0000 | 32'(noise.number);
+  expected_end[2] = 32'hE008_0000 | 32'(after.number);
+  for (int n = 0; n < 3; n++) begin
+    int          number;
+    int          set_id;
+    int          e;
+    int          latent;
+    int          degraded;
+    int          saturated;
+    int unsigned word;
+    if (pm_frame_note(n, number, set_id, e, latent, degraded, saturated) != 0 || pm_frame_end(n, word) != 0) begin
+      fail($sformatf("%s: frame %0d of the stream was not decoded", close_pass_name, n + 1));
+      continue;
+    end
+    if (word != expected_end[n])
+      fail($sformatf("%s: end-of-frame word %0d is %08h, expected %08h", close_pass_name, n, word, expected_end[n]));
+  end
+  check_frames_decoded(3);
+  check(pm_frame_decoded(cut.number) == 0,
+        $sformatf("%s: B is in the stream, so its start was issued and the case was not reached", close_pass_name));
+  check_value("frames skipped by the model", model_stat(PM_STAT_FRAMES_SKIPPED), 1);
+  check_value("aborted end-of-frame words", model_stat(PM_STAT_ABORTED), 0);
+  check_value("end-of-frame words with the truncated bit", model_stat(PM_STAT_TRUNCATED), 0);
+  check_value("missing slices in the stream", model_stat(PM_STAT_MISSING), 0);
+  check_sequence(0);
+
+  // counters
+  read_counter(C_TRUNCATED_FRAMES, truncated);
+  read_counter(C_MISSING_ROWS, missing_rows);
+  read_counter(C_RESTARTS, restarts);
+  check_value($sformatf("%s: TRUNCATED_FRAMES", close_pass_name), truncated, 1);
+  check_value($sformatf("%s: MISSING_ROWS", close_pass_name), missing_rows,
+              partial ? 8 * (CLOSE_PARTIAL_ROWS / 8 + 1) - CLOSE_PARTIAL_ROWS : 0);
+  check_value($sformatf("%s: RESTARTS", close_pass_name), restarts, 1);
+  counter_check(C_FRAMES_IN, 4);
+  counter_check(C_FRAMES_OUT, 3);
+  counter_check(C_PACKETS, u_sink.packets);
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_MISSING_ROWS) | (32'(1) << C_RESTARTS));
+
+  // log, the truncation first when the close came before the write. C's
+  // header can be accepted in the cycle in which the restart completes, so
+  // with a header close either entry may name B or C.
+  reg_read(A_LOG_STATUS, log_status);
+  for (int n = 0; n < 2; n++) begin
+    reg_read(A_LOG + addr_t'(8 * n), log_word0[n]);
+    reg_read(A_LOG + addr_t'(8 * n + 4), log_word1[n]);
+  end
+  truncated_entry = -1;
+  restart_entry   = -1;
+  for (int n = 0; n < 2 && n < int'(log_status[4:0]); n++) begin
+    if (log_word0[n][31:24] == 8'(LOG_TRUNCATED) && truncated_entry < 0) truncated_entry = n;
+    if (log_word0[n][31:24] == 8'(LOG_RESTART) && restart_entry < 0) restart_entry = n;
+  end
+  check_value($sformatf("%s: LOG_STATUS", close_pass_name), log_status, 2);
+  if (truncated_entry < 0) begin
+    fail($sformatf("%s: no truncated-frame entry in the log", close_pass_name));
+  end else begin
+    if (log_word0[truncated_entry] != ((32'(LOG_TRUNCATED) << 24) | 32'(detail)))
+      fail($sformatf("%s: truncated-frame entry word 0 is %08h, expected %08h", close_pass_name,
+                     log_word0[truncated_entry], (32'(LOG_TRUNCATED) << 24) | 32'(detail)));
+    if (!(log_word1[truncated_entry] == 32'(cut.number) ||
+          (by_header && log_word1[truncated_entry] == 32'(after.number))))
+      fail($sformatf("%s: truncated-frame entry names frame %0d, expected %0d", close_pass_name,
+                     log_word1[truncated_entry], cut.number));
+    if (!in_restart && truncated_entry != 0)
+      fail($sformatf("%s: truncated-frame entry is entry %0d, after the restart entry", close_pass_name,
+                     truncated_entry));
+  end
+  if (restart_entry < 0) begin
+    fail($sformatf("%s: no restart entry in the log", close_pass_name));
+  end else begin
+    if (log_word0[restart_entry] != (32'(LOG_RESTART) << 24))
+      fail($sformatf("%s: restart entry word 0 is %08h, expected %08h", close_pass_name,
+                     log_word0[restart_entry], 32'(LOG_RESTART) << 24));
+    if (!(log_word1[restart_entry] == 32'(cut.number) ||
+          (by_header && log_word1[restart_entry] == 32'(after.number))))
+      fail($sformatf("%s: restart entry names frame %0d, expected %0d", close_pass_name,
+                     log_word1[restart_entry], cut.number));
+  end
+
+  // alarms
+  irq_expected = (8'(1) << IRQ_INPUT_ERROR) | (8'(1) << IRQ_RESTART_DONE);
+  if (model_stat(PM_STAT_DEGRADED) > 0) irq_expected[IRQ_DEGRADED] = 1'b1;
+  reg_read(A_IRQ_STATUS, irq_status);
+  check_value($sformatf("%s: IRQ_STATUS", close_pass_name), irq_status, irq_expected);
+
+  $display("%s: row 7 at edge %0d, close at %0d, link held from %0d, write at %0d, input open at %0d, TRUNCATED_FRAMES %0d, MISSING_ROWS %0d, RESTARTS %0d, LOG_STATUS %0h, log %08h %0d, %08h %0d, IRQ_STATUS %02h",
+           close_pass_name, slice_edge, close_edge, hold_edge, write_edge, open_edge, truncated, missing_rows,
+           restarts, log_status, log_word0[0], log_word1[0], log_word0[1], log_word1[1], irq_status);
+  if (failures != failures_before) close_pass_failed[close_pass_name] = 1'b1;
+endtask
+
+function automatic void close_summary();
+  int failed;
+  failed = 0;
+  foreach (close_passes[i]) begin
+    if (close_pass_failed.exists(close_passes[i])) begin
+      $display("failed pass: %s", close_passes[i]);
+      failed++;
+    end
+  end
+  $display("%0d of %0d passes failed, not counting the model's findings in the last pass", failed,
+           close_passes.size());
+endfunction
+
+task automatic test_restart_truncated_close();
+  for (int offset = CLOSE_FIRST_WRITE; offset < CLOSE_FIRST_WRITE + CLOSE_WRITES; offset++)
+    truncated_close_pass(CLOSE_BY_TRAILER, 1'b0, 1'b0, offset);
+  close_summary();
+endtask
+
+task automatic test_restart_truncated_kinds();
+  for (int offset = CLOSE_FIRST_WRITE; offset < CLOSE_FIRST_WRITE + CLOSE_WRITES; offset++) begin
+    truncated_close_pass(CLOSE_BY_HEADER, 1'b0, 1'b0, offset);
+    truncated_close_pass(CLOSE_BY_TIMEOUT, 1'b0, 1'b0, offset);
+    truncated_close_pass(CLOSE_BY_TRAILER, 1'b1, 1'b0, offset);
+  end
+  for (int offset = 1; offset <= CLOSE_LATE_OFFSETS; offset++) begin
+    for (int partial = 0; partial < 2; partial++) begin
+      truncated_close_pass(CLOSE_BY_HEADER, partial[0], 1'b1, offset);
+      truncated_close_pass(CLOSE_BY_TIMEOUT, partial[0], 1'b1, offset);
+    end
+  end
+  close_summary();
+endtask
+
 `endif

@@ -889,6 +889,8 @@ module tb_top
       "restart_after_end":            fork test_restart_after_end(); join
       "reset_release_skew":           fork test_reset_release_skew(); join
       "abort_truncated_end":          fork test_abort_truncated_end(); join
+      "restart_truncated_close": fork test_restart_truncated_close(); join
+      "restart_truncated_kinds": fork test_restart_truncated_kinds(); join
 `endif
       "registers":                    fork test_registers(); join
       "swap_lock":                    fork test_swap_lock(); join
@@ -930,6 +932,8 @@ module tb_top
       "noise_intra_backpressure": return 300_000;
       "rate_control":          return 300_000;
       "err_single_corrected":  return 300_000;
+      "restart_truncated_close": return 200_000;
+      "restart_truncated_kinds": return 700_000;
       default:                 return 150_000;
     endcase
   endfunction
