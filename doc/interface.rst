@@ -863,7 +863,8 @@ until the restart completes. The sequencer then does the following.
 A frame start held for the coder to drain (section 8.3) is discarded with the
 frame in step 2. The restart completes when the aborted frame's end has been
 issued, or at once when there is none. RESTARTS counts it, the log records it
-and IRQ_STATUS bit 5 is set. The watchdog starts the same restart when
+by the rule of section 12.4 for errors in one cycle, and IRQ_STATUS bit 5 is
+set. The watchdog starts the same restart when
 CTRL.WDOG_RESTART_EN is set, which is its reset value (section 11.1). A
 restart written while one is in progress has
 no further effect.
@@ -1516,6 +1517,11 @@ frame that it aborts                   word when the close is not later than
                                        the restart's cycle. A close during
                                        the restart (early header or idle
                                        timeout) may set it or not
+restart and a close by an early header the close is counted and logged when it
+or the idle timeout while the input is is made before the restart clears the
+held                                   parser (section 10.3 step 3). In the
+                                       cycle that clears the parser no close
+                                       is made
 restart and frames in flight           section 10.3
 ====================================== ========================================
 
