@@ -55,7 +55,16 @@ and a never-returning link, with the legal drain recomputed (459 words in
 flush timeout and ROI change; a refused output-buffer word and the header
 offset that resynchronizes the receiver; and an access in the first cycle
 after reset. Finding 74 was shown by a one-cycle force on the packetizer's
-read enable in a scratch copy of the top-level testbench. Each finding below gives the failing case, its
+read enable in a scratch copy of the top-level testbench. The fix of finding
+78 was read by a reviewer with no part in it, from the documents and the
+RTL with simulation runs of their own, who added findings 79 to 81 and
+worked through these cases without finding a fault: a close by trailer
+(with and without a trailer mismatch), early header and idle timeout, with
+and without a partly received slice and with the slice queue full or not; a
+restart or watchdog restart before, in and after the close cycle; word 1 of
+the entry against a header accepted soon after the close; log full, log
+clear and counter clear in the same cycle; and the sequencer's truncation
+pulse, whose timing did not change. Each finding below gives the failing case, its
 severity, the fix taken into the specification and the test or run that covers
 it. The last column is filled in as tests land, and it says so where a finding
 has no covering run yet.
@@ -842,6 +851,66 @@ The findings are listed in the following table.
        W1C, a log write and the first access after reset) and the checker
        twins ``a_read_word_is_current`` and ``a_error_is_current``. The
        register tests of all four builds. ``make pnr-pag_mon``.
+   * - 78
+     - At 256 x 64, a frame closed by its trailer with 8 of 64 rows, whose
+       frame start waited for the coder, was discarded by a restart written
+       50 to 57 cycles later with the link held. At one of the eight write
+       edges TRUNCATED_FRAMES did not count it and no 0x04 entry was
+       written. The count and the entry travelled with the frame's end
+       step, which the parser pushes after the missing slices and only
+       while the slice queue has room. A restart that found no open frame
+       flushed the parser before that step, and dropped it. The missing
+       rows of a partly received slice rode on the partial step in the same
+       way. This is the cause of finding 75 in another place.
+     - medium
+     - Fixed. The close itself loads a report register with its cause,
+       the rows completed and the rows missing from a partly received
+       slice. The row stage counts and logs the close from it two cycles
+       later, in a cycle whose step never logs (checker
+       ``a_close_report_alone``), and the sequencer's truncation pulse
+       comes from the same register.
+     - ``restart_truncated_close`` and ``_lite_rh0`` (trailer close, restart
+       at each edge T+50 to T+57). On the RTL before the fix T+57 lost the
+       count and the entry, T+55 lost the restart's 0x0B entry, which met
+       0x04 in one cycle, and T+56 wrote 0x0B before 0x04, on both builds
+       and both simulators. ``restart_truncated_kinds`` and ``_lite_rh0``
+       (header and idle closes, a partly received slice, closes during the
+       restart): 21 of 36 passes failed before the fix. ``ingest_blockscan``
+       and ``_rh0`` (252 closes, each followed by a flush 0 to 20 cycles
+       later with the slice queue full): 168 failed before the fix.
+   * - 79
+     - The truncation entry of a close now reaches the monitor three cycles
+       after the close. An early header or idle close made while the
+       restart holds the input, three cycles before the flush, puts its
+       0x04 entry in the cycle of the restart's 0x0B entry, and only 0x04
+       is written. RESTARTS and IRQ_STATUS bit 5 still count the restart.
+       The same can happen with a trailer accepted in the restart write's
+       cycle and a restart that finds no open frame, or with a watchdog
+       expiry entry at a WDOG_LIMIT of 4 or less (found by reading the RTL).
+     - low
+     - No RTL change. Section 12.4 writes one entry per cycle, the lowest
+       code, and section 10.3 now refers the restart's entry to that rule.
+       Listed in the test plan's known issues.
+     - ``restart_log_same_cycle`` and ``_lite_rh0`` (idle and header closes
+       swept across the restart's cycles). The trailer and watchdog cases
+       are not simulated.
+   * - 80
+     - The close report is held in single flops. An upset of a valid bit in
+       the report's cycle loses a count, a 0x04 entry, IRQ_STATUS bit 0 and
+       the aborted end word's truncated bit, and one in another cycle adds
+       them. The step register that carried the count before had the same
+       exposure.
+     - low
+     - No RTL change. Listed in the test plan's known issues.
+     - None. No test strikes these flops.
+   * - 81
+     - The specification did not say whether an early header or an idle
+       expiry in the cycle in which a restart clears the parser closes the
+       frame.
+     - low
+     - Specified in section 12.6: no close is made in that cycle. The frame
+       is discarded or aborted as an open frame.
+     - ``ingest_blockscan`` (flush in the cycle of the close condition).
 
 3. Hidden Layer
 ===============
