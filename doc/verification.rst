@@ -108,7 +108,13 @@ wstore, wstore_latent  yes         reset values and access types of the 8 KB map
                                    ports on both banks, parity included, and
                                    that a slice holds between requests
 ingest_blockscan       yes         parser faults, truncation, missing slices,
-                                   compander, column release, line-buffer errors
+                                   compander, column release, line-buffer errors,
+                                   252 frames closed with rows missing while the
+                                   slice queue is full, each followed by a
+                                   restart's flush 0 to 20 cycles later: one
+                                   count, one 0x04 entry and the missing rows of a
+                                   partly received slice for every close, none
+                                   for a flush in the cycle of the close
 ====================== =========== ================================================
 
 3. Top-level Tests
@@ -178,6 +184,23 @@ abort_truncated_end_lite_rh0   closed by its trailer, the next header or the
                                and the cause, RESTARTS 1; a restart in row 23
                                of the open frame gives 0xE00A_0002; every
                                other end word and the stream exact
+restart_truncated_close        at 256 x 64, frame B (rows 0 to 7) is closed
+                               by its trailer behind a whole noise frame, so
+                               that its frame start waits for the coder; the
+                               link is held and a restart written at each of
+                               the edges T+50 to T+57 after the trailer
+                               discards B: TRUNCATED_FRAMES 1, entries 0x04
+                               (detail 0x000608, word 1 B's number) and 0x0B
+                               in that order, IRQ_STATUS bits 0 and 5, the
+                               next frame whole and the stream exact. Also
+                               run with ``_lite_rh0``
+restart_truncated_kinds        the same with B closed by the next header and
+                               by the idle timeout at the eight edges, with a
+                               partly received slice (MISSING_ROWS 5), and
+                               with a header or idle close made 1 to 3 cycles
+                               after the restart write: 36 passes, each with
+                               one count and one 0x04 entry. Also run with
+                               ``_lite_rh0``
 registers, registers_rh0,      reset values and access types of every register
 registers_lite_rh0             of the 8 KB map, both weight banks word for word,
                                unmapped words (among them 0x0400 to 0x07FC and
@@ -1320,20 +1343,34 @@ within the requirement or which build it is confined to.
        (interface section 10.3), which reaches the sequencer's record two
        cycles after the close. A frame closed no later than the restart
        write is always marked. While the input is held, an early header or
-       the idle timeout can still close the open frame, and then the
-       outcome depends on the cycle: a close less than two cycles before the
-       aborted end record leaves bit 16 clear although TRUNCATED_FRAMES may
-       still count it, a close followed by the flush before the input unit
-       has stepped through its missing slices sets bit 16 with no count or
-       log entry, and a close after the end record is neither marked nor
-       counted. The specification leaves the bit free for such a close.
-       These cases were found by reading the RTL and are not simulated.
-   * - Truncation report in single flops
-     - The input unit's truncation pulse and its tag are single flops, like
-       the parser's step register that carries the end event's truncated
-       bit, and the per-tag bits in the sequencer are triplicated. An upset
-       of the pulse or tag can clear or set bit 16 of one aborted frame's
-       end word, which changes no pixel and steers nothing else.
+       the idle timeout can still close the open frame. Such a close is
+       counted and logged like any other (``restart_truncated_kinds``,
+       closes 1 to 3 cycles after the write), but bit 16 of the aborted end
+       word is set only when the report reaches the sequencer before the
+       end record is issued, which the specification leaves free. A header
+       or an idle expiry in the cycle in which the flush clears the parser
+       closes nothing (``ingest_blockscan``).
+   * - Close report in single flops
+     - The input unit's close report (a valid bit, the cause, the rows
+       completed and the missing rows, in two stages) and the tag of its
+       pulse to the sequencer are single flops, like the parser's step
+       register. The sequencer's per-tag bits are triplicated. An upset of
+       a valid bit in the report's cycle loses one TRUNCATED_FRAMES count,
+       one 0x04 entry, IRQ_STATUS bit 0 and bit 16 of an aborted frame's end
+       word, and an upset in another cycle adds them, with the detail of the
+       previous close. An upset of another field in the report's cycle
+       changes the detail or the MISSING_ROWS increment. No pixel changes
+       and nothing else is steered. No test strikes these flops.
+   * - Restart entry in the cycle of a truncation entry
+     - The log writes one entry per cycle, the lowest code (interface
+       section 12.4). An early header or idle close made three cycles
+       before the restart's flush puts its 0x04 entry in the cycle of the
+       restart's 0x0B entry, so 0x0B is not written, while RESTARTS and
+       IRQ_STATUS bit 5 count the restart (``restart_log_same_cycle``). A
+       trailer accepted in the restart write's cycle, with no open frame to
+       abort, and a watchdog expiry entry at a WDOG_LIMIT of 4 or less can
+       meet an entry in the same way. These two were found by reading the
+       RTL and are not simulated.
    * - Constant of the reset synchronizer shared by the chains
      - The three synchronizer chains shift in one constant, and synthesis
        drives their three first flops from one tie cell. A transient on
