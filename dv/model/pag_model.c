@@ -50,6 +50,8 @@ void pm_init(int latent_build, int rad_hard) {
 
   pmi.latent_build = latent_build != 0;
   pmi.rad_hard     = rad_hard != 0;
+  pmi.in_width     = PMI_PIC;
+  pmi.in_height    = PMI_PIC;
   pmi_weights_default(&pmi.wset[0]);
   pmi.wset_known[0] = 1;
   pmi_rx_reset();

@@ -94,7 +94,15 @@ extern "C" {
 #define PM_STAT_NORM_FLAGGED    37   // end words with the latent-norm flag (bit 18)
 #define PM_STAT_NORM_UNMEASURED 38   // end words with the not-measured bit (bit 19)
 #define PM_STAT_NORM_MEASURED_BLOCKS 39  // blocks measured for certain, frames without cause 8 to 10
-#define PM_STAT_COUNT           40
+
+// Input-side counts, taken at the input event itself and kept across a
+// restart, whether the frame reaches the stream or not
+#define PM_STAT_IN_TRUNCATED    40   // frames closed with fewer than ROI-height completed rows
+#define PM_STAT_IN_MISSING_ROWS 41   // rows of present slices not completed at the close
+#define PM_STAT_IN_GAPS         42   // headers with a frame-number gap
+#define PM_STAT_IN_TRAILER_MISMATCHES 43  // trailers with a wrong frame number
+#define PM_STAT_IN_DROPPED_BEATS 44  // beats dropped out of frame or past the ROI
+#define PM_STAT_COUNT           45
 
 // ----------------------------------------------------------------------------
 // Lifecycle and input side
@@ -104,6 +112,15 @@ void pm_in_beat(int kind, const svBitVecVal* data);
 void pm_in_header_held(void);
 void pm_in_timeout(void);
 void pm_in_restart(void);
+
+// The frame that the last restart cut open may have been closed by a held
+// header or the idle timeout while the restart was in progress, so its
+// truncated bit is free (interface section 12.6).
+void pm_in_late_close(void);
+
+// Active ROI taken by the headers accepted from now on, 256 x 256 after
+// pm_init. The input-side counts need it, the stream decode does not.
+void pm_in_roi(int width, int height);
 void pm_note_ref_ded(int brow, int bcol);
 void pm_note_lb_ded(int frame_number, int slice, int row, int half_col);
 

@@ -15,6 +15,7 @@
 void pmi_in_free(pmi_inframe* f) {
   if (!f) return;
   if (pmi.held == f) pmi.held = NULL;
+  if (pmi.cut == f) pmi.cut = NULL;
   free(f->beats);
   free(f->x);
   free(f);
@@ -28,6 +29,7 @@ void pmi_in_reset(void) {
   pmi.cap_in        = 0;
   pmi.open          = NULL;
   pmi.held          = NULL;
+  pmi.cut           = NULL;
   pmi.epoch         = 0;
   pmi.epoch_headers = 0;
   pmi.last_header_fn = 0;
@@ -35,9 +37,40 @@ void pmi_in_reset(void) {
   pmi.headers_total = 0;
 }
 
+// A frame closed by its trailer, a header or the idle timeout is counted
+// here, at the close, so a later restart that aborts or discards it changes
+// nothing. A frame cut by a restart while open is never closed.
 static void close_frame(pmi_inframe* f, int cause) {
   f->close = cause;
   if (pmi.open == f) pmi.open = NULL;
+  if (cause == PMI_CLOSE_RESTART) return;
+
+  if (f->in_rows < f->in_height) pmi.stat[PM_STAT_IN_TRUNCATED]++;
+  for (int s = 0; s < f->in_height / 8; s++) {
+    int done = f->in_rows - 8 * s;
+    if (!f->in_touched[s]) continue;
+    if (done < 0) done = 0;
+    if (done > 8) done = 8;
+    pmi.stat[PM_STAT_IN_MISSING_ROWS] += 8 - done;
+  }
+}
+
+// Rows by arrival at the ROI of the frame's header, as section 3.4 counts
+// them: surplus data beats of a row and rows past the ROI height are dropped.
+static void count_beat(pmi_inframe* f, int kind) {
+  if (kind == PM_BEAT_TRAILER) return;
+  if (f->in_rows >= f->in_height) {
+    pmi.stat[PM_STAT_IN_DROPPED_BEATS]++;
+    return;
+  }
+  f->in_touched[f->in_rows / 8] = 1;
+  if (kind == PM_BEAT_DATA) {
+    if (f->in_row_beats >= f->in_width / 8) pmi.stat[PM_STAT_IN_DROPPED_BEATS]++;
+    f->in_row_beats++;
+    return;
+  }
+  f->in_rows++;
+  f->in_row_beats = 0;
 }
 
 // Frames that never reach the stream are dropped once too many wait. The
@@ -82,9 +115,14 @@ void pm_in_beat(int kind, const svBitVecVal* data) {
     f->timestamp    = (uint64_t)data[1] | ((uint64_t)(data[2] & 0xFFFFu) << 32);
     f->ordinal      = pmi.ordinal++;
     f->epoch        = pmi.epoch;
+    f->in_width     = pmi.in_width;
+    f->in_height    = pmi.in_height;
     if (pmi.headers_total == 0) f->causes |= PMI_CAUSE_RESET;
     if (pmi.epoch > 0 && pmi.epoch_headers == 0) f->causes |= PMI_CAUSE_RESTART;
-    if (pmi.epoch_headers > 0 && fn != pmi.last_header_fn + 1u) f->causes |= PMI_CAUSE_GAP;
+    if (pmi.epoch_headers > 0 && fn != pmi.last_header_fn + 1u) {
+      f->causes |= PMI_CAUSE_GAP;
+      pmi.stat[PM_STAT_IN_GAPS]++;
+    }
     pmi.epoch_headers++;
     pmi.headers_total++;
     pmi.last_header_fn = fn;
@@ -96,11 +134,14 @@ void pm_in_beat(int kind, const svBitVecVal* data) {
 
   if (!pmi.open) {
     pmi.stat[PM_STAT_DROPPED_BEATS]++;
+    pmi.stat[PM_STAT_IN_DROPPED_BEATS]++;
     return;
   }
   append_beat(pmi.open, kind, data);
+  count_beat(pmi.open, kind);
   if (kind == PM_BEAT_TRAILER) {
     pmi.open->trailer_mismatch = data[0] != pmi.open->frame_number;
+    if (pmi.open->trailer_mismatch) pmi.stat[PM_STAT_IN_TRAILER_MISMATCHES]++;
     close_frame(pmi.open, PMI_CLOSE_TRAILER);
   }
 }
@@ -118,17 +159,27 @@ void pm_in_timeout(void) {
   if (pmi.open) close_frame(pmi.open, PMI_CLOSE_TIMEOUT);
 }
 
-// A restart behind a held header aborts the frame that the header closed.
-// A frame already closed keeps its cause, which gives its truncated bit.
+// A frame already closed keeps its cause, which gives its truncated bit and
+// its present slices, also a frame closed by a header that the restart
+// leaves held. That frame may still be closing, so its truncated bit is left
+// free, and a present slice not yet issued is sent missing by the abort.
 void pm_in_restart(void) {
+  pmi.cut = pmi.open;
   if (pmi.open) close_frame(pmi.open, PMI_CLOSE_RESTART);
-  if (pmi.held) {
-    pmi.held->close              = PMI_CLOSE_RESTART;
-    pmi.held->closing_at_restart = 1;
-  }
+  if (pmi.held) pmi.held->closing_at_restart = 1;
   pmi.held = NULL;
   pmi.epoch++;
   pmi.epoch_headers = 0;
+}
+
+void pm_in_late_close(void) {
+  if (pmi.cut) pmi.cut->closing_at_restart = 1;
+}
+
+void pm_in_roi(int width, int height) {
+  if (width < 8 || width > PMI_PIC || height < 8 || height > PMI_PIC) return;
+  pmi.in_width  = width & ~7;
+  pmi.in_height = height & ~7;
 }
 
 void pm_note_ref_ded(int brow, int bcol) {
@@ -236,7 +287,8 @@ static void advance(pmi_inframe* f) {
 }
 
 // A slice is final once its eight rows are complete or the frame is closed.
-// After a restart only complete slices were queued, the rest never appear.
+// A frame cut open by a restart queued only its complete slices, the rest
+// never appear.
 int pmi_in_slice(pmi_inframe* f, int slice, int* present, int* bad_mask) {
   int mask = 0;
 
@@ -269,14 +321,16 @@ int pmi_in_slice(pmi_inframe* f, int slice, int* present, int* bad_mask) {
 // A frame closed with rows missing is truncated whatever record ends it, so
 // also when a later restart aborts it. A frame still open at the restart is
 // never closed and is not truncated. A frame whose closing header was held
-// at the restart may end either way.
+// at the restart, or that a header or the idle timeout met during the
+// restart, may end either way.
 int pmi_in_truncated(pmi_inframe* f) {
   advance(f);
+  if (f->closing_at_restart) return -1;
   switch (f->close) {
     case PMI_CLOSE_TRAILER:
     case PMI_CLOSE_HEADER:
     case PMI_CLOSE_TIMEOUT: return f->rows_done < f->height;
-    case PMI_CLOSE_RESTART: return f->closing_at_restart ? -1 : 0;
+    case PMI_CLOSE_RESTART: return 0;
     default:                return -1;
   }
 }

@@ -234,6 +234,13 @@ typedef struct pmi_inframe {
   uint8_t   row_done[256];
   uint8_t   touched[32];
   long      dropped;
+
+  // input-side counts, at the ROI active when the header was accepted
+  int       in_width;
+  int       in_height;
+  int       in_rows;
+  int       in_row_beats;
+  uint8_t   in_touched[32];
 } pmi_inframe;
 
 // Slice status: 0 final, -1 input not complete yet.
@@ -299,9 +306,12 @@ typedef struct {
   int           cap_in;
   pmi_inframe*  open;
   pmi_inframe*  held;             // closed by a header not yet accepted
+  pmi_inframe*  cut;              // open at the last restart
   int           epoch;
   int           epoch_headers;    // headers accepted in the current epoch
   uint32_t      last_header_fn;
+  int           in_width;         // active ROI for the next header
+  int           in_height;
   long          ordinal;
   long          headers_total;
 

@@ -1480,6 +1480,114 @@ static void abort_closed_run(const char* name, int close, int sent_truncated, in
   pmi_enc_free(&enc);
 }
 
+// Frame 12 stops in row 37 after two data beats and is closed by a header
+// that is held, and a restart aborts it after its partly received slice 4,
+// which was issued before the restart. The slice must be taken as present
+// with rows 37 to 39 missing, and the truncated bit is free.
+static void abort_held_run(const char* name, int sent_truncated) {
+  run_config    rc = {0, 3, 64, 64, 1, 1, 0, 0, 0};
+  pmi_enc_frame ef;
+  feed_spec     fs;
+
+  pm_init(1, 1);
+  pmi_enc_init(&enc);
+  for (int i = 0; i < 4; i++) {
+    uint32_t fn = 10u + (uint32_t)i;
+    pm_wl_frame(rc.kind, rc.seed, i, rc.width, rc.height);
+    spec_defaults(&fs, fn, &rc);
+    frame_defaults(&ef, &rc);
+    if (i == 2) {
+      fs.rows_sent     = 37;
+      fs.partial_beats = 2;
+      fs.close         = PMI_CLOSE_HEADER;
+    }
+    feed_frame(&fs, &ef);
+    ef.causes = i == 0 ? PMI_CAUSE_RESET : i == 3 ? PMI_CAUSE_RESTART : 0;
+    if (i == 2) {
+      pm_in_header_held();
+      pm_in_restart();
+      ef.abort_slice = 5;
+      ef.abort_block = 0;
+      ef.truncated   = sent_truncated;
+    }
+    pmi_enc_code_frame(&enc, &ef);
+    drain(1, -1, 0);
+  }
+  check(pm_errors() == 0, "%s: clean (%d errors%s%s)", name, pm_errors(), pm_errors() ? ", first: " : "",
+        pm_error_text(0));
+  pmi_enc_free(&enc);
+}
+
+// ----------------------------------------------------------------------------
+// Input-side counts
+// ----------------------------------------------------------------------------
+static void in_beats(int kind, int count) {
+  for (int k = 0; k < count; k++) beat(kind, (uint32_t)k, 0, 0, 0);
+}
+
+static void in_rows(int first, int count, int beats) {
+  for (int row = first; row < first + count; row++) {
+    in_beats(PM_BEAT_DATA, beats);
+    beat(PM_BEAT_ROW_END, (uint32_t)row, 0, 0, 0);
+  }
+}
+
+static void check_in_stat(int which, long long expected, const char* what) {
+  long long value = -1;
+  pm_stat(which, &value);
+  check(value == expected, "input counts: %s %lld, expected %lld", what, value, expected);
+}
+
+// Frames at 32 x 64 and 32 x 8, each counted where the input closes it: by
+// a trailer, a held header with a restart behind it, and the idle timeout.
+// A frame cut by a restart while open is not truncated.
+static void input_counts_run(void) {
+  pm_init(1, 1);
+  pm_in_roi(32, 64);
+
+  // 100 whole
+  beat(PM_BEAT_HEADER, 100, 0, 0, 0);
+  in_rows(0, 64, 4);
+  beat(PM_BEAT_TRAILER, 100, 0, 0, 0);
+
+  // 101: 20 rows and 2 beats of row 20, trailer with a wrong number
+  beat(PM_BEAT_HEADER, 101, 0, 0, 0);
+  in_rows(0, 20, 4);
+  in_beats(PM_BEAT_DATA, 2);
+  beat(PM_BEAT_TRAILER, 107, 0, 0, 0);
+
+  // 103 after a gap: 8 rows, closed by a held header, then a restart
+  beat(PM_BEAT_HEADER, 103, 0, 0, 0);
+  in_rows(0, 8, 4);
+  pm_in_header_held();
+  pm_in_restart();
+
+  // 200, first after the restart: open at the next restart
+  beat(PM_BEAT_HEADER, 200, 0, 0, 0);
+  in_rows(0, 17, 4);
+  pm_in_restart();
+  beat(PM_BEAT_TRAILER, 200, 0, 0, 0);
+
+  // 201: 3 rows and a long row 3, closed by the idle timeout
+  beat(PM_BEAT_HEADER, 201, 0, 0, 0);
+  in_rows(0, 3, 4);
+  in_rows(3, 1, 5);
+  pm_in_timeout();
+
+  // 202 at 32 x 8 with one row past the ROI
+  pm_in_roi(32, 8);
+  beat(PM_BEAT_HEADER, 202, 0, 0, 0);
+  in_rows(0, 9, 4);
+  beat(PM_BEAT_TRAILER, 202, 0, 0, 0);
+
+  check_in_stat(PM_STAT_FRAMES_IN, 6, "headers");
+  check_in_stat(PM_STAT_IN_TRUNCATED, 3, "truncated frames");
+  check_in_stat(PM_STAT_IN_MISSING_ROWS, 8, "missing rows");
+  check_in_stat(PM_STAT_IN_GAPS, 1, "frame-number gaps");
+  check_in_stat(PM_STAT_IN_TRAILER_MISMATCHES, 1, "trailer mismatches");
+  check_in_stat(PM_STAT_IN_DROPPED_BEATS, 7, "dropped beats");
+}
+
 // ----------------------------------------------------------------------------
 // LATENT veto notes
 // ----------------------------------------------------------------------------
@@ -2101,6 +2209,9 @@ int main(void) {
   abort_closed_run("aborted after a trailer, truncated bit missing", PMI_CLOSE_TRAILER, 0,
                    PM_ERR_HEADER);
   abort_closed_run("aborted while open, truncated bit set", PMI_CLOSE_RESTART, 1, PM_ERR_HEADER);
+  abort_held_run("aborted behind a held header, partly received slice issued", 1);
+  abort_held_run("aborted behind a held header, truncated bit clear", 0);
+  input_counts_run();
 
   veto_run("LATENT vetoed for a noted block", 1, 1, 0, 0);
   veto_run("LATENT kept after a veto note", 1, 0, 0, PM_ERR_CODE);

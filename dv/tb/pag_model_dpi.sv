@@ -48,6 +48,11 @@ package pag_model_dpi;
   localparam int PM_STAT_NORM_FLAGGED    = 37;
   localparam int PM_STAT_NORM_UNMEASURED = 38;
   localparam int PM_STAT_NORM_MEASURED_BLOCKS = 39;
+  localparam int PM_STAT_IN_TRUNCATED    = 40;
+  localparam int PM_STAT_IN_MISSING_ROWS = 41;
+  localparam int PM_STAT_IN_GAPS         = 42;
+  localparam int PM_STAT_IN_TRAILER_MISMATCHES = 43;
+  localparam int PM_STAT_IN_DROPPED_BEATS = 44;
 
   // weight-set bank indices of pm_weight_word
   localparam int PM_W1_INDEX             = 0;
@@ -71,6 +76,8 @@ package pag_model_dpi;
   import "DPI-C" function void pm_in_header_held();
   import "DPI-C" function void pm_in_timeout();
   import "DPI-C" function void pm_in_restart();
+  import "DPI-C" function void pm_in_late_close();
+  import "DPI-C" function void pm_in_roi(input int width, input int height);
   import "DPI-C" function void pm_note_ref_ded(input int brow, input int bcol);
   import "DPI-C" function void pm_note_lb_ded(input int frame_number, input int slice,
                                               input int row, input int half_col);

@@ -299,6 +299,14 @@ module tb_top
   bit     link_in_packet    = 1'b0;
   int     link_index        = 0;
 
+  // Shadow ROI and swap request, so that the model knows the ROI of each
+  // header it is given
+  bit [31:0] roi_shadow     = 32'h0100_0100;
+  bit        swap_pending   = 1'b0;
+
+  // The frame that a restart cut open, until the restart is seen complete
+  bit        restart_cut    = 1'b0;
+
   // measurement window
   bit     measuring         = 1'b0;
   bit     measure_header    = 1'b0;
@@ -325,9 +333,14 @@ module tb_top
       idle_timeout_cfg = 32'h4000;
       link_in_packet   = 1'b0;
       link_index       = 0;
+      roi_shadow       = 32'h0100_0100;
+      swap_pending     = 1'b0;
+      restart_cut      = 1'b0;
     end else begin
       bit apb_done;
-      apb_done = (psel === 1'b1) && (penable === 1'b1) && (pready === 1'b1);
+      bit swap_taken;
+      apb_done   = (psel === 1'b1) && (penable === 1'b1) && (pready === 1'b1);
+      swap_taken = 1'b0;
       for (int lag = LAG_MAX; lag > 0; lag--) begin
         for (int e = 0; e < 3; e++) event_history[e][lag] = event_history[e][lag-1];
       end
@@ -338,10 +351,16 @@ module tb_top
 
       // accepted input beat
       if (s_axis_tvalid === 1'b1 && s_axis_tready === 1'b1) begin
+        if (s_axis_tuser == 2'd1 && swap_pending) begin
+          pm_in_roi(int'(roi_shadow[8:0]), int'(roi_shadow[24:16]));
+          swap_pending = 1'b0;
+          swap_taken   = 1'b1;
+        end
         pm_in_beat(int'(s_axis_tuser), s_axis_tdata);
         input_beats++;
         if (restarts_written > 0 && first_beat_after_restart < 0 && cycle > restart_cycle)
           first_beat_after_restart = cycle;
+        if (restarts_written > 0 && cycle > restart_cycle) restart_cut = 1'b0;
         if (s_axis_tuser == 2'd1) begin
           header_beats.push_back(input_beats - 1);
           frame_open = 1'b1;
@@ -372,6 +391,7 @@ module tb_top
       // register writes the model or the timeout tracker must see
       if (apb_done && pwrite === 1'b1 && pslverr !== 1'b1) begin
         if (paddr[12:2] == A_COMMAND[12:2] && pstrb[0] && pwdata[0]) begin
+          restart_cut = frame_open;
           pm_in_restart();
           restarts_written++;
           restart_beats = input_beats;
@@ -382,6 +402,15 @@ module tb_top
         if (paddr[12:2] == A_IDLE_TIMEOUT[12:2]) begin
           for (int b = 0; b < 3; b++) if (pstrb[b]) idle_timeout_cfg[8*b+:8] = pwdata[8*b+:8];
         end
+        if (paddr[12:2] == A_SH_ROI[12:2]) begin
+          for (int b = 0; b < 4; b++) if (pstrb[b]) roi_shadow[8*b+:8] = pwdata[8*b+:8];
+        end
+        // a request in the cycle of the header that takes the pending one is lost
+        if (paddr[12:2] == A_COMMAND[12:2] && pstrb[0] && pwdata[1] && !swap_taken) swap_pending = 1'b1;
+      end
+      if (apb_done && pwrite !== 1'b1 && pslverr !== 1'b1) begin
+        if (paddr[12:2] == A_COMMAND[12:2] && prdata[0] === 1'b0) restart_cut = 1'b0;
+        if (paddr[12:2] == A_STATUS[12:2] && prdata[2] === 1'b0) restart_cut = 1'b0;
       end
       if (apb_done) begin
         snap_after[EV_IDLE] = idle_words_total;
@@ -396,6 +425,14 @@ module tb_top
         pm_in_timeout();
         timeouts_seen++;
         frame_open = 1'b0;
+      end
+
+      // While the restart is in progress a held header or the idle timeout
+      // can still close the frame it cut open.
+      if (restart_cut && ((s_axis_tvalid === 1'b1 && s_axis_tready !== 1'b1 && s_axis_tuser == 2'd1) ||
+                          (idle_timeout_cfg != 0 && idle_run >= idle_timeout_cfg))) begin
+        pm_in_late_close();
+        restart_cut = 1'b0;
       end
 
       if (measuring && link_occupancy() > peak_occupancy) peak_occupancy = link_occupancy();
