@@ -827,6 +827,15 @@ TOP_TESTS                               += probe_restart_phases
 probe_restart_phases.timeout            := 600
 probe_restart_phases.sims               := poppy
 
+TOP_TESTS                               += probe_restart_after_close
+probe_restart_after_close.timeout       := 600
+probe_restart_after_close.sims          := poppy
+
+TOP_TESTS                                  += probe_restart_after_close_lite_rh0
+probe_restart_after_close_lite_rh0.params  := LATENT=0 RAD_HARD=0
+probe_restart_after_close_lite_rh0.timeout := 600
+probe_restart_after_close_lite_rh0.sims    := poppy
+
 TOP_TESTS                               += probe_backpressure_long
 probe_backpressure_long.timeout         := 600
 probe_backpressure_long.sims            := poppy

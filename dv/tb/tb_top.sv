@@ -881,6 +881,7 @@ module tb_top
   `include "tb_tests_probe_stream.svh"
   `include "tb_tests_probe_regs.svh"
   `include "tb_tests_probe_release.svh"
+  `include "tb_tests_probe_close.svh"
   `include "tb_tests_probe_stall.svh"
   `include "tb_tests_probe_hidden.svh"
   `include "tb_tests_probe_wset.svh"
@@ -949,6 +950,7 @@ module tb_top
         if (!found) run_tests_probe_stream(found);
         if (!found) run_tests_probe_regs(found);
         if (!found) run_tests_probe_release(found);
+        if (!found) run_tests_probe_close(found);
         if (!found) run_tests_probe_stall(found);
         if (!found) run_tests_probe_hidden(found);
         if (!found) run_tests_probe_wset(found);
