@@ -546,9 +546,11 @@ task automatic rc_check_draw(input longint delta[NUM_COUNTERS], input longint mo
                          1'b0});
   if (gaps > 0)
     expected.push_back('{LOG_FRAME_GAP, rc.next_number & 32'hFF_FFFF, rc.next_number, rc.next_number, 1'b0, 1'b0});
-  // A close while the restart is in progress may be logged in the cycle
-  // that completes it, and then only the truncation is logged.
-  expected.push_back('{LOG_RESTART, 0, restart_header, restart_header, !(rc.outcome == RC_EITHER && counted), 1'b0});
+  // The log writes one entry per cycle, the lowest code. A close from two
+  // cycles before the write on can reach the monitor in the cycle that
+  // completes the restart, and then only the truncation is logged.
+  expected.push_back('{LOG_RESTART, 0, restart_header, restart_header,
+                       !(counted && rc.close_edge + 2 >= rc.write_edge), 1'b0});
 
   reg_read(A_LOG_STATUS, log_status);
   if (log_status[8]) rc_fail($sformatf("LOG_STATUS %08h shows an overflow", log_status));
