@@ -17,7 +17,8 @@ programs the block through an APB master. Its scoreboard hands every accepted
 input beat and every output word to the model, and tells it when a header is
 held, because that header has already closed the open frame (interface
 specification, section 3.5). The model parses the input as
-the specification says, decodes the packets as a receiver would, re-encodes
+the specification says, counts each input error where the input makes it,
+so that a later restart does not change the count, decodes the packets as a receiver would, re-encodes
 every slice from the source pixels at the slice's level and compares the bits,
 checks the error bound on every pixel, and compares its decoded reference with
 a backdoor snapshot of the on-chip reference taken at every frame end.
@@ -575,6 +576,22 @@ probe_restart_phases           restart written around a frame end with the
                                the input takes every queued beat, and the
                                first frame after each restart is all INTRA
                                with cause bit 9 and exact
+probe_restart_after_close      600 draws of a frame closed with rows missing
+                               (whole slices or a partly received last one)
+                               by its trailer, the next header or the idle
+                               timeout, at ROIs of 1 to 32 block rows, behind
+                               a busy or an idle coder, with the link free or
+                               held, and a restart written from 6 cycles
+                               before to 110 after the close: every input
+                               counter, the log entries and their order,
+                               IRQ_STATUS and the truncated bit against the
+                               close as seen at the ports. A close from one
+                               cycle before the write until the restart
+                               completes may be made or not, and its count,
+                               log and missing rows must agree. The restart's
+                               0x0B entry may give way to the 0x04 entry of a
+                               close made from two cycles before the write
+                               on. Also run with ``_lite_rh0``
 probe_backpressure_long        link held two to three times the reset
                                WDOG_LIMIT before a header, in the rows of
                                noise frames and at a trailer, with the input
