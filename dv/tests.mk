@@ -299,6 +299,9 @@ restart_truncated_close.timeout         := 180
 TOP_TESTS                               += restart_truncated_kinds
 restart_truncated_kinds.timeout         := 480
 
+TOP_TESTS                               += restart_log_same_cycle
+restart_log_same_cycle.timeout          := 300
+
 TOP_TESTS                               += registers
 registers.timeout                       := 120
 
@@ -357,11 +360,15 @@ abort_truncated_end_lite_rh0.timeout    := 300
 
 TOP_TESTS                               += restart_truncated_close_lite_rh0
 restart_truncated_close_lite_rh0.params := LATENT=0 RAD_HARD=0
-restart_truncated_close_lite_rh0.timeout:= 180
+restart_truncated_close_lite_rh0.timeout := 180
 
 TOP_TESTS                               += restart_truncated_kinds_lite_rh0
 restart_truncated_kinds_lite_rh0.params := LATENT=0 RAD_HARD=0
-restart_truncated_kinds_lite_rh0.timeout:= 480
+restart_truncated_kinds_lite_rh0.timeout := 480
+
+TOP_TESTS                               += restart_log_same_cycle_lite_rh0
+restart_log_same_cycle_lite_rh0.params  := LATENT=0 RAD_HARD=0
+restart_log_same_cycle_lite_rh0.timeout := 300
 
 TOP_TESTS                               += registers_lite
 registers_lite.params                   := LATENT=0

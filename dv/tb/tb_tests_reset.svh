@@ -882,4 +882,364 @@ task automatic test_restart_truncated_kinds();
   close_summary();
 endtask
 
+// ----------------------------------------------------------------------------
+// restart_log_same_cycle
+// ----------------------------------------------------------------------------
+// At 256 x 40, frame 2 stops after row 23 without a trailer and a restart is
+// written 24 cycles after its last beat, which aborts it in its open slice.
+// The restart holds the input while the rest of that slice and the frame's
+// end are issued, and the input opens at edge O, so the hold ends with cycle
+// O-1. Frame 2 is closed by frame 3's header or by the idle timeout from 6
+// to 1 cycles ahead of that cycle, after a first point with the timeout 16
+// cycles ahead of the write, which finds O.
+//
+// Each point runs twice from reset, with IRQ_MASK enabling INPUT_ERROR alone
+// and then RESTART_DONE alone, so that irq shows the edge at which each bit
+// is set. Where the two edges are the same, the truncation and the restart
+// are errors of one cycle and the log holds the truncation alone (lowest
+// code), otherwise it holds both in the order of the edges. Both counters
+// count either way.
+localparam int SAME_WIDTH     = 256;
+localparam int SAME_HEIGHT    = 40;
+localparam int SAME_ROWS      = 24;
+localparam int SAME_WRITE     = 24;
+localparam int SAME_LEADS     = 6;
+localparam int SAME_FAR_CLOSE = 16;
+localparam int SAME_TRIES     = 3;
+localparam int SAME_FLUSH     = 32'h800;   // FLUSH_TIMEOUT reset value
+localparam int SAME_ALARMS    = 2;
+
+localparam int    SAME_ALARM_BITS[SAME_ALARMS]  = '{IRQ_INPUT_ERROR, IRQ_RESTART_DONE};
+localparam string SAME_ALARM_NAMES[SAME_ALARMS] = '{"INPUT_ERROR", "RESTART_DONE"};
+
+function automatic string same_close_name(input int close_event);
+  return close_event == CLOSE_BY_HEADER ? "frame 3's header" : "the idle timeout";
+endfunction
+
+typedef struct {
+  longint    close_edge;
+  longint    write_edge;
+  longint    open_edge;
+  longint    alarm_edge;
+  bit [31:0] log_status;
+  bit [31:0] log_word0[2];
+  bit [31:0] log_word1[2];
+  int        cut_number;
+  int        after_number;
+} same_pass_t;
+
+bit     same_watching    = 1'b0;
+longint same_write_edge  = -1;
+longint same_open_edge   = -1;
+longint same_valid_edge  = -1;
+longint same_alarm_edge  = -1;
+
+// irq changes at the edge that sets the IRQ_STATUS bit, so it is first
+// sampled high at the edge after it
+always @(posedge clk) begin
+  if (same_watching) begin
+    if (irq === 1'b1 && same_alarm_edge < 0) same_alarm_edge = cycle - 1;
+    if (same_open_edge < 0 && same_write_edge >= 0 && cycle > same_write_edge && s_axis_tready === 1'b1)
+      same_open_edge = cycle;
+    if (same_valid_edge < 0 && s_axis_tvalid === 1'b1) same_valid_edge = cycle;
+  end
+end
+
+// One run from reset, frame 2 closed offset cycles after the restart write
+// (before it when negative), irq enabled for one alarm
+task automatic same_cycle_pass(input int close_event, input int offset, input int alarm,
+                               output same_pass_t result);
+  frame_c    first;
+  frame_c    cut;
+  frame_c    after;
+  bit        err;
+  bit        by_header;
+  int        failures_before;
+  longint    last_beat;
+  longint    headers_before;
+  longint    truncated;
+  longint    restarts;
+  bit [31:0] irq_status;
+  bit [7:0]  irq_expected;
+  bit [31:0] expected_end[3];
+  bit [31:0] end_mask[3];
+
+  // the next reset clears the model, so take its findings first
+  if (close_pass_name != "" && pm_errors() != 0) begin
+    fail($sformatf("%s: the model found %0d mismatches", close_pass_name, pm_errors()));
+    for (int n = 0; n < pm_errors() && n < 10; n++) $display("  model: %s", pm_error_text(n));
+    close_pass_failed[close_pass_name] = 1'b1;
+  end
+
+  by_header = close_event == CLOSE_BY_HEADER;
+  close_pass_name = $sformatf("frame 2 closed by %s %0d cycle(s) %s the restart write, irq on %s",
+                              same_close_name(close_event), offset < 0 ? -offset : offset,
+                              offset < 0 ? "before" : "after", SAME_ALARM_NAMES[alarm]);
+  close_passes.push_back(close_pass_name);
+  failures_before = failures;
+
+  reset_dut();
+  flush_cycles = SAME_FLUSH;
+  reg_write(A_IRQ_MASK, 32'(1) << SAME_ALARM_BITS[alarm]);
+  if (!by_header) begin
+    if (SAME_WRITE + offset < 1) fail($sformatf("%s: no idle timeout closes the frame there", close_pass_name));
+    reg_write(A_IDLE_TIMEOUT, 32'(SAME_WRITE + offset));
+  end
+  reg_write(A_SH_ROI, (32'(SAME_HEIGHT) << 16) | 32'(SAME_WIDTH));
+  reg_write(A_SH_CODING, 32'h1);
+  reg_write(A_COMMAND, 32'h2);
+  next_number = 1;
+  u_sink.mode = READY_ALWAYS;
+  same_watching   = 1'b0;
+  same_write_edge = -1;
+  same_open_edge  = -1;
+  same_valid_edge = -1;
+  same_alarm_edge = -1;
+
+  // frame 1 whole, frame 2 cut after row 23
+  first       = workload_frame(PM_WL_BEAMLINE, 0, SAME_WIDTH, SAME_HEIGHT);
+  cut         = workload_frame(PM_WL_BEAMLINE, 1, SAME_WIDTH, SAME_HEIGHT);
+  after       = workload_frame(PM_WL_BEAMLINE, 2, SAME_WIDTH, SAME_HEIGHT);
+  cut.rows    = SAME_ROWS;
+  cut.trailer = 1'b0;
+  result.cut_number   = cut.number;
+  result.after_number = after.number;
+  u_source.send_frame(first);
+  u_source.send_frame(cut);
+  last_beat      = u_source.last_accept_cycle;
+  headers_before = headers_accepted;
+  check(irq !== 1'b1, $sformatf("%s: irq is high before frame 2 was closed", close_pass_name));
+
+  // write at its edge, the close offset cycles from it
+  result.write_edge = last_beat + SAME_WRITE;
+  result.close_edge = result.write_edge + offset;
+  same_write_edge   = result.write_edge;
+  same_watching     = 1'b1;
+  if (by_header) begin
+    fork
+      begin
+        wait_for_edge(result.close_edge - 1);
+        u_source.send_frame(after);
+      end
+    join_none
+  end
+  wait_for_edge(result.write_edge - 2);
+  u_apb.write(A_COMMAND, 32'h1, err);
+  check(!err, $sformatf("%s: COMMAND.RESTART write returned pslverr", close_pass_name));
+  check_value($sformatf("%s: edge of the restart write", close_pass_name), u_apb.done_cycle, result.write_edge);
+  check_value($sformatf("%s: headers accepted after frame 2's before the restart write", close_pass_name),
+              headers_accepted - headers_before, 0);
+
+  while (same_open_edge < 0 && cycle - result.write_edge < CLOSE_OPEN_LIMIT) next_cycle();
+  result.open_edge = same_open_edge;
+  if (result.open_edge < 0)
+    fail($sformatf("%s: the input is still closed %0d cycles after the restart write", close_pass_name,
+                   CLOSE_OPEN_LIMIT));
+  wait_restart_done();
+  if (!by_header) u_source.send_frame(after);
+  wait (u_source.jobs_done == u_source.jobs_submitted);
+  drain(3);
+  report_stats();
+  same_watching     = 1'b0;
+  result.alarm_edge = same_alarm_edge;
+
+  // the input idle from frame 2's last beat to the close, and the close
+  // inside the hold
+  if (by_header)
+    check_value($sformatf("%s: first edge with s_axis_tvalid high after frame 2", close_pass_name),
+                same_valid_edge, result.close_edge);
+  else
+    check(same_valid_edge > result.open_edge,
+          $sformatf("%s: s_axis_tvalid high at edge %0d, before the input opened", close_pass_name,
+                    same_valid_edge));
+  if (result.open_edge >= 0 && result.close_edge >= result.open_edge)
+    fail($sformatf("%s: the input opened at edge %0d, not after the close at %0d, so the case was not reached",
+                   close_pass_name, result.open_edge, result.close_edge));
+  check(result.alarm_edge >= 0, $sformatf("%s: irq never rose with %s enabled", close_pass_name,
+                                          SAME_ALARM_NAMES[alarm]));
+
+  // stream: frame 2 aborted, and truncated when closed by the write's cycle
+  expected_end[0] = 32'hE008_0000 | 32'(first.number);
+  expected_end[1] = 32'hE00B_0000 | 32'(cut.number);
+  expected_end[2] = 32'hE008_0000 | 32'(after.number);
+  end_mask        = '{32'hFFFF_FFFF, offset <= 0 ? 32'hFFFF_FFFF : 32'hFFFE_FFFF, 32'hFFFF_FFFF};
+  for (int n = 0; n < 3; n++) begin
+    int          number;
+    int          set_id;
+    int          e;
+    int          latent;
+    int          degraded;
+    int          saturated;
+    int unsigned word;
+    if (pm_frame_note(n, number, set_id, e, latent, degraded, saturated) != 0 || pm_frame_end(n, word) != 0) begin
+      fail($sformatf("%s: frame %0d of the stream was not decoded", close_pass_name, n + 1));
+      continue;
+    end
+    if ((word & end_mask[n]) != (expected_end[n] & end_mask[n]))
+      fail($sformatf("%s: end-of-frame word %0d is %08h, expected %08h under mask %08h", close_pass_name, n, word,
+                     expected_end[n], end_mask[n]));
+  end
+  check_frames_decoded(3);
+  check_value("aborted end-of-frame words", model_stat(PM_STAT_ABORTED), 1);
+  check_value("frames skipped by the model", model_stat(PM_STAT_FRAMES_SKIPPED), 0);
+  check_sequence(0);
+
+  // counters, one truncation and one restart whatever the log holds
+  read_counter(C_TRUNCATED_FRAMES, truncated);
+  read_counter(C_RESTARTS, restarts);
+  check_value($sformatf("%s: TRUNCATED_FRAMES", close_pass_name), truncated, 1);
+  check_value($sformatf("%s: RESTARTS", close_pass_name), restarts, 1);
+  counter_check(C_MISSING_ROWS, 0);
+  counter_check(C_MISSING_SLICES, model_stat(PM_STAT_MISSING));
+  counter_check(C_FRAMES_IN, 3);
+  counter_check(C_FRAMES_OUT, 3);
+  counter_check(C_PACKETS, u_sink.packets);
+  error_counters_zero((32'(1) << C_TRUNCATED_FRAMES) | (32'(1) << C_RESTARTS) | (32'(1) << C_MISSING_SLICES));
+
+  // alarms
+  irq_expected = (8'(1) << IRQ_INPUT_ERROR) | (8'(1) << IRQ_RESTART_DONE);
+  if (model_stat(PM_STAT_DEGRADED) > 0) irq_expected[IRQ_DEGRADED] = 1'b1;
+  reg_read(A_IRQ_STATUS, irq_status);
+  check_value($sformatf("%s: IRQ_STATUS", close_pass_name), irq_status, irq_expected);
+
+  // log, judged by the caller
+  reg_read(A_LOG_STATUS, result.log_status);
+  for (int n = 0; n < 2; n++) begin
+    reg_read(A_LOG + addr_t'(8 * n), result.log_word0[n]);
+    reg_read(A_LOG + addr_t'(8 * n + 4), result.log_word1[n]);
+  end
+
+  $display("%s: row 23 at edge %0d, close at W%0s%0d, write at W = %0d, input open at W+%0d, %s set at W%0s%0d, TRUNCATED_FRAMES %0d, RESTARTS %0d, LOG_STATUS %0h, log %08h %0d, %08h %0d, IRQ_STATUS %02h",
+           close_pass_name, last_beat, offset < 0 ? "" : "+", offset, result.write_edge,
+           result.open_edge - result.write_edge, SAME_ALARM_NAMES[alarm],
+           result.alarm_edge < result.write_edge ? "" : "+", result.alarm_edge - result.write_edge, truncated,
+           restarts, result.log_status, result.log_word0[0], result.log_word1[0], result.log_word0[1],
+           result.log_word1[1], irq_status);
+  if (failures != failures_before) close_pass_failed[close_pass_name] = 1'b1;
+endtask
+
+// Both runs of one point. Returns the input's open edge after the write, the
+// cycles from the close to the last cycle of the hold, whether both alarms
+// were set at one edge, and whether a log lacks the restart entry.
+task automatic same_cycle_point(input int close_event, input int offset, output longint open_after_write,
+                                output longint lead, output bit single, output bit restart_missing);
+  same_pass_t runs[SAME_ALARMS];
+  string      name;
+  bit         by_header;
+  int         detail;
+  int         failures_before;
+  int         expected_codes[$];
+  bit [31:0]  expected_word0;
+
+  for (int alarm = 0; alarm < SAME_ALARMS; alarm++) same_cycle_pass(close_event, offset, alarm, runs[alarm]);
+  by_header        = close_event == CLOSE_BY_HEADER;
+  detail           = SAME_ROWS | ((by_header ? TRUNC_HEADER : TRUNC_IDLE) << 9);
+  open_after_write = runs[0].open_edge - runs[0].write_edge;
+  lead             = runs[0].open_edge - 1 - runs[0].close_edge;
+  single           = runs[0].alarm_edge >= 0 && runs[1].alarm_edge >= 0 &&
+                     runs[0].alarm_edge - runs[0].write_edge == runs[1].alarm_edge - runs[1].write_edge;
+  name             = $sformatf("frame 2 closed by %s %0d cycle(s) ahead of the restart's last hold cycle",
+                               same_close_name(close_event), lead);
+  failures_before  = failures;
+
+  // the two runs differ only in IRQ_MASK
+  for (int alarm = 1; alarm < SAME_ALARMS; alarm++) begin
+    check_value($sformatf("%s: close after the write in the %s run", name, SAME_ALARM_NAMES[alarm]),
+                runs[alarm].close_edge - runs[alarm].write_edge, runs[0].close_edge - runs[0].write_edge);
+    check_value($sformatf("%s: input open after the write in the %s run", name, SAME_ALARM_NAMES[alarm]),
+                runs[alarm].open_edge - runs[alarm].write_edge, open_after_write);
+  end
+
+  // lowest code alone in one cycle, otherwise both in the order of the alarms
+  if (single || runs[0].alarm_edge - runs[0].write_edge < runs[1].alarm_edge - runs[1].write_edge) begin
+    expected_codes.push_back(LOG_TRUNCATED);
+    if (!single) expected_codes.push_back(LOG_RESTART);
+  end else begin
+    expected_codes.push_back(LOG_RESTART);
+    expected_codes.push_back(LOG_TRUNCATED);
+  end
+  restart_missing = 1'b0;
+  for (int alarm = 0; alarm < SAME_ALARMS; alarm++) begin
+    if (!(runs[alarm].log_status >= 1 && runs[alarm].log_word0[0][31:24] == 8'(LOG_RESTART)) &&
+        !(runs[alarm].log_status >= 2 && runs[alarm].log_word0[1][31:24] == 8'(LOG_RESTART)))
+      restart_missing = 1'b1;
+    check_value($sformatf("%s: LOG_STATUS in the %s run", name, SAME_ALARM_NAMES[alarm]),
+                runs[alarm].log_status, expected_codes.size());
+    foreach (expected_codes[n]) begin
+      expected_word0 = (32'(expected_codes[n]) << 24) | (expected_codes[n] == LOG_TRUNCATED ? 32'(detail) : 32'h0);
+      if (runs[alarm].log_word0[n] != expected_word0)
+        fail($sformatf("%s: log entry %0d word 0 is %08h in the %s run, expected %08h", name, n,
+                       runs[alarm].log_word0[n], SAME_ALARM_NAMES[alarm], expected_word0));
+      // frame 3's header can be accepted as the restart completes, so with a
+      // header close an entry may name frame 2 or 3
+      if (!(runs[alarm].log_word1[n] == 32'(runs[alarm].cut_number) ||
+            (by_header && runs[alarm].log_word1[n] == 32'(runs[alarm].after_number))))
+        fail($sformatf("%s: log entry %0d names frame %0d in the %s run, expected %0d", name, n,
+                       runs[alarm].log_word1[n], SAME_ALARM_NAMES[alarm], runs[alarm].cut_number));
+    end
+  end
+
+  $display("point: %s, close at W%0s%0d, input open at W+%0d, INPUT_ERROR set %0d and RESTART_DONE %0d cycle(s) after the close, %s",
+           name, offset < 0 ? "" : "+", offset, open_after_write, runs[0].alarm_edge - runs[0].close_edge,
+           runs[1].alarm_edge - runs[1].close_edge,
+           single ? "one cycle, truncation logged alone" : "two cycles, both logged");
+  if (failures != failures_before) begin
+    for (int alarm = 0; alarm < SAME_ALARMS; alarm++)
+      close_pass_failed[close_passes[close_passes.size() - 1 - alarm]] = 1'b1;
+  end
+endtask
+
+task automatic test_restart_log_same_cycle();
+  int     kinds[2] = '{CLOSE_BY_TIMEOUT, CLOSE_BY_HEADER};
+  longint open_after_write;
+  longint lead;
+  bit     single;
+  bit     restart_missing;
+  int     singles;
+  int     restarts_missing;
+  bit     covered[int];
+
+  // a close well ahead of the write finds the edge at which the input opens
+  same_cycle_point(CLOSE_BY_TIMEOUT, -SAME_FAR_CLOSE, open_after_write, lead, single, restart_missing);
+  check(!single && !restart_missing,
+        "the idle timeout 16 cycles ahead of the write met the restart in one cycle");
+
+  // Each lead is tried again from the open edge just seen when the close
+  // moved that edge
+  foreach (kinds[k]) begin
+    singles          = 0;
+    restarts_missing = 0;
+    covered.delete();
+    for (int target = SAME_LEADS; target >= 1; target--) begin
+      for (int tries = 0; tries < SAME_TRIES && !covered.exists(target); tries++) begin
+        same_cycle_point(kinds[k], int'(open_after_write) - 1 - target, open_after_write, lead, single,
+                         restart_missing);
+        if (!covered.exists(int'(lead))) begin
+          singles          += int'(single);
+          restarts_missing += int'(restart_missing);
+        end
+        covered[int'(lead)] = 1'b1;
+      end
+    end
+
+    $display("frame 2 closed by %s: %0d point(s) with both alarms at one edge, %0d without a restart entry",
+             same_close_name(kinds[k]), singles, restarts_missing);
+    for (int target = 1; target <= SAME_LEADS; target++) begin
+      if (!covered.exists(target))
+        fail($sformatf("frame 2 closed by %s: no point closed it %0d cycle(s) ahead of the restart's last hold cycle",
+                       same_close_name(kinds[k]), target));
+    end
+    if (restarts_missing > 1)
+      fail($sformatf("frame 2 closed by %s: %0d points lack the restart entry, at most one close can meet the restart's cycle",
+                     same_close_name(kinds[k]), restarts_missing));
+    if (singles > 1)
+      fail($sformatf("frame 2 closed by %s: both alarms at one edge at %0d points, at most one close can meet the restart's cycle",
+                     same_close_name(kinds[k]), singles));
+    if (singles == 0)
+      fail($sformatf("frame 2 closed by %s: no point put the truncation and the restart in one cycle, so the case was not reached",
+                     same_close_name(kinds[k])));
+  end
+  close_summary();
+endtask
+
 `endif

@@ -927,8 +927,9 @@ module tb_top
       "restart_after_end":            fork test_restart_after_end(); join
       "reset_release_skew":           fork test_reset_release_skew(); join
       "abort_truncated_end":          fork test_abort_truncated_end(); join
-      "restart_truncated_close": fork test_restart_truncated_close(); join
-      "restart_truncated_kinds": fork test_restart_truncated_kinds(); join
+      "restart_truncated_close":      fork test_restart_truncated_close(); join
+      "restart_truncated_kinds":      fork test_restart_truncated_kinds(); join
+      "restart_log_same_cycle":       fork test_restart_log_same_cycle(); join
 `endif
       "registers":                    fork test_registers(); join
       "swap_lock":                    fork test_swap_lock(); join
@@ -973,6 +974,7 @@ module tb_top
       "err_single_corrected":  return 300_000;
       "restart_truncated_close": return 200_000;
       "restart_truncated_kinds": return 700_000;
+      "restart_log_same_cycle": return 400_000;
       default:                 return 150_000;
     endcase
   endfunction
