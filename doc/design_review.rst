@@ -881,9 +881,10 @@ The findings are listed in the following table.
    * - 79
      - The truncation entry of a close now reaches the monitor three cycles
        after the close. An early header or idle close made while the
-       restart holds the input, three cycles before the flush, puts its
-       0x04 entry in the cycle of the restart's 0x0B entry, and only 0x04
-       is written. RESTARTS and IRQ_STATUS bit 5 still count the restart.
+       restart holds the input, three cycles before the input reopens,
+       puts its 0x04 entry in the cycle of the restart's 0x0B entry, and
+       only 0x04 is written. RESTARTS and IRQ_STATUS bit 5 still count the
+       restart. A close one or two cycles later is logged after 0x0B.
        The same can happen with a trailer accepted in the restart write's
        cycle and a restart that finds no open frame, or with a watchdog
        expiry entry at a WDOG_LIMIT of 4 or less (found by reading the RTL).
@@ -892,8 +893,10 @@ The findings are listed in the following table.
        code, and section 10.3 now refers the restart's entry to that rule.
        Listed in the test plan's known issues.
      - ``restart_log_same_cycle`` and ``_lite_rh0`` (idle and header closes
-       swept across the restart's cycles). The trailer and watchdog cases
-       are not simulated.
+       swept over the six cycles before the input reopens, 0x04 alone at
+       the one point where both alarms rise at one edge).
+       ``probe_restart_after_close`` met the trailer case (trailer in the
+       write's cycle, 0x04 alone). The watchdog case is not simulated.
    * - 80
      - The close report is held in single flops. An upset of a valid bit in
        the report's cycle loses a count, a 0x04 entry, IRQ_STATUS bit 0 and

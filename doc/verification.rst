@@ -202,6 +202,17 @@ restart_truncated_kinds        the same with B closed by the next header and
                                after the restart write: 36 passes, each with
                                one count and one 0x04 entry. Also run with
                                ``_lite_rh0``
+restart_log_same_cycle         at 256 x 40, frame 2 stops after row 23 and a
+                               restart aborts it; its close by the idle
+                               timeout or the next header is swept from 6
+                               cycles to 1 before the input reopens, each
+                               point run twice with IRQ_MASK on bit 0 and on
+                               bit 5 to find the edges of the two alarms:
+                               TRUNCATED_FRAMES 1, RESTARTS 1, IRQ_STATUS
+                               0x21, and the log holds 0x04 alone where both
+                               alarms rise at one edge, both entries in the
+                               order of their edges otherwise. Also run with
+                               ``_lite_rh0``
 registers, registers_rh0,      reset values and access types of every register
 registers_lite_rh0             of the 8 KB map, both weight banks word for word,
                                unmapped words (among them 0x0400 to 0x07FC and
@@ -1380,10 +1391,12 @@ within the requirement or which build it is confined to.
        and nothing else is steered. No test strikes these flops.
    * - Restart entry in the cycle of a truncation entry
      - The log writes one entry per cycle, the lowest code (interface
-       section 12.4). An early header or idle close made three cycles
-       before the restart's flush puts its 0x04 entry in the cycle of the
-       restart's 0x0B entry, so 0x0B is not written, while RESTARTS and
-       IRQ_STATUS bit 5 count the restart (``restart_log_same_cycle``). A
+       section 12.4). An early header or idle close made while a restart
+       holds the input reaches the monitor three cycles later. Made three
+       cycles before the input reopens, it puts its 0x04 entry in the cycle
+       of the restart's 0x0B entry, so 0x0B is not written, while RESTARTS
+       and IRQ_STATUS bit 5 count the restart, and made one or two cycles
+       before, it is logged after 0x0B (``restart_log_same_cycle``). A
        trailer accepted in the restart write's cycle, with no open frame to
        abort, and a watchdog expiry entry at a WDOG_LIMIT of 4 or less can
        meet an entry in the same way. These two were found by reading the
