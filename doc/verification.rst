@@ -1399,8 +1399,9 @@ within the requirement or which build it is confined to.
        before, it is logged after 0x0B (``restart_log_same_cycle``). A
        trailer accepted in the restart write's cycle, with no open frame to
        abort, and a watchdog expiry entry at a WDOG_LIMIT of 4 or less can
-       meet an entry in the same way. These two were found by reading the
-       RTL and are not simulated.
+       meet an entry in the same way. ``probe_restart_after_close`` met the
+       trailer case (0x04 alone), and the watchdog case was found by
+       reading the RTL and is not simulated.
    * - Constant of the reset synchronizer shared by the chains
      - The three synchronizer chains shift in one constant, and synthesis
        drives their three first flops from one tie cell. A transient on
