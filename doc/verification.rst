@@ -1333,17 +1333,17 @@ within the requirement or which build it is confined to.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
-       path. On this tree the estimate leaves 0.14 ns in the full build and
-       0.01 ns in the RAD_HARD=1 lite build on the reference read paths of
-       ``pag_refstore``, which are budgeted at the period less 1 ns, 0.25 ns
-       in the RAD_HARD=0 full build, and 0.57 ns in the full build and
-       0.41 ns in the RAD_HARD=0 full build on the APB read pages of
-       ``pag_wstore`` from ``paddr``, where release 1.2 kept 1.23 ns and
-       1.40 ns. The ``paddr`` pins now also feed the monitor's read decode,
-       which loads them further. With ideal clocks before repair the full
-       build misses by 0.72 ns on the path from the packer's write limit in
-       ``pag_bcode`` into the coder FIFO's credit, whose RTL this tree did
-       not change. The figures move by a few tenths of a nanosecond from
+       path. On this tree the estimate leaves 0.22 ns in the full build and
+       0.10 ns in the RAD_HARD=1 lite build on the reference read paths of
+       ``pag_refstore``, which are budgeted at the period less 1 ns, 0.26 ns
+       in the RAD_HARD=1 lite build and 0.53 ns in the RAD_HARD=0 full build
+       on the packer paths of ``pag_bcode``, and 0.65 ns in the full build on
+       the APB read pages of ``pag_wstore`` from ``paddr``, which also feed
+       the monitor's read decode. With ideal clocks before repair the full
+       build misses the budget of the reference read paths by 0.62 ns and
+       the RAD_HARD=1 lite build by 0.08 ns, on the path from a bank macro
+       of ``pag_refstore`` into its flag of an uncorrectable word. The
+       figures move by a few tenths of a nanosecond from
        run to run, and the README gives the figures of each build. Laid out
        unit by unit (``make pnr``), every unit meets both corners. The top
        level is not laid out as one block, so this is a margin to watch at
@@ -1362,8 +1362,11 @@ within the requirement or which build it is confined to.
        check and the STATUS and BANK_COUNT reads into ``prdata``. These
        paths are bounded only by the timing of the whole top in synthesis,
        where every path meets the clock by the layout estimate (``make
-       synth``; the worst of them, from a weight store register to
-       ``prdata``, keeps 1.16 ns in the full build). Registering these
+       synth``). In the full build the worst of them in the estimate's list
+       of latest paths, from a weight store register to ``prdata``, keeps
+       2.25 ns, and with ideal clocks before repair the path from the
+       sequencer's frame table into a weight bank word keeps 1.87 ns.
+       Registering these
        ports, or budgets per port that add up to the period, is not done.
    * - Truncated bit of a frame closed during a restart
      - A restart drops the slice queue's events, so an aborted frame takes
@@ -1409,19 +1412,20 @@ within the requirement or which build it is confined to.
        flip of any synchronizer flop reaches at most one copy
        (``common_rst_sync``), but the tie cell is not struck by any test.
    * - ``make eqcheck`` not complete
-     - On the synthesized full build of this tree (2,012,499 cells), run
+     - On the synthesized full build of this tree (2,009,400 cells), run
        with ``EQ_WALL=1800``, ``make eqcheck`` proved 10 of its 12 jobs and
-       the top's wiring (8,760 port bits, 0 faults): ``rst_sync``,
+       the top's wiring (8,761 port bits, 0 faults): ``rst_sync``,
        ``ingest_blockscan``, ``seq``, ``refstore``, ``mode``,
-       ``bcode_link``, ``enc`` (paired registers, 700 s), ``enc_unit``,
-       ``dec_unit`` and ``wstore_unit`` (573 s). The job ``dec`` (the
+       ``bcode_link``, ``enc`` (paired registers, 417 s), ``enc_unit``,
+       ``dec_unit`` and ``wstore_unit`` (219 s). The job ``dec`` (the
        decoder of the full netlist against its netlist synthesized alone,
-       registers paired) ended at its budget with 1,435 compare points
+       registers paired) ended at its budget with 1,420 compare points
        open, all on the merged group sums ``group_l2`` of the layer-2
        array. The job ``wstore_mon`` (the weight store synthesized alone
-       beside the RTL of ``pag_mon``) ran out of its budget with no
-       verdict. Neither had a verdict on release 1.2 either, at the budget
-       of 3,600 s. No job found a difference. Every unit is proved equal to
+       beside the RTL of ``pag_mon``) ended after 849 s with no verdict,
+       because a register of one side has no partner in the other.
+       Neither had a verdict on release 1.2 either, at the budget of
+       3,600 s. No job found a difference. Every unit is proved equal to
        its RTL in its routed netlist (``make pnr``), ``pag_mon`` among them,
        and the netlist test of this tree's full build passed.
    * - Equivalence of ``pag_wstore`` with one unknown
@@ -2217,15 +2221,15 @@ workload_20_lite               The LATENT=0 image is compiled without
                                simulator. The other four top-level tests of
                                that build run on both, and the coverage was
                                the same without it.
-the 82 probe tests             They check registers, alarms, the log and the
+the 84 probe tests             They check registers, alarms, the log and the
 (``probe_*``)                  stream at the block's ports, which the team's
                                simulator checks in full. The line and branch
                                coverage that ``make coverage`` requires is
                                reached by the unit tests alone (section 9.3),
                                and no cover point lists a probe test. Each
                                build keeps its other top-level tests on both
-                               simulators: 60 of the full build, 13 of
-                               RAD_HARD=0, 5 of LATENT=0 and 3 of both.
+                               simulators: 74 of the full build, 16 of
+                               RAD_HARD=0, 7 of LATENT=0 and 8 of both.
 wdog_reset_recovery,           Each runs past the reset WDOG_LIMIT of 65,536
 wdog_reset_pausing_link,       cycles at full ROI, in 99 s or less on the
 wdog_reset_link_held,          team's simulator. The watchdog's count, hold

@@ -36,12 +36,7 @@ each with the make target that measured it. The default weights reproduce
 release 1.0's transform, except that exact negative halves round away from
 zero, so the compression figures are measured on the default set as before,
 and their latent-norm limits turn the flag off until software writes the
-recommended ones. This tree also mends three faults of release 1.2 (design
-review findings 75 to 77): an aborted frame that the input had closed with
-rows missing now keeps the truncated bit of its end word, the three copies
-of the internal reset leave reset in the same cycle, so a reset counts no
-voter mismatch, and the monitor registers its APB read data and error. No
-known data corruption or hang of the product build
+recommended ones. No known data corruption or hang of the product build
 (LATENT=1, RAD_HARD=1) remains: the known-issues list of the test plan says
 of each of its rows why it is neither.
 
@@ -49,21 +44,24 @@ The following checks are incomplete or were not run, and each is in the
 known-issues list:
 
 - `make eqcheck` proved 10 of its 12 jobs on this tree's synthesized full
-  build and its top-level wiring (8,760 port bits, 0 faults), among them the
+  build and its top-level wiring (8,761 port bits, 0 faults), among them the
   reset synchronizer's copies equal to the voted reset from any state after
   one clock edge, the weight store alone against its RTL and the decoder
   array alone against its RTL. Run with a budget of 1,800 s a job, the job
-  of the decoder array of the full netlist ended with 1,435 points open, and
+  of the decoder array of the full netlist ended with 1,420 points open, and
   the job of the weight store of the full netlist beside the RTL of the
-  monitor ran out of time with no verdict. No job found a difference. Every
-  changed unit's routed netlist is proved equal to its RTL (`make pnr`).
+  monitor ended after 849 s with no verdict (a register without a partner).
+  No job found a difference. Every unit's routed netlist is proved equal to
+  its RTL (`make pnr`).
 - The unit layouts do not bound every path between units (missed). The
-  monitor's APB read path is now registered, but the input unit's
+  monitor's APB read path is registered, but the input unit's
   `s_axis_tready` and descriptor valid, the sequencer's event ready and its
   frame count per weight bank into the weight store's `pslverr`, bank write
   check and `prdata` carry logic on both sides of a unit port, and only the
-  synthesis of the whole top times them (`make synth`, worst of them 1.16 ns
-  of slack in the full build, from a weight store register to `prdata`).
+  synthesis of the whole top times them (`make synth`: in the full build
+  2.25 ns of slack by the estimate from a weight store register to `prdata`,
+  and 1.87 ns with ideal clocks from the sequencer's frame table into a
+  weight bank word).
 - As in release 1.0, synthesis keeps less than 1 ns of slack on some paths
   outside `pag_wstore`, the top level is not laid out as one block, and
   KLayout DRC and LVS, simulation of a routed netlist and a netlist upset run
@@ -174,7 +172,7 @@ without it.
 |-----------|--------------|
 | `lint`    | Verilator `-Wall` and slang on each shipped build, and Verible's format check of every `.sv` file under `rtl/` |
 | `elab`    | synthesis front end reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
-| `test`    | reference-model self-test, unit tests and top-level tests with the upset campaign, 354 runs of 227 tests, 127 of them on both simulators and 100 on the team's simulator alone for the reasons in the test plan |
+| `test`    | reference-model self-test, unit tests and top-level tests with the upset campaign, 368 runs of 235 tests, 133 of them on both simulators and 102 on the team's simulator alone for the reasons in the test plan |
 | `formal`  | SymbiYosys proofs of the reference bank schedule, packer conservation and progress, voting, the ingest row queue and the packetizer |
 | `synth`   | synthesis of each build at the slow corner with timing, area and triplication checks (outside CI) |
 | `mutants` | planted one-line faults (deliberate test bugs, applied to a copy) against their tests |
@@ -215,7 +213,9 @@ from the full build unless the row says otherwise.
 | Output-buffer words written beyond the space after a write-count transient | 0 (4 refused) | 0 | `make test` (test `link_guard_count`) |
 | Frames decoded wrong beyond the refresh period plus one frame after a one-cycle transient on the packetizer's read enable, in six places | 0 of 6 runs (at most 2 frames wrong, those of the struck packet) | 0 | `make test` (test `link_guard_read`) |
 | Aborted frames closed at the input by their trailer, the next header or the idle timeout, with rows missing, on the full and the LATENT=0 RAD_HARD=0 builds | end word 0xE00B_0002 (aborted and truncated) in all three, 0xE00A_0002 for the frame aborted while open; TRUNCATED_FRAMES and log exact | exact against the model | `make test` (tests `abort_truncated_end`, `abort_truncated_end_lite_rh0`) |
-| Resets with one synchronizer chain's first flop released an edge late or early, each chain in turn, full and LATENT=0 builds | TMR_CORRECTIONS 0 and IRQ_STATUS 0 after each of the 7 releases (1 and 0x40 after each skewed release on the RTL before the fix) | 0 | `make test` (tests `reset_release_skew`, `reset_release_skew_lite`) |
+| Frames closed with rows missing and then discarded by a restart, written at each of 8 edges 50 to 57 cycles after the close, or made during the restart, closed by trailer, header or idle timeout, on the full and the LATENT=0 RAD_HARD=0 builds | 44 of 44 passes per build counted once in TRUNCATED_FRAMES (MISSING_ROWS 5 with a partly received slice), each with one 0x04 entry naming the frame and IRQ_STATUS bit 0, the next frame whole | every close counted and logged | `make test` (tests `restart_truncated_close`, `restart_truncated_kinds` and their `_lite_rh0` runs) |
+| Frames closed with rows missing while the slice queue is full, each followed by a restart's flush 0 to 20 cycles later | 252 of 252 closes with one count, one 0x04 entry and the missing rows, none for a flush in the cycle of the close | every close counted and logged | `make test` (tests `ingest_blockscan`, `ingest_blockscan_rh0`) |
+| Resets with one synchronizer chain's first flop released an edge late or early, each chain in turn, full and LATENT=0 builds | TMR_CORRECTIONS 0 and IRQ_STATUS 0 after each of the 7 releases | 0 | `make test` (tests `reset_release_skew`, `reset_release_skew_lite`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
 | Line and branch coverage of `rtl/` | 99.9 % of lines (2,592 of 2,594), 99.1 % of branches (4,560 of 4,602), every unit at least 99.5 % of lines and 97.9 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 23 of 23 (12 coverpoints of 11 covergroups, 11 cover properties) | all | `make coverage` |
@@ -231,29 +231,29 @@ reference SRAMs are budgeted at the clock period less 1 ns
 
 | Build     | Cells     | Flip-flops | SRAM macros | Area (mm²) | Slack, estimate after repair (ns) | Slack, ideal clocks before repair (ns) |
 |-----------|-----------|------------|-------------|------------|-----------------------------------|----------------------------------------|
-| `full_rh` | 2,012,499 | 169,378    | 27          | 28.81      | +0.14                             | -0.72                                  |
-| `full_nr` | 914,978   | 92,666     | 29          | 16.90      | +0.25                             | +0.87                                  |
-| `lite_rh` | 194,408   | 25,134     | 27          | 7.13       | +0.01                             | +0.46                                  |
-| `lite_nr` | 107,491   | 17,608     | 29          | 6.18       | +1.05                             | +1.85                                  |
+| `full_rh` | 2,009,400 | 169,396    | 27          | 28.82      | +0.22                             | -0.62                                  |
+| `full_nr` | 914,592   | 92,692     | 29          | 16.92      | +0.52                             | +0.74                                  |
+| `lite_rh` | 193,820   | 25,152     | 27          | 7.13       | +0.10                             | -0.08                                  |
+| `lite_nr` | 107,608   | 17,634     | 29          | 6.18       | +1.49                             | +1.40                                  |
 
 Every build meets 64 MHz by the estimate after repair. With ideal clocks
-before repair the full build misses by 0.72 ns on the path from the packer's
-write limit in `pag_bcode` into the coder FIFO's credit, a unit whose RTL
-this tree did not change. Not every path keeps the 1 ns of margin that
-layout should have: the reference read paths against their budget (+0.14 ns
-in `full_rh`, +0.01 ns in `lite_rh`), the packer paths, and in the full
-builds the APB read pages of `pag_wstore` from `paddr` (+0.57 ns in
-`full_rh`, +0.41 ns in `full_nr`, where release 1.2 kept 1.23 ns and
-1.40 ns). The `paddr` pins now also feed the monitor's read decode. These
-are listed in the known-issues list, and their figures move by a few tenths
-of a nanosecond from run to run. Laid out unit by unit, each of these units
+before repair, `full_rh` misses by 0.62 ns and `lite_rh` by 0.08 ns on a
+reference read path of `pag_refstore`, from a bank macro into the flag of an
+uncorrectable word, so they miss the budget of those paths, not the clock.
+Not every path keeps the 1 ns of margin that layout should have: the
+reference read paths against their budget (+0.22 ns in `full_rh`, +0.10 ns
+in `lite_rh`), the packer paths of `pag_bcode` (+0.26 ns in `lite_rh`,
++0.53 ns in `full_nr`) and the APB read pages of `pag_wstore` from `paddr`
+(+0.65 ns in `full_rh`). These are listed in the known-issues list, and
+their figures move by a few tenths of a nanosecond from run to run.
+Laid out unit by unit, each of these units
 meets the clock at both corners (see Layout below). The triplication check
-of `make synth` passed on `full_rh` (46,198 bits, three copy flops each, and
-the reset synchronizer) and on `lite_rh` (3,731 bits and the synchronizer).
+of `make synth` passed on `full_rh` (46,195 bits, three copy flops each, and
+the reset synchronizer) and on `lite_rh` (3,728 bits and the synchronizer).
 The two weight banks of 653 words, triplicated with a feedback voter per
-copy, are three quarters of the full build's area (`pag_wstore`, 1,531,183
-cells). LATENT=0 builds hold the set IDs alone, so `lite_rh` has 194,408
-cells where it had 1,522,115 with both banks.
+copy, are 64 % of the full build's area (`pag_wstore`, 1,527,001
+cells). LATENT=0 builds hold the set IDs alone, so
+`lite_rh` has 193,820 cells.
 
 ## Layout
 
@@ -266,14 +266,14 @@ the reset synchronizer `pag_rst_sync`, which sits in the top level, is laid
 out as a unit of its own on a fixed 160 x 160 um die, so that its routed
 netlist is checked as well. The
 following table gives the figures that the report reader of `make
-pnr-report` prints for each unit (slack in ns, worst of all end points). The
-units whose RTL this tree changed (`pag_ingest`, `pag_seq`, `pag_mon` and
-`pag_rst_sync`) were laid out again from it with `make pnr-<unit>`.
-`pag_enc`, `pag_dec`, `pag_mode`, `pag_bcode` and `pag_wstore` keep the
-figures of their layout of release 1.2, and `pag_blockscan`, `pag_refstore`
-and `pag_link` those of release 1.1, because neither their files nor the
-package types they use changed since. The unit constraints changed only in
-their comment.
+pnr-report` prints for each unit (slack in ns, worst of all end points).
+`pag_ingest`, the one unit whose RTL this tree changed, was laid out again
+from it with `make pnr-pag_ingest`. `pag_seq`, `pag_mon` and `pag_rst_sync`
+keep the figures of their layout at commit 7b1364a, `pag_enc`, `pag_dec`,
+`pag_mode`, `pag_bcode` and `pag_wstore` those of their layout of release
+1.2, and `pag_blockscan`, `pag_refstore` and `pag_link` those of release
+1.1, because neither their files nor the package types they use changed
+since, and the unit constraints changed only in their comment.
 Every unit routed with no negative slack, its routed netlist proved equal to
 its RTL, and, in the nine units with triplicated registers, the triplication
 check of the routed netlist passed (three flip-flops for every protected bit
@@ -285,7 +285,7 @@ because an upset there acts as one of that flop.
 
 | Unit | Cells | SRAM macros | Utilization | Setup, slow | Hold, slow | Setup, fast | Hold, fast | DRC | Unrouted | Routed netlist equal to RTL | Triplication |
 |------|------:|------:|------:|------:|------:|------:|------:|----:|----:|-----|-----|
-| `pag_ingest`    | 11,359    | 0  | 42.9 % | +4.00 | +0.48 | +5.32 | +0.20 | 0 | 0 | yes | 278 bits, pass |
+| `pag_ingest`    | 11,442    | 0  | 43.0 % | +3.82 | +0.47 | +5.25 | +0.20 | 0 | 0 | yes | 275 bits, pass |
 | `pag_blockscan` | 6,004     | 4  | 20.9 % | +4.90 | +0.28 | +8.43 | +0.16 | 0 | 0 | yes | 64 bits, pass |
 | `pag_refstore`  | 35,003    | 12 | 30.2 % | +3.33 | +0.18 | +8.23 | +0.12 | 0 | 0 | yes | 1,024 bits, pass |
 | `pag_enc`       | 152,146   | 0  | 20.6 % | +2.40 | +0.48 | +5.99 | +0.20 | 0 | 0 | yes | none held |
@@ -299,24 +299,16 @@ because an upset there acts as one of that flop.
 | `pag_rst_sync`  | 29        | 0  | 3.4 %  | +10.14 | +0.50 | +10.60 | +0.21 | 0 | 0 | yes | 1 synchronizer, pass |
 
 `pag_wstore`, two triplicated banks of 653 words, took 22 minutes on six
-cores. Its first layout from release 1.2's tree missed setup at the slow corner by
-0.31 ns (total -1.95 ns) on the APB read path from `paddr` through a bank's
-read page multiplexer, where hold repair of the unbuffered address input had
-added 2 ns and timing repair had left chains of small inverters on the
-select. With timing repair aiming at 0.5 ns of setup margin in this unit
-(`pnr/config.mk`), the second layout, above, meets both corners. Its route
-was resumed once after the disk filled during the fill step, from the saved
-routed database, and its figures are those of that completed run. The
-routed netlists of `pag_enc`, `pag_dec` and `pag_wstore` are proved equal to the RTL in two steps, the routed netlist against the
+cores. Its timing repair aims at 0.5 ns of setup margin (`pnr/config.mk`)
+for the APB read path from the unbuffered `paddr` input through a bank's
+read page multiplexer. The routed netlists of `pag_enc`, `pag_dec` and `pag_wstore` are proved equal to the RTL in two steps, the routed netlist against the
 unit's netlist of synthesis and that netlist against the RTL, because a
 direct proof gave no answer in 3,600 s (`pag_enc`, `pag_dec`) or outgrew the
 machine's memory (`pag_wstore`). On release 1.2's tree the two steps took 3 s and 98 s
-for `pag_enc`, 3 s and 53 s for `pag_dec`. The first layout of `pag_link`,
-after its packetizer's read side was made to step per copy (design review
-finding 74), failed the triplication check, because timing repair had
-rebuilt the write pointer's next-state logic of two copies from gates shared
-with the third copy's feedback voter. With pins left unswapped in
-`pag_link`, as in `pag_wstore`, its second layout passes it.
+for `pag_enc`, 3 s and 53 s for `pag_dec`. `pag_link` and `pag_wstore` are
+laid out with pins left unswapped, because timing repair that swaps pins can
+rebuild the next-state logic of two copies from gates shared with the third
+copy's feedback voter, which the triplication check refuses.
 
 Every triplicated bit is three flip-flops in the synthesized RAD_HARD builds,
 and each copy is fed by a feedback voter of its own, or by next-state logic
