@@ -221,7 +221,7 @@ from the full build unless the row says otherwise.
 | Test plan cover points hit (every legal bin) | 23 of 23 (12 coverpoints of 11 covergroups, 11 cover properties) | all | `make coverage` |
 | `.ci/run` on two cores (`taskset -c 0,1`), clean clone of this tree's RTL and tests, empty HOME, with synthesis and the equivalence jobs on the other cores for its first 45 minutes | 66.8 minutes (4,007 s), every target passed: 354 test runs, 6 proofs, 42 mutants and 2 waived, coverage with 23 of 23 cover points | within 60 minutes aimed | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
-| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 42 and 2 of 44 (m023 left with its line when the monitor's read data became a register) | at most 2 waived | `make mutants` |
+| Planted faults (deliberate test bugs) killed or proved equivalent, waived | 42 and 2 of 44 | at most 2 waived | `make mutants` |
 
 Synthesis at the slow corner (1.08 V, 125 °C) gives the following figures per
 build, all from `make synth` on the RTL of this tree. The estimate slack is
