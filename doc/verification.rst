@@ -1227,15 +1227,14 @@ m038   ``rtl/dec/pag_dec.sv``        The reconstruction reads the line stages
 ``make synth``, ``make pnr``, ``make eqcheck`` and ``make netlist-sim`` run
 outside CI. ``make synth`` ran on all four builds of this tree, and ``make
 netlist-sim`` passed on its full build (1,932 cycles from unknown values).
-``make pnr-<unit>`` laid out again from this tree every unit whose RTL it
-changed (``pag_ingest``, ``pag_seq``, ``pag_mon`` and the reset synchronizer
-``pag_rst_sync``, laid out for the first time as a unit of its own), proved
-each routed netlist equal to its RTL and checked its triplication. The other
-units keep their layouts of release 1.2 (``pag_enc``, ``pag_dec``,
-``pag_mode``, ``pag_bcode`` and ``pag_wstore``) and of release 1.1
-(``pag_blockscan``, ``pag_refstore`` and ``pag_link``), whose RTL is
-unchanged, so ``make pnr-report`` over all twelve was not run on one build
-folder. ``make eqcheck`` proved 10 of its 12 jobs on this tree's netlist
+``make pnr-pag_ingest`` laid out again from this tree the one unit whose
+RTL it changed, proved its routed netlist equal to its RTL and checked its
+triplication. The other units keep their layouts at commit 7b1364a
+(``pag_seq``, ``pag_mon`` and the reset synchronizer ``pag_rst_sync``), of
+release 1.2 (``pag_enc``, ``pag_dec``, ``pag_mode``, ``pag_bcode`` and
+``pag_wstore``) and of release 1.1 (``pag_blockscan``, ``pag_refstore`` and
+``pag_link``), whose RTL is unchanged, so ``make pnr-report`` over all
+twelve was not run on one build folder. ``make eqcheck`` proved 10 of its 12 jobs on this tree's netlist
 (section 7). The netlist test is one test at a 32 x 32 ROI. KLayout DRC and
 LVS, simulation of a routed netlist and a netlist upset run are not run.
 The randomized seed sweeps below were run on release 1.2's tree and not
@@ -2142,14 +2141,14 @@ blockscan  96 of 96         100.0     174 of 174       100.0
 common     74 of 74         100.0     91 of 91         100.0
 dec        186 of 186       100.0     348 of 348       100.0
 enc        157 of 157       100.0     248 of 248       100.0
-ingest     265 of 265       100.0     381 of 387       98.4
+ingest     298 of 298       100.0     458 of 462       99.1
 link       220 of 221       99.5      341 of 348       98.0
 mode       554 of 554       100.0     1,361 of 1,376   98.9
-mon        148 of 148       100.0     172 of 173       99.4
+mon        164 of 164       100.0     221 of 221       100.0
 refstore   120 of 120       100.0     228 of 228       100.0
-seq        157 of 157       100.0     282 of 282       100.0
+seq        162 of 162       100.0     303 of 303       100.0
 wstore     242 of 242       100.0     319 of 326       97.9
-total      2,561 of 2,563   99.9      4,467 of 4,509   99.1
+total      2,615 of 2,617   99.9      4,614 of 4,653   99.2
 ========== ================ ========= ================ =========
 
 The lines and branches left are guards that only an upset or a transient

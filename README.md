@@ -217,7 +217,7 @@ from the full build unless the row says otherwise.
 | Frames closed with rows missing while the slice queue is full, each followed by a restart's flush 0 to 20 cycles later | 252 of 252 closes with one count, one 0x04 entry and the missing rows, none for a flush in the cycle of the close | every close counted and logged | `make test` (tests `ingest_blockscan`, `ingest_blockscan_rh0`) |
 | Resets with one synchronizer chain's first flop released an edge late or early, each chain in turn, full and LATENT=0 builds | TMR_CORRECTIONS 0 and IRQ_STATUS 0 after each of the 7 releases | 0 | `make test` (tests `reset_release_skew`, `reset_release_skew_lite`) |
 | Synthesized full build from unknown state, test `smoke_backpressure` | pass, 1,932 cycles, no unknown control output | pass | `make netlist-sim` |
-| Line and branch coverage of `rtl/` | 99.9 % of lines (2,592 of 2,594), 99.1 % of branches (4,560 of 4,602), every unit at least 99.5 % of lines and 97.9 % of branches | at least 90 % each | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.9 % of lines (2,615 of 2,617), 99.2 % of branches (4,614 of 4,653), every unit at least 99.5 % of lines and 97.9 % of branches | at least 90 % each | `make coverage` |
 | Test plan cover points hit (every legal bin) | 23 of 23 (12 coverpoints of 11 covergroups, 11 cover properties) | all | `make coverage` |
 | `.ci/run` on two cores (`taskset -c 0,1`), clean clone of this tree's RTL and tests, empty HOME, with synthesis and the equivalence jobs on the other cores for its first 45 minutes | 66.8 minutes (4,007 s), every target passed: 354 test runs, 6 proofs, 42 mutants and 2 waived, coverage with 23 of 23 cover points | within 60 minutes aimed | `taskset -c 0,1 bash .ci/run` |
 | Formal proofs (bank schedule at D = 43, packer, voting of both register kinds, row queue, coder progress, packetizer) | 6 of 6 proven, all unbounded | all | `make formal` |
