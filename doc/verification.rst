@@ -1322,13 +1322,6 @@ within the requirement or which build it is confined to.
 
    * - Issue
      - Reason
-   * - Two-core CI time over the 60 minutes aimed at
-     - ``.ci/run`` on two cores passed every target in 66.8 minutes on this
-       tree, while synthesis and the equivalence jobs loaded the machine's
-       other six cores for most of the run. The latent-norm tree had taken
-       32.2 minutes beside a lighter load. The run stays under the 90
-       minutes past which run time must be cut, and no run on idle cores
-       was made.
    * - Synthesis margin under 1 ns
      - ``make synth`` meets 64 MHz at the slow corner on every build by the
        layout estimate after repair, but not with 1 ns to spare on every
@@ -2277,8 +2270,8 @@ fixes, took 3,850 s (64.2 minutes) with layout, synthesis and tests on the
 other six cores, and the tree before them took 6,025 s (100.4 minutes).
 The latent-norm tree, with 346 test runs and 45 mutant rows, passed every
 target on two cores in 1,930 s (32.2 minutes), while a six-core run of the
-same tree (``taskset -c 2-7``, 718 s) and a layout shared the other cores. This tree, with 354 test runs and 44 mutant rows, passed every target on
-two cores in 4,007 s (66.8 minutes), past the 60 minutes aimed at, while
-synthesis of the four builds and the equivalence jobs of the full build ran
-on the other six cores for its first 45 minutes. No run on idle cores was
-made.
+same tree (``taskset -c 2-7``, 718 s) and a layout shared the other cores.
+The tree at commit 7b1364a, with 354 test runs, took 4,007 s (66.8 minutes)
+while synthesis and the equivalence jobs ran on the other six cores. This
+tree, with 368 test runs and 44 mutant rows, passed every target on two
+cores in 2,057 s (34.3 minutes) with the other six cores idle.
